@@ -1,0 +1,18 @@
+# in-house tool invocations, included by the top Makefile
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+# simulate: $(1) file list, $(2) top, $(3) seed, $(4) plusargs
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# simulate from a random two-state start: $(5) module whose state is drawn
+sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(5) $(4)
+
+# structural checks on the synthesis build
+elab_run = $(GATESYN) lint --rules chip --no-latches --top fb_top $(addprefix --ours ,$(RAM_MODELS)) -f $(SYN_F)
+
+# synthesis of the whole block at the slow corner
+synth_run = $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) $(SYN_LIBS)
