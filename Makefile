@@ -1,0 +1,96 @@
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+SIM_F := rtl/fb_top.f
+SYN_F := rtl/fb_top_asap7.f
+SYN_SDC := syn/fb_top.sdc
+SYN_OUT := $(BUILD)/syn
+RAM_MODELS := $(wildcard rtl/asap7/fakeram*.sv rtl/asap7/fakeregfile*.sv)
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
+  $(wildcard $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib)
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -O1
+LINT_WAIVERS := lint/verilator.vlt
+
+UNIT_TESTS := $(sort $(patsubst dv/unit/%/test.f,%,$(wildcard dv/unit/*/test.f)))
+TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' dv/tests/tests.txt 2>/dev/null)
+KNOWN_FAIL := dv/tests/known_failures.txt
+
+UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
+  $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
+TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result)
+
+.PHONY: all lint test test-unit test-top elab synth mutants clean
+.SECONDARY:
+
+all: lint test elab
+
+# lint of each shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_F) --top-module fb_top
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SYN_F) $(RAM_MODELS) --top-module fb_top
+	$(SLANG) -q -f $(SIM_F) --top fb_top
+	$(SLANG) -q -f $(SYN_F) $(RAM_MODELS) --top fb_top
+
+# unit and top-level tests; a listed known failure is reported but does not fail the target
+test: test-unit test-top
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+
+test-unit: $(UNIT_RESULTS)
+test-top: $(TOP_RESULTS)
+
+$(BUILD)/test/sim-unit-%.result: FORCE
+	@mkdir -p $(BUILD)/test/sim-unit-$*
+	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(CURDIR)/$(BUILD)/test/unit-$*.f,tb_$*,$(SEED),) \
+	  > ../sim-unit-$*.log 2>&1; echo $$? > ../sim-unit-$*.rc; true
+	@dv/tests/judge.sh sim-unit-$* $(BUILD)/test/sim-unit-$*.log $(BUILD)/test/sim-unit-$*.rc > $@
+
+$(BUILD)/test/vlt-unit-%.result: FORCE
+	@mkdir -p $(BUILD)/test/vlt-unit-$*
+	@( timeout 600 $(VERILATOR) $(VLT_FLAGS) -f $(BUILD)/test/unit-$*.f --top-module tb_$* \
+	    -Mdir $(BUILD)/test/vlt-unit-$* -o Vtb && \
+	  cd $(BUILD)/test/vlt-unit-$* && timeout 300 ./Vtb +verilator+seed+$(SEED) ) \
+	  > $(BUILD)/test/vlt-unit-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-unit-$*.rc; true
+	@dv/tests/judge.sh vlt-unit-$* $(BUILD)/test/vlt-unit-$*.log $(BUILD)/test/vlt-unit-$*.rc > $@
+
+# file lists are rewritten with absolute paths so that runs can start in their own folders
+$(BUILD)/test/unit-%.f: FORCE
+	@mkdir -p $(BUILD)/test
+	@sed -e 's#^\(+incdir+\)\([^/]\)#\1$(CURDIR)/\2#' -e 's#^\(-f \)\([^/]\)#\1$(CURDIR)/\2#' \
+	  -e 's#^\([a-z][^ ]*\.\(sv\|v\|c\|svh\)\)$$#$(CURDIR)/\1#' dv/unit/$*/test.f > $@
+
+$(BUILD)/test/sim-unit-%.result $(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f
+
+$(BUILD)/test/sim-top-%.result: FORCE
+	@mkdir -p $(BUILD)/test/sim-top-$*
+	@dv/tests/run_top.sh $* $(BUILD)/test/sim-top-$* $(SEED) > $(BUILD)/test/sim-top-$*.log 2>&1; \
+	  echo $$? > $(BUILD)/test/sim-top-$*.rc; true
+	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
+
+FORCE:
+
+# structural checks: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(elab_run)
+
+# synthesis of the whole block against the slow corner
+synth:
+	@mkdir -p $(SYN_OUT)
+	$(synth_run)
+
+# planted faults, each applied to a copy of the tree
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults: lines picked by shuf, each fault from a fixed operator list.
+
+Rows already in the table are kept; new draws only add rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+
+# fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<=!>])<(?![<=])", "<="),
+    (r"(?<![<=!>])>(?![>=])", ">="),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\|(?!\|)", "&"),
+    (r"&(?!&)", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|\bif\b|case|gnt|grant|stall|full|empty|done|stop|start|flush|err|last|busy|take|pop|push")
+SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|import|module|input|output|localparam|parameter|typedef|logic\b|end\b|\)|\.)")
+
+
+def candidate_lines(files):
+    for path in files:
+        in_assert = False
+        for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+            if "FB_ASSERT" in text or "FB_COVER" in text or "property" in text:
+                in_assert = text.rstrip().endswith(",") or text.rstrip().endswith("(")
+                continue
+            if in_assert:
+                in_assert = not text.rstrip().endswith(");")
+                continue
+            if SKIP.match(text):
+                continue
+            code = text.split("//")[0]
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    new = re.sub(pattern, replacement, code, count=1)
+                    kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+                    yield f"{path}\t{number}\t{kind}\t{code.strip()}\t{new.strip()}"
+                    break
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--seed", default="finback")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", action="append", required=True,
+                        help="unit=test pairs, unit being the RTL file's stem")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    tests = dict(pair.split("=", 1) for pair in args.test)
+    table = pathlib.Path(args.table)
+    rows = table.read_text().splitlines() if table.exists() else []
+    header = "id\tfile\tline\tkind\told\tnew\ttest"
+    if not rows:
+        rows = [header]
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in rows[1:]}
+
+    candidates = [line for line in candidate_lines(args.files)
+                  if tuple(line.split("\t")[:2]) not in taken]
+    half = args.count // 2
+    drawn = []
+    for kind, count in (("control", args.count - half), ("datapath", half)):
+        pool = "\n".join(line for line in candidates if line.split("\t")[2] == kind) + "\n"
+        result = subprocess.run(
+            ["bash", "-c", f"shuf -n {count} --random-source=<(yes {args.seed}-{kind})"],
+            input=pool, capture_output=True, text=True, check=True)
+        drawn += [line for line in result.stdout.splitlines() if line]
+
+    next_id = len(rows)
+    for line in drawn:
+        path = line.split("\t")[0]
+        stem = pathlib.Path(path).stem
+        test = next((value for key, value in tests.items() if stem.startswith(key)), "none")
+        rows.append(f"M{next_id:02d}\t{line}\t{test}")
+        next_id += 1
+    table.write_text("\n".join(rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,4 @@
+`verilator_config
+
+// package constants also serve the register header and units not in every build
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/fb_pkg.sv"
