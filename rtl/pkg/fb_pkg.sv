@@ -455,7 +455,7 @@ package fb_pkg;
   localparam logic [15:0] DESC_MAGIC = 16'hFB5A;
 
   typedef struct packed {
-    logic [127:0] reserved;
+    logic [95:0]  reserved;
     logic [31:0]  user;
     logic [31:0]  tag;
     logic [31:0]  desc_len;
@@ -471,7 +471,7 @@ package fb_pkg;
     logic [15:0]  magic;
     logic [3:0]   flags;
     logic [1:0]   vtype;
-    logic [2:0]   reserved0;
+    logic [6:0]   reserved0;
     logic [2:0]   clusters;
   } fb_desc_header_t;
 
