@@ -29,7 +29,6 @@ UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result)
 
 .PHONY: all lint test test-unit test-top elab synth mutants clean
-.SECONDARY:
 
 all: lint test elab
 
@@ -48,13 +47,13 @@ test: test-unit test-top
 test-unit: $(UNIT_RESULTS)
 test-top: $(TOP_RESULTS)
 
-$(BUILD)/test/sim-unit-%.result: FORCE
+$(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/sim-unit-$*
 	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(CURDIR)/$(BUILD)/test/unit-$*.f,tb_$*,$(SEED),) \
 	  > ../sim-unit-$*.log 2>&1; echo $$? > ../sim-unit-$*.rc; true
 	@dv/tests/judge.sh sim-unit-$* $(BUILD)/test/sim-unit-$*.log $(BUILD)/test/sim-unit-$*.rc > $@
 
-$(BUILD)/test/vlt-unit-%.result: FORCE
+$(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/vlt-unit-$*
 	@( timeout 600 $(VERILATOR) $(VLT_FLAGS) -f $(BUILD)/test/unit-$*.f --top-module tb_$* \
 	    -Mdir $(BUILD)/test/vlt-unit-$* -o Vtb && \
@@ -67,8 +66,6 @@ $(BUILD)/test/unit-%.f: FORCE
 	@mkdir -p $(BUILD)/test
 	@sed -e 's#^\(+incdir+\)\([^/]\)#\1$(CURDIR)/\2#' -e 's#^\(-f \)\([^/]\)#\1$(CURDIR)/\2#' \
 	  -e 's#^\([a-z][^ ]*\.\(sv\|v\|c\|svh\)\)$$#$(CURDIR)/\1#' dv/unit/$*/test.f > $@
-
-$(BUILD)/test/sim-unit-%.result $(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f
 
 $(BUILD)/test/sim-top-%.result: FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*
@@ -94,3 +91,4 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+.PRECIOUS: $(BUILD)/test/%.f

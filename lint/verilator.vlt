@@ -2,3 +2,6 @@
 
 // package constants also serve the register header and units not in every build
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/fb_pkg.sv"
+
+// the stop helpers read only the bits that code the stop
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/fb_pkg.sv" -match "*ctl*"
