@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/fb_pkg.sv
+rtl/common/fb_fifo.sv
+rtl/cluster/fb_isect.sv
+dv/unit/isect/tb_isect.sv
