@@ -1,0 +1,1227 @@
+`timescale 1ns / 1ps
+
+module tb_dma;
+  import fb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 300000;
+  localparam int unsigned PHASE_CYCLES = 60000;
+  localparam int unsigned NUM_TILE_REGIONS = NUM_CLUSTERS * NUM_TILES * NUM_REGIONS;
+  localparam int unsigned CMD_KEY = 10000;
+
+  // error windows of the memory model
+  localparam longint unsigned R_SLVERR_BASE = 64'h0000_E000_0000;
+  localparam longint unsigned R_DECERR_BASE = 64'h0000_E100_0000;
+  localparam longint unsigned B_SLVERR_BASE = 64'h0000_E200_0000;
+  localparam longint unsigned B_DECERR_BASE = 64'h0000_E300_0000;
+  localparam longint unsigned WINDOW_BYTES = 64'h0001_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_dma: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $error("tb_dma: %s (cycle %0d)", what, cycle);
+  endtask
+
+  function automatic logic chance(input int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // memory image: every 64-bit word is a function of its address
+  function automatic logic [63:0] mem_word(input longint unsigned addr);
+    logic [47:0] a;
+    a = addr[47:0];
+    return {a[31:0] ^ 32'h9E37_79B9, 16'hC0DE, a[47:32]};
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] mem_beat(input longint unsigned addr);
+    logic [AXI_DATA_W-1:0] beat;
+    for (int k = 0; k < 4; k++) begin
+      beat[k*64+:64] = mem_word(addr + 64'(8 * k));
+    end
+    return beat;
+  endfunction
+
+  function automatic logic [1:0] read_resp(input longint unsigned addr);
+    if (addr >= R_SLVERR_BASE && addr < R_SLVERR_BASE + WINDOW_BYTES) return 2'b10;
+    if (addr >= R_DECERR_BASE && addr < R_DECERR_BASE + WINDOW_BYTES) return 2'b11;
+    return 2'b00;
+  endfunction
+
+  function automatic logic [1:0] write_resp(input longint unsigned addr);
+    if (addr >= B_SLVERR_BASE && addr < B_SLVERR_BASE + WINDOW_BYTES) return 2'b10;
+    if (addr >= B_DECERR_BASE && addr < B_DECERR_BASE + WINDOW_BYTES) return 2'b11;
+    return 2'b00;
+  endfunction
+
+  // device under test
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  fb_cmd_rd_req_t [1:0] cmd_rd_req;
+  logic [1:0] cmd_rd_ready;
+  fb_cmd_rd_beat_t [1:0] cmd_rd_beat;
+  fb_cmd_wr_req_t cmd_wr_req;
+  logic cmd_wr_ready;
+  fb_cmd_wr_rsp_t cmd_wr_rsp;
+  fb_job_start_t job_start;
+  logic job_discard;
+  logic [JOB_W-1:0] job_discard_job;
+  logic [NUM_JOBS-1:0] job_idle;
+  logic [NUM_JOBS-1:0] job_writes_done;
+  logic [NUM_JOBS-1:0] job_active;
+  fb_dma_err_t dma_err;
+  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
+  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
+  fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
+  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_req;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_gnt;
+  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_req;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_gnt;
+  fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_rsp;
+  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready;
+
+  fb_dma dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .m_axi_awid_o     (awid),
+      .m_axi_awaddr_o   (awaddr),
+      .m_axi_awlen_o    (awlen),
+      .m_axi_awsize_o   (awsize),
+      .m_axi_awburst_o  (awburst),
+      .m_axi_awlock_o   (awlock),
+      .m_axi_awcache_o  (awcache),
+      .m_axi_awprot_o   (awprot),
+      .m_axi_awqos_o    (awqos),
+      .m_axi_awvalid_o  (awvalid),
+      .m_axi_awready_i  (awready),
+      .m_axi_wdata_o    (wdata),
+      .m_axi_wstrb_o    (wstrb),
+      .m_axi_wlast_o    (wlast),
+      .m_axi_wvalid_o   (wvalid),
+      .m_axi_wready_i   (wready),
+      .m_axi_bid_i      (bid),
+      .m_axi_bresp_i    (bresp),
+      .m_axi_bvalid_i   (bvalid),
+      .m_axi_bready_o   (bready),
+      .m_axi_arid_o     (arid),
+      .m_axi_araddr_o   (araddr),
+      .m_axi_arlen_o    (arlen),
+      .m_axi_arsize_o   (arsize),
+      .m_axi_arburst_o  (arburst),
+      .m_axi_arlock_o   (arlock),
+      .m_axi_arcache_o  (arcache),
+      .m_axi_arprot_o   (arprot),
+      .m_axi_arqos_o    (arqos),
+      .m_axi_arvalid_o  (arvalid),
+      .m_axi_arready_i  (arready),
+      .m_axi_rid_i      (rid),
+      .m_axi_rdata_i    (rdata),
+      .m_axi_rresp_i    (rresp),
+      .m_axi_rlast_i    (rlast),
+      .m_axi_rvalid_i   (rvalid),
+      .m_axi_rready_o   (rready),
+      .cmd_rd_req_i     (cmd_rd_req),
+      .cmd_rd_ready_o   (cmd_rd_ready),
+      .cmd_rd_beat_o    (cmd_rd_beat),
+      .cmd_wr_req_i     (cmd_wr_req),
+      .cmd_wr_ready_o   (cmd_wr_ready),
+      .cmd_wr_rsp_o     (cmd_wr_rsp),
+      .job_start_i      (job_start),
+      .job_discard_i    (job_discard),
+      .job_discard_job_i(job_discard_job),
+      .job_idle_o       (job_idle),
+      .job_writes_done_o(job_writes_done),
+      .job_active_o     (job_active),
+      .err_o            (dma_err),
+      .rd_stream_i      (rd_stream),
+      .wr_stream_i      (wr_stream),
+      .array_count_i    (array_count),
+      .fill_req_o       (fill_req),
+      .fill_gnt_i       (fill_gnt),
+      .drain_req_o      (drain_req),
+      .drain_gnt_i      (drain_gnt),
+      .drain_rsp_i      (drain_rsp),
+      .gather_valid_i   ('0),
+      .gather_token_i   ('0),
+      .gather_ready_o   (gather_ready),
+      .urgent_clusters_i(URGENT_CLUSTERS_RESET)
+  );
+
+  // memory model settings, changed per phase
+  int unsigned lat_min = 100;
+  int unsigned lat_max = 400;
+  bit reorder = 1'b1;
+  int unsigned arready_rate = 80;
+  int unsigned awready_rate = 80;
+  int unsigned wready_rate = 80;
+  int unsigned fill_rate = 60;
+  int unsigned drain_rate = 70;
+  int unsigned writer_rate = 60;
+  bit [NUM_CLUSTERS-1:0] fill_hold = '0;
+
+  function automatic longint unsigned latency();
+    return longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  // address ranges of the streams, for the tag-cap checks
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int key;
+  } range_t;
+  range_t ranges[$];
+
+  function automatic int stream_key(input longint unsigned addr, input logic urgent);
+    foreach (ranges[i]) begin
+      if (addr >= ranges[i].lo && addr < ranges[i].hi) return ranges[i].key;
+    end
+    return CMD_KEY + int'(urgent);
+  endfunction
+
+  // read side of the memory model
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int beats;
+    int sent;
+    longint unsigned ready;
+    int key;
+    logic urgent;
+  } rd_burst_t;
+
+  typedef struct {
+    int unsigned cycle;
+    logic urgent;
+    int key;
+    longint unsigned addr;
+  } ar_log_t;
+
+  rd_burst_t rd_q[$];
+  ar_log_t ar_log[$];
+  bit id_busy[NUM_TAGS];
+  int out_key[int];
+  int unsigned out_normal = 0;
+  int unsigned out_urgent = 0;
+  int unsigned out_urgent_fill = 0;
+  int unsigned max_key_seen = 0;
+  int unsigned max_normal_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      rid <= '0;
+      rdata <= '0;
+      rresp <= '0;
+      rlast <= 1'b0;
+    end else begin
+      int eligible[$];
+      eligible.delete();
+      if (arvalid && arready) begin
+        rd_burst_t b;
+        longint unsigned a;
+        a = 64'(araddr);
+        if (arsize != 3'd5 || arburst != 2'b01 || arlock || arcache != 0 || arprot != 0) begin
+          fail("AR attributes");
+        end
+        if (a[4:0] != 0 || (int'(a[7:5]) + int'(arlen)) > 7) begin
+          fail($sformatf("AR burst %h len %0d crosses a 256-byte boundary", a, arlen));
+        end
+        if (id_busy[arid]) fail($sformatf("AR id %0d reused while in flight", arid));
+        if (arqos != {3'b000, arqos[0]}) fail("AR qos");
+        b.id = int'(arid);
+        b.addr = a;
+        b.beats = int'(arlen) + 1;
+        b.sent = 0;
+        b.ready = longint'(cycle) + latency();
+        b.urgent = arqos[0];
+        b.key = stream_key(a, arqos[0]);
+        rd_q.push_back(b);
+        ar_log.push_back('{cycle, arqos[0], b.key, a});
+        id_busy[arid] = 1'b1;
+        if (!out_key.exists(b.key)) out_key[b.key] = 0;
+        out_key[b.key]++;
+        if (b.key < CMD_KEY && out_key[b.key] > int'(max_key_seen)) max_key_seen = out_key[b.key];
+        if (out_key[b.key] > STREAM_TAG_CAP) begin
+          fail($sformatf("stream %0d holds %0d tags", b.key, out_key[b.key]));
+        end
+        if (b.urgent) begin
+          out_urgent++;
+          if (b.key < CMD_KEY) out_urgent_fill++;
+        end else begin
+          out_normal++;
+          if (out_normal > max_normal_seen) max_normal_seen = out_normal;
+        end
+        if (out_normal > NUM_TAGS - URGENT_TAGS) fail("more than 56 normal tags in flight");
+        if (out_urgent > URGENT_TAGS) fail("more than 8 urgent tags in flight");
+        if (out_urgent_fill > URGENT_TAGS - 1) fail("urgent fills took the command tag");
+      end
+      if (!rready) fail("RREADY low");
+      arready <= chance(arready_rate);
+
+      // next read beat, bursts interleaved and reordered across IDs
+      rvalid  <= 1'b0;
+      foreach (rd_q[i]) begin
+        if (rd_q[i].ready <= longint'(cycle)) begin
+          eligible.push_back(i);
+          if (!reorder) break;
+        end
+      end
+      if (eligible.size() != 0) begin
+        int i;
+        rd_burst_t b;
+        i = reorder ? eligible[$urandom_range(eligible.size()-1, 0)] : eligible[0];
+        b = rd_q[i];
+        rvalid <= 1'b1;
+        rid <= AXI_ID_W'(b.id);
+        rdata <= mem_beat(b.addr + 64'(32 * b.sent));
+        rresp <= read_resp(b.addr);
+        rlast <= (b.sent == b.beats - 1);
+        rd_q[i].sent++;
+        if (b.sent == b.beats - 1) begin
+          id_busy[b.id] = 1'b0;
+          out_key[b.key]--;
+          if (b.urgent) begin
+            out_urgent--;
+            if (b.key < CMD_KEY) out_urgent_fill--;
+          end else begin
+            out_normal--;
+          end
+          rd_q.delete(i);
+        end
+      end
+    end
+  end
+
+  // write side of the memory model
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int beats;
+    int got;
+  } wr_burst_t;
+
+  typedef struct {
+    longint unsigned ready;
+    logic [1:0] resp;
+  } b_entry_t;
+
+  typedef struct {
+    int unsigned cycle;
+    logic urgent;
+    longint unsigned addr;
+  } aw_log_t;
+
+  wr_burst_t aw_q[$];
+  b_entry_t b_q[2][$];
+  aw_log_t aw_log[$];
+  logic [7:0] wmem[longint unsigned];
+  int unsigned w_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        wr_burst_t w;
+        longint unsigned a;
+        a = 64'(awaddr);
+        if (awsize != 3'd5 || awburst != 2'b01 || awlock || awcache != 0 || awprot != 0) begin
+          fail("AW attributes");
+        end
+        if (a[4:0] != 0 || (int'(a[7:5]) + int'(awlen)) > 7) begin
+          fail($sformatf("AW burst %h len %0d crosses a 256-byte boundary", a, awlen));
+        end
+        if (awid > 1 || awqos != {3'b000, awid[0]}) fail("AW id or qos");
+        w.id = int'(awid);
+        w.addr = a;
+        w.beats = int'(awlen) + 1;
+        w.got = 0;
+        aw_q.push_back(w);
+        aw_log.push_back('{cycle, awid[0], a});
+        if (aw_q.size() > MAX_WR_OUTSTANDING) fail("more than two bursts with W outstanding");
+      end
+      if (wvalid && wready) begin
+        if (aw_q.size() == 0) begin
+          fail("W beat without an address");
+        end else begin
+          wr_burst_t w;
+          w = aw_q[0];
+          for (int i = 0; i < AXI_STRB_W; i++) begin
+            if (wstrb[i]) wmem[w.addr+64'(32*w.got+i)] = wdata[i*8+:8];
+          end
+          if (wlast != (w.got == w.beats - 1)) fail("WLAST misplaced");
+          if (!wlast && wstrb != '1) fail("partial WSTRB before the last beat");
+          aw_q[0].got++;
+          w_beats++;
+          if (wlast) begin
+            b_q[w.id].push_back('{longint'(cycle) + latency(), write_resp(w.addr)});
+            void'(aw_q.pop_front());
+          end
+        end
+      end
+      awready <= chance(awready_rate);
+      // the slave waits for the address before it takes data
+      wready  <= chance(wready_rate) && (aw_q.size() != 0);
+
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+      end
+      if (!bvalid || bready) begin
+        int ids[$];
+        ids.delete();
+        for (int i = 0; i < 2; i++) begin
+          if (b_q[i].size() != 0 && b_q[i][0].ready <= longint'(cycle)) ids.push_back(i);
+        end
+        if (ids.size() != 0) begin
+          int i;
+          b_entry_t e;
+          i = ids[$urandom_range(ids.size()-1, 0)];
+          e = b_q[i].pop_front();
+          bvalid <= 1'b1;
+          bid <= AXI_ID_W'(i);
+          bresp <= e.resp;
+        end
+      end
+    end
+  end
+
+  // tile fill clients and the expected words of every input region
+  logic [63:0] expect_q[NUM_TILE_REGIONS][$];
+  int cluster_job[NUM_CLUSTERS];
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_enable;
+  int unsigned appends = 0;
+  int unsigned stale_appends = 0;
+
+  function automatic int region_index(input int c, input int t, input int r);
+    return (c * NUM_TILES + t) * NUM_REGIONS + r;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        fill_gnt[c][t] = fill_req[c][t].valid && fill_enable[c][t] && !fill_hold[c];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_enable <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int t = 0; t < NUM_TILES; t++) begin
+          if (fill_gnt[c][t]) begin
+            fb_tile_req_t q;
+            int idx;
+            q   = fill_req[c][t];
+            idx = region_index(c, t, int'(q.region));
+            appends++;
+            if (q.op != TILE_APPEND) fail("fill request is not an append");
+            if (int'(q.job) != cluster_job[c]) begin
+              stale_appends++;
+              fail($sformatf(
+                   "append of job %0d reached cluster %0d running job %0d", q.job, c, cluster_job[c]
+                   ));
+            end else if (expect_q[idx].size() == 0) begin
+              fail($sformatf("unexpected append to cluster %0d tile %0d region %0d", c, t, q.region
+                   ));
+            end else begin
+              logic [63:0] want;
+              want = expect_q[idx].pop_front();
+              if (q.wdata !== want) begin
+                fail($sformatf(
+                     "fill word %h, expected %h (cluster %0d tile %0d region %0d)",
+                     q.wdata,
+                     want,
+                     c,
+                     t,
+                     q.region
+                     ));
+              end
+            end
+          end
+          fill_enable[c][t] <= chance(fill_rate);
+        end
+      end
+
+      // a discard flushes the cluster: its expected words go, later appends are stale
+      if (job_discard) begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          if (cluster_job[c] == int'(job_discard_job)) begin
+            for (int t = 0; t < NUM_TILES; t++) begin
+              for (int r = 0; r < NUM_REGIONS; r++) begin
+                expect_q[region_index(c, t, r)].delete();
+              end
+            end
+            cluster_job[c] = -1;
+          end
+        end
+      end
+    end
+  end
+
+  // writers and tile drain clients
+  typedef struct {
+    int job;
+    int c;
+    int t;
+    int r;
+    int writer;
+    int array;
+    int elem_bytes;
+    int elements;
+    int words;
+    int pushed;
+    longint unsigned addr;
+    int seed;
+    bit active;
+  } writer_t;
+
+  writer_t writers[$];
+  logic [63:0] output_q[NUM_TILE_REGIONS][$];
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_enable;
+  logic [NUM_TILE_REGIONS-1:0] output_ready;
+  fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_pipe;
+
+  function automatic logic [63:0] array_word(input int seed, input int i);
+    return {16'(seed), 16'(i), 32'(seed * 32'h9E37_79B1 + i * 32'h85EB_CA6B)};
+  endfunction
+
+  function automatic logic [7:0] array_byte(input writer_t w, input int i);
+    logic [63:0] word;
+    word = array_word(w.seed, i / 8);
+    return word[(i%8)*8+:8];
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        drain_gnt[c][t] = drain_req[c][t].valid && drain_enable[c][t] &&
+            output_ready[region_index(c, t, int'(drain_req[c][t].region))];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_enable <= '0;
+      drain_pipe <= '0;
+      drain_rsp <= '0;
+      output_ready <= '0;
+      array_count <= '0;
+    end else begin
+      drain_rsp <= drain_pipe;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int t = 0; t < NUM_TILES; t++) begin
+          drain_pipe[c][t] <= '0;
+          if (drain_gnt[c][t]) begin
+            int idx;
+            idx = region_index(c, t, int'(drain_req[c][t].region));
+            if (drain_req[c][t].op != TILE_POP) fail("drain request is not a pop");
+            if (!job_discard && int'(drain_req[c][t].job) != cluster_job[c]) begin
+              fail("pop of a stale job");
+            end
+            drain_pipe[c][t].valid <= 1'b1;
+            drain_pipe[c][t].rdata <= output_q[idx].pop_front();
+          end
+          drain_enable[c][t] <= chance(drain_rate);
+        end
+      end
+
+      foreach (writers[i]) begin
+        if (writers[i].active && writers[i].pushed < writers[i].words && chance(writer_rate)) begin
+          int idx;
+          idx = region_index(writers[i].c, writers[i].t, writers[i].r);
+          output_q[idx].push_back(array_word(writers[i].seed, writers[i].pushed));
+          writers[i].pushed++;
+        end
+        if (writers[i].active) begin
+          fb_array_count_t count;
+          count.elem_bytes = 3'(writers[i].elem_bytes);
+          count.final_count = writers[i].pushed == writers[i].words;
+          count.elements = count.final_count ? 32'(writers[i].elements) :
+              32'(writers[i].pushed * 8 / writers[i].elem_bytes);
+          array_count[writers[i].c][writers[i].writer][writers[i].array] <= count;
+        end
+      end
+
+      if (job_discard) begin
+        foreach (writers[i]) begin
+          if (writers[i].active && writers[i].job == int'(job_discard_job)) begin
+            writers[i].active = 1'b0;
+            for (int t = 0; t < NUM_TILES; t++) begin
+              for (int r = 0; r < NUM_REGIONS; r++) begin
+                output_q[region_index(writers[i].c, t, r)].delete();
+              end
+            end
+            array_count[writers[i].c] <= '0;
+          end
+        end
+      end
+
+      // pops and pushes of this edge are already applied
+      for (int i = 0; i < NUM_TILE_REGIONS; i++) begin
+        output_ready[i] <= output_q[i].size() != 0;
+      end
+    end
+  end
+
+  // command reads and writes
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic last;
+    logic err;
+  } cmd_beat_t;
+
+  cmd_beat_t cmd_expect[2][$];
+  logic cmd_wr_expect[2][$];
+  int unsigned cmd_beats_seen = 0;
+  int unsigned cmd_writes_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 2; c++) begin
+        if (cmd_rd_beat[c].valid) begin
+          cmd_beats_seen++;
+          if (cmd_expect[c].size() == 0) begin
+            fail("unexpected command beat");
+          end else begin
+            cmd_beat_t e;
+            e = cmd_expect[c].pop_front();
+            if (cmd_rd_beat[c].data !== e.data || cmd_rd_beat[c].last !== e.last ||
+                cmd_rd_beat[c].err !== e.err) begin
+              fail($sformatf(
+                   "command beat of class %0d: last %0d err %0d, expected %0d %0d",
+                   c,
+                   cmd_rd_beat[c].last,
+                   cmd_rd_beat[c].err,
+                   e.last,
+                   e.err
+                   ));
+            end
+          end
+        end
+      end
+      if (cmd_wr_rsp.valid) begin
+        cmd_writes_seen++;
+        if (cmd_wr_expect[cmd_wr_rsp.cls].size() == 0) begin
+          fail("unexpected command write response");
+        end else if (cmd_wr_rsp.err !== cmd_wr_expect[cmd_wr_rsp.cls].pop_front()) begin
+          fail("command write response error flag");
+        end
+      end
+    end
+  end
+
+  // errors reported by the DMA
+  typedef struct {
+    int unsigned cycle;
+    int job;
+    fb_dma_err_e kind;
+    longint unsigned addr;
+  } err_log_t;
+
+  err_log_t err_log[$];
+  int unsigned active_seen[NUM_JOBS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (job_active[j]) active_seen[j]++;
+        if (job_active[j] && job_idle[j] && !job_start.valid) begin
+          fail($sformatf("job %0d active while idle", j));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dma_err.valid) begin
+      err_log.push_back('{cycle, int'(dma_err.job), dma_err.kind, 64'(dma_err.addr)});
+    end
+  end
+
+  // stream set-up
+  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_table;
+  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_table;
+
+  function automatic longint unsigned fill_base(input int job, input int c, input int s);
+    return 64'h0000_1000_0000 + 64'(job) * 64'h0100_0000 + 64'(c) * 64'h0010_0000 +
+        64'(s) * 64'h0001_0000;
+  endfunction
+
+  function automatic longint unsigned write_base(input int job, input int c, input int s);
+    return 64'h0000_8000_0000 + 64'(job) * 64'h0100_0000 + 64'(c) * 64'h0010_0000 +
+        64'(s) * 64'h0001_0000;
+  endfunction
+
+  task automatic add_fill(input int job, input int c, input int s, input int t, input int r,
+                          input longint unsigned addr, input int len);
+    longint unsigned first;
+    longint unsigned last;
+    rd_table[c][s] = '0;
+    rd_table[c][s].kind = RD_FILL;
+    rd_table[c][s].dst.tile = 2'(t);
+    rd_table[c][s].dst.region = 3'(r);
+    rd_table[c][s].addr = 48'(addr);
+    rd_table[c][s].len = 32'(len);
+    first = addr & ~64'h1F;
+    last = (addr + 64'(len) + 64'h1F) & ~64'h1F;
+    for (longint unsigned a = first; a < last; a += 8) begin
+      expect_q[region_index(c, t, r)].push_back(mem_word(a));
+    end
+    ranges.push_back('{first, last, job * 100 + c * RD_STREAMS + s});
+  endtask
+
+  task automatic add_write(input int job, input int c, input int s, input int t, input int r,
+                           input int writer, input int array, input int elem_bytes,
+                           input int elements, input longint unsigned addr);
+    writer_t w;
+    wr_table[c][s] = '0;
+    wr_table[c][s].enable = 1'b1;
+    wr_table[c][s].src.tile = 2'(t);
+    wr_table[c][s].src.region = 3'(r);
+    wr_table[c][s].writer = 2'(writer);
+    wr_table[c][s].array = fb_array_e'(array);
+    wr_table[c][s].addr = 48'(addr);
+    w.job = job;
+    w.c = c;
+    w.t = t;
+    w.r = r;
+    w.writer = writer;
+    w.array = array;
+    w.elem_bytes = elem_bytes;
+    w.elements = elements;
+    w.words = (elements * elem_bytes + 7) / 8;
+    w.pushed = 0;
+    w.addr = addr;
+    w.seed = job * 1000 + c * 100 + s;
+    w.active = 1'b0;
+    writers.push_back(w);
+  endtask
+
+  // random fills of one cluster into distinct tile regions
+  task automatic random_fills(input int job, input int c, input int streams, input int max_len);
+    int used[int];
+    for (int s = 0; s < streams; s++) begin
+      int t;
+      int r;
+      do begin
+        t = $urandom_range(NUM_TILES - 1, 0);
+        r = $urandom_range(3, 0);
+      end while (used.exists(
+          t * NUM_REGIONS + r
+      ));
+      used[t*NUM_REGIONS+r] = 1;
+      add_fill(job, c, s, t, r, fill_base(job, c, s) + 64'(32 * $urandom_range(7, 0)),
+               $urandom_range(max_len, 1));
+    end
+  endtask
+
+  // called at a falling edge; the tables appear a cycle after the start, as after a swap
+  task automatic start_job(input int job, input fb_class_e cls, input logic [3:0] clusters);
+    job_start = '0;
+    job_start.valid = 1'b1;
+    job_start.job = JOB_W'(job);
+    job_start.cls = cls;
+    job_start.clusters = clusters;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clusters[c]) cluster_job[c] = job;
+    end
+    @(negedge clk);
+    job_start = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clusters[c]) begin
+        rd_stream[c] = rd_table[c];
+        wr_stream[c] = wr_table[c];
+        rd_table[c]  = '0;
+        wr_table[c]  = '0;
+      end
+    end
+    foreach (writers[i]) begin
+      if (writers[i].job == job && clusters[writers[i].c]) writers[i].active = 1'b1;
+    end
+  endtask
+
+  // called at a falling edge; returns at the next one with the cluster tables cleared
+  task automatic discard_job(input int job);
+    job_discard = 1'b1;
+    job_discard_job = JOB_W'(job);
+    @(negedge clk);
+    job_discard = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (cluster_job[c] == -1) begin
+        rd_stream[c] = '0;
+        wr_stream[c] = '0;
+      end
+    end
+  endtask
+
+  function automatic logic fills_done(input logic [3:0] clusters);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (clusters[c]) begin
+        for (int i = 0; i < NUM_TILES * NUM_REGIONS; i++) begin
+          if (expect_q[c*NUM_TILES*NUM_REGIONS+i].size() != 0) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_fills(input logic [3:0] clusters);
+    int unsigned start;
+    start = cycle;
+    while (!fills_done(
+        clusters
+    )) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for fills");
+    end
+  endtask
+
+  task automatic wait_job(input int job, input bit idle);
+    int unsigned start;
+    start = cycle;
+    while (!(idle ? job_idle[job] : job_writes_done[job])) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) begin
+        $fatal(1, "tb_dma: timeout waiting for job %0d %s", job, idle ? "idle" : "writes done");
+      end
+    end
+  endtask
+
+  task automatic check_writes(input int job);
+    foreach (writers[i]) begin
+      if (writers[i].job == job) begin
+        int bytes;
+        int bad;
+        bytes = writers[i].elements * writers[i].elem_bytes;
+        bad   = 0;
+        for (int b = 0; b < bytes; b++) begin
+          longint unsigned a;
+          a = writers[i].addr + 64'(b);
+          if (!wmem.exists(a) || wmem[a] !== array_byte(writers[i], b)) bad++;
+        end
+        for (int b = bytes; b < ((bytes + 31) / 32) * 32; b++) begin
+          if (wmem.exists(writers[i].addr + 64'(b))) bad++;
+        end
+        if (bad != 0) begin
+          fail($sformatf(
+               "job %0d array at %h: %0d bad bytes of %0d", job, writers[i].addr, bad, bytes));
+        end
+      end
+    end
+  endtask
+
+  task automatic cmd_read(input fb_class_e cls, input longint unsigned addr, input int beats,
+                          output int unsigned accepted);
+    for (int k = 0; k < beats; k++) begin
+      cmd_expect[cls].push_back('{mem_beat(addr + 64'(32 * k)), k == beats - 1,
+                                read_resp(addr + 64'(32 * k)) != 0});
+    end
+    cmd_rd_req[cls] = '{valid: 1'b1, addr: 48'(addr), beats: 8'(beats)};
+    while (!cmd_rd_ready[cls]) @(negedge clk);
+    accepted = cycle;
+    @(negedge clk);
+    cmd_rd_req[cls] = '0;
+  endtask
+
+  task automatic cmd_write(input fb_class_e cls, input longint unsigned addr);
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    for (int k = 0; k < AXI_DATA_W / 32; k++) data[k*32+:32] = $urandom();
+    strb = $urandom();
+    strb[0] = 1'b1;
+    cmd_wr_expect[cls].push_back(write_resp(addr) != 0);
+    cmd_wr_req = '{valid: 1'b1, cls: cls, addr: 48'(addr), data: data, strb: strb};
+    while (!cmd_wr_ready) @(negedge clk);
+    @(negedge clk);
+    cmd_wr_req = '0;
+    // checked once the response is back
+    fork
+      begin
+        int unsigned start;
+        start = cycle;
+        while (cmd_wr_expect[cls].size() != 0 && cycle - start < PHASE_CYCLES) @(negedge clk);
+        for (int i = 0; i < AXI_STRB_W; i++) begin
+          longint unsigned a;
+          a = addr + 64'(i);
+          if (strb[i] && (!wmem.exists(a) || wmem[a] !== data[i*8+:8])) begin
+            fail($sformatf("command write byte %0d at %h", i, addr));
+          end
+          if (!strb[i] && wmem.exists(a)) fail("command write byte without strobe");
+        end
+      end
+    join_none
+  endtask
+
+  task automatic drain_cmd_checks();
+    int unsigned start;
+    start = cycle;
+    while ((cmd_expect[0].size() + cmd_expect[1].size() + cmd_wr_expect[0].size() +
+            cmd_wr_expect[1].size()) != 0) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for command traffic");
+    end
+  endtask
+
+  function automatic int count_errors(input int job, input fb_dma_err_e kind,
+                                      input int unsigned after);
+    int n;
+    n = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].job == job && err_log[i].kind == kind && err_log[i].cycle >= after) n++;
+    end
+    return n;
+  endfunction
+
+  // phases
+  int unsigned measure_ar_cycles = 0;
+  int unsigned measure_x100 = 0;
+
+  task automatic phase_fills();
+    int unsigned accepted;
+    random_fills(1, 0, 6, 6000);
+    random_fills(2, 1, 5, 4000);
+    add_write(1, 0, 0, 2, 5, 0, ARRAY_CRD, 4, 301, write_base(1, 0, 0) + 64'h60);
+    add_write(1, 0, 1, 3, 6, 1, ARRAY_VAL, 2, 777, write_base(1, 0, 1));
+    add_write(2, 1, 0, 0, 7, 0, ARRAY_SEG, 4, 64, write_base(2, 1, 0));
+    add_write(2, 1, 1, 1, 7, 1, ARRAY_VAL, 4, 3, write_base(2, 1, 1) + 64'hE0);
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    start_job(2, CLASS_NORMAL, 4'b0010);
+    fork
+      begin
+        for (int i = 0; i < 6; i++) begin
+          cmd_read(CLASS_NORMAL, 64'h0000_4000_0000 + 64'(i * 32'h1_0000) + 64'(32 * i),
+                   $urandom_range(40, 1), accepted);
+        end
+      end
+      begin
+        for (int i = 0; i < 6; i++) begin
+          cmd_read(CLASS_URGENT, 64'h0000_4800_0000 + 64'(i * 32'h1_0000) + 64'(32 * i), i + 1,
+                   accepted);
+        end
+      end
+      begin
+        for (int i = 0; i < 4; i++) begin
+          cmd_write(fb_class_e'(i % 2), 64'h0000_5000_0000 + 64'(i * 64));
+        end
+      end
+    join
+    wait_fills(4'b0011);
+    wait_job(1, 1'b0);
+    wait_job(2, 1'b0);
+    check_writes(1);
+    check_writes(2);
+    drain_cmd_checks();
+    if (active_seen[1] == 0 || active_seen[2] == 0) fail("job activity not reported");
+    discard_job(1);
+    discard_job(2);
+    wait_job(1, 1'b1);
+    wait_job(2, 1'b1);
+    if (err_log.size() != 0) fail("error reported in the fill phase");
+    $display("tb_dma: fills done, %0d appends, most tags on one stream %0d, most normal %0d",
+             appends, max_key_seen, max_normal_seen);
+  endtask
+
+  task automatic phase_errors();
+    int unsigned start;
+    int unsigned accepted;
+    start = cycle;
+    add_fill(3, 2, 0, 0, 0, R_SLVERR_BASE, 1000);
+    add_fill(3, 2, 1, 1, 0, R_DECERR_BASE + 64'h20, 300);
+    add_fill(3, 2, 2, 2, 0, fill_base(3, 2, 2), 2000);
+    add_write(3, 2, 0, 3, 1, 0, ARRAY_CRD, 4, 200, B_SLVERR_BASE);
+    add_write(3, 2, 1, 3, 2, 1, ARRAY_VAL, 2, 40, B_DECERR_BASE + 64'hC0);
+    @(negedge clk);
+    start_job(3, CLASS_NORMAL, 4'b0100);
+    cmd_read(CLASS_NORMAL, R_SLVERR_BASE + 64'h8000, 3, accepted);
+    cmd_write(CLASS_URGENT, B_DECERR_BASE + 64'h8000);
+    wait_fills(4'b0100);
+    wait_job(3, 1'b0);
+    drain_cmd_checks();
+    // 1000 bytes from a block boundary are four bursts, 300 bytes from +32 are two
+    if (count_errors(3, DMA_ERR_READ, start) != 6) begin
+      fail($sformatf("%0d read errors, expected 6", count_errors(3, DMA_ERR_READ, start)));
+    end
+    // 800 bytes in four bursts, then 80 bytes from +192 in two
+    if (count_errors(3, DMA_ERR_WRITE, start) != 6) begin
+      fail($sformatf("%0d write errors, expected 6", count_errors(3, DMA_ERR_WRITE, start)));
+    end
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= start) begin
+        if (err_log[i].kind == DMA_ERR_READ && !(err_log[i].addr inside {R_SLVERR_BASE,
+            R_SLVERR_BASE + 256, R_SLVERR_BASE + 512, R_SLVERR_BASE + 768, R_DECERR_BASE + 32,
+            R_DECERR_BASE + 256})) begin
+          fail($sformatf("read error address %h", err_log[i].addr));
+        end
+        if (err_log[i].kind == DMA_ERR_WRITE && !(err_log[i].addr inside {B_SLVERR_BASE,
+            B_SLVERR_BASE + 256, B_SLVERR_BASE + 512, B_SLVERR_BASE + 768, B_DECERR_BASE + 192,
+            B_DECERR_BASE + 256})) begin
+          fail($sformatf("write error address %h", err_log[i].addr));
+        end
+      end
+    end
+    discard_job(3);
+    wait_job(3, 1'b1);
+    $display("tb_dma: errors done, %0d reported", err_log.size());
+  endtask
+
+  task automatic phase_discard();
+    int unsigned mark;
+    random_fills(4, 2, 6, 16000);
+    add_fill(4, 2, 6, 3, 7, R_SLVERR_BASE + 64'h4000, 8000);
+    add_write(4, 2, 0, 3, 6, 0, ARRAY_CRD, 4, 3000, write_base(4, 2, 0));
+    fill_rate   = 30;
+    writer_rate = 30;
+    @(negedge clk);
+    mark = appends;
+    start_job(4, CLASS_NORMAL, 4'b0100);
+    while (appends < mark + 2000) @(negedge clk);
+    repeat ($urandom_range(30, 0)) @(negedge clk);
+    discard_job(4);
+    mark = cycle;
+    random_fills(5, 2, 5, 5000);
+    add_write(5, 2, 0, 1, 6, 1, ARRAY_VAL, 2, 501, write_base(5, 2, 0));
+    start_job(5, CLASS_NORMAL, 4'b0100);
+    wait_fills(4'b0100);
+    wait_job(5, 1'b0);
+    check_writes(5);
+    wait_job(4, 1'b1);
+    if (count_errors(4, DMA_ERR_READ, mark) != 0) fail("read error of a discarded job reported");
+    discard_job(5);
+    wait_job(5, 1'b1);
+    if (stale_appends != 0) fail("stale appends seen");
+    fill_rate   = 60;
+    writer_rate = 60;
+    $display("tb_dma: discard done");
+  endtask
+
+  task automatic phase_urgent();
+    int unsigned mark;
+    int unsigned accepted;
+    int first;
+    int run;
+    lat_min = 400;
+    lat_max = 400;
+    arready_rate = 100;
+    fill_hold = 4'b1111;
+    // one stream alone on cluster 0 runs into its own cap of sixteen
+    add_fill(6, 0, 0, 0, 0, fill_base(6, 0, 0), 30000);
+    for (int c = 1; c < 3; c++) begin
+      for (int s = 0; s < 4; s++) begin
+        add_fill(6 + c, c, s, s, 0, fill_base(6 + c, c, s), 30000);
+      end
+    end
+    add_fill(9, 3, 0, 0, 0, fill_base(9, 3, 0), 30000);
+    add_fill(9, 3, 1, 1, 0, fill_base(9, 3, 1), 30000);
+    @(negedge clk);
+    mark = ar_log.size();
+    start_job(6, CLASS_NORMAL, 4'b0001);
+    repeat (40) @(negedge clk);
+    if (out_key[600] != STREAM_TAG_CAP) fail($sformatf("lone stream holds %0d tags", out_key[600]));
+    start_job(7, CLASS_NORMAL, 4'b0010);
+    start_job(8, CLASS_NORMAL, 4'b0100);
+    repeat (20) @(negedge clk);
+    start_job(9, CLASS_URGENT, 4'b1000);
+    repeat (100) @(negedge clk);
+
+    // once the urgent job loads, its seven fill tags go out back to back
+    first = -1;
+    run   = 0;
+    for (int i = mark; i < ar_log.size(); i++) begin
+      if (ar_log[i].urgent && first < 0) first = i;
+    end
+    for (int i = first; i >= 0 && i < ar_log.size() && ar_log[i].urgent; i++) run++;
+    if (first < 0 || run != URGENT_TAGS - 1) begin
+      fail($sformatf("urgent fills went out in a run of %0d, expected 7", run));
+    end
+    if (first <= int'(mark) || ar_log[first-1].urgent)
+      fail("no normal address before the urgent job");
+    if (out_normal != NUM_TAGS - URGENT_TAGS || out_urgent_fill != URGENT_TAGS - 1) begin
+      fail($sformatf("tags not saturated: %0d normal, %0d urgent fill", out_normal, out_urgent_fill
+           ));
+    end
+
+    // every normal tag and the urgent fill tags are held; a ring-entry read comes in
+    mark = ar_log.size();
+    cmd_read(CLASS_URGENT, 64'h0000_4C00_0000, 1, accepted);
+    repeat (10) @(negedge clk);
+    measure_ar_cycles = 0;
+    for (int i = mark; i < ar_log.size(); i++) begin
+      if (ar_log[i].addr == 64'h0000_4C00_0000) measure_ar_cycles = ar_log[i].cycle - accepted;
+    end
+    if (measure_ar_cycles == 0) fail("urgent command read not issued");
+    $display("MEASURE urgent_cmd_ar_cycles=%0d", measure_ar_cycles);
+    cmd_read(CLASS_URGENT, 64'h0000_4C00_1000, 9, accepted);
+    drain_cmd_checks();
+
+    // release the tiles and end every job
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_hold = '0;
+    repeat (2000) @(negedge clk);
+    discard_job(6);
+    discard_job(7);
+    discard_job(8);
+    discard_job(9);
+    for (int j = 6; j <= 9; j++) wait_job(j, 1'b1);
+    $display("tb_dma: urgent reads done");
+  endtask
+
+  task automatic phase_urgent_writes();
+    int mark;
+    int urgent_next;
+    awready_rate = 0;
+    writer_rate  = 100;
+    drain_rate   = 100;
+    add_write(10, 0, 0, 0, 4, 0, ARRAY_CRD, 4, 2048, write_base(10, 0, 0));
+    add_write(11, 3, 0, 0, 4, 0, ARRAY_CRD, 4, 1536, write_base(11, 3, 0));
+    @(negedge clk);
+    start_job(10, CLASS_NORMAL, 4'b0001);
+    repeat (60) @(negedge clk);
+    start_job(11, CLASS_URGENT, 4'b1000);
+    repeat (300) @(negedge clk);
+    mark = aw_log.size();
+    awready_rate = 100;
+    repeat (60) @(negedge clk);
+    // the first address was waiting in the register; both urgent staged bursts follow it
+    urgent_next = 0;
+    for (int i = mark + 1; i < mark + 3 && i < aw_log.size(); i++) begin
+      if (aw_log[i].urgent) urgent_next++;
+    end
+    if (urgent_next != 2) fail($sformatf("%0d of the next two addresses urgent", urgent_next));
+    awready_rate = 80;
+    writer_rate  = 60;
+    drain_rate   = 70;
+    wait_job(10, 1'b0);
+    wait_job(11, 1'b0);
+    check_writes(10);
+    check_writes(11);
+    discard_job(10);
+    discard_job(11);
+    wait_job(10, 1'b1);
+    wait_job(11, 1'b1);
+    $display("tb_dma: urgent writes done");
+  endtask
+
+  task automatic phase_bandwidth();
+    int unsigned first_append;
+    int unsigned a0;
+    int unsigned c0;
+    lat_min = 400;
+    lat_max = 400;
+    reorder = 1'b0;
+    arready_rate = 100;
+    fill_rate = 100;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      add_fill(12, 0, t, t, 1, fill_base(12, 0, t), 32768);
+    end
+    @(negedge clk);
+    first_append = appends;
+    start_job(12, CLASS_NORMAL, 4'b0001);
+    while (appends == first_append) @(negedge clk);
+    repeat (800) @(negedge clk);
+    a0 = appends;
+    c0 = cycle;
+    repeat (2000) @(negedge clk);
+    measure_x100 = ((appends - a0) * 100) / (4 * (cycle - c0));
+    $display("MEASURE dma_beats_per_cycle=%0d.%02d", measure_x100 / 100, measure_x100 % 100);
+    wait_fills(4'b0001);
+    discard_job(12);
+    wait_job(12, 1'b1);
+    reorder = 1'b1;
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_rate = 60;
+  endtask
+
+  initial begin
+    cmd_rd_req = '0;
+    cmd_wr_req = '0;
+    job_start = '0;
+    job_discard = 1'b0;
+    job_discard_job = '0;
+    rd_stream = '0;
+    wr_stream = '0;
+    rd_table = '0;
+    wr_table = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) cluster_job[c] = -1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    phase_fills();
+    phase_errors();
+    phase_discard();
+    phase_urgent();
+    phase_urgent_writes();
+    phase_bandwidth();
+
+    repeat (20) @(negedge clk);
+    if (job_idle != '1) fail("a job is not idle at the end");
+    if (rd_q.size() != 0 || aw_q.size() != 0) fail("memory traffic left at the end");
+    if (errors == 0) begin
+      $display("PASS tb_dma");
+    end else begin
+      $display("FAIL tb_dma: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/dma/fb_dma_pkg.sv
+rtl/dma/fb_dma_first.sv
+rtl/dma/fb_dma_rd_req.sv
+rtl/dma/fb_dma_tags.sv
+rtl/dma/fb_dma_rob.sv
+rtl/dma/fb_dma_fill.sv
+rtl/dma/fb_dma_wr_stage.sv
+rtl/dma/fb_dma_wr.sv
+rtl/dma/fb_dma.sv

@@ -1,0 +1,374 @@
+`include "fb_assert.svh"
+
+module fb_dma_rd_req
+  import fb_pkg::*;
+  import fb_dma_pkg::*;
+(
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic              [NUM_CLUSTERS-1:0]                 load_i,
+    input  logic              [NUM_CLUSTERS-1:0][     JOB_W-1:0] cluster_job_i,
+    input  fb_class_e         [NUM_CLUSTERS-1:0]                 cluster_cls_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // gather fields are read by gather streams only
+    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                 discard_i,
+    input  logic              [       JOB_W-1:0]                 discard_job_i,
+    input  fb_cmd_rd_req_t    [             1:0]                 cmd_rd_req_i,
+    output logic              [             1:0]                 cmd_rd_ready_o,
+    input  logic                                                 free_found_i,
+    input  logic              [       TAG_W-1:0]                 free_tag_i,
+    input  logic                                                 retire_valid_i,
+    input  logic              [    STREAM_W-1:0]                 retire_stream_i,
+    input  fb_dma_free_t                                         free_i,
+    output fb_dma_alloc_t                                        alloc_o,
+    output logic              [ NUM_STREAMS-1:0]                 purge_o,
+    output logic              [    AXI_ID_W-1:0]                 ar_id_o,
+    output logic              [  AXI_ADDR_W-1:0]                 ar_addr_o,
+    output logic              [             7:0]                 ar_len_o,
+    output logic              [             3:0]                 ar_qos_o,
+    output logic                                                 ar_valid_o,
+    input  logic                                                 ar_ready_i,
+    output logic                                                 ar_fire_o,
+    output logic                                                 ar_command_o,
+    output logic              [       JOB_W-1:0]                 ar_job_o
+);
+
+  localparam logic [STREAM_COUNT_W-1:0] STREAM_CAP = STREAM_COUNT_W'(STREAM_TAG_CAP);
+  localparam logic [TAG_COUNT_W-1:0] NORMAL_CAP = TAG_COUNT_W'(NORMAL_TAGS);
+  localparam logic [TAG_COUNT_W-1:0] URGENT_CAP = TAG_COUNT_W'(URGENT_TAGS);
+  // the last urgent tag is held back for ring-entry and descriptor reads
+  localparam logic [TAG_COUNT_W-1:0] URGENT_FILL_CAP = TAG_COUNT_W'(URGENT_TAGS - 1);
+
+  function automatic logic [BURST_W-1:0] burst_beats(logic [BEAT_INDEX_W-1:0] offset,
+                                                     logic [READ_BEATS_W-1:0] left);
+    logic [BURST_W-1:0] to_boundary;
+    to_boundary = BURST_W'(BURST_BEATS) - BURST_W'(offset);
+    if (left < READ_BEATS_W'(to_boundary)) begin
+      return BURST_W'(left);
+    end
+    return to_boundary;
+  endfunction
+
+  function automatic logic [READ_BEATS_W-1:0] stream_beats(logic [31:0] len,
+                                                           logic [BEAT_OFFSET_W-1:0] offset);
+    /* verilator lint_off UNUSEDSIGNAL */  // the byte offset past the last beat is dropped
+    logic [32:0] end_byte;
+    /* verilator lint_on UNUSEDSIGNAL */
+    end_byte = {1'b0, len} + 33'(offset) + 33'(BEAT_BYTES - 1);
+    return end_byte[32:BEAT_OFFSET_W];
+  endfunction
+
+  // data stream state
+  logic [DATA_STREAMS-1:0] active_q;
+  logic [DATA_STREAMS-1:0] active_d;
+  logic [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_q;
+  logic [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_d;
+  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] left_q;
+  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] left_d;
+  fb_array_loc_t [DATA_STREAMS-1:0] dst_q;
+  fb_array_loc_t [DATA_STREAMS-1:0] dst_d;
+
+  // command streams, index fb_class_e
+  logic [1:0][BEAT_ADDR_W-1:0] cmd_addr_q;
+  logic [1:0][BEAT_ADDR_W-1:0] cmd_addr_d;
+  logic [1:0][7:0] cmd_left_q;
+  logic [1:0][7:0] cmd_left_d;
+
+  // tags held per stream and per class
+  logic [NUM_STREAMS-1:0][STREAM_COUNT_W-1:0] count_q;
+  logic [NUM_STREAMS-1:0][STREAM_COUNT_W-1:0] count_d;
+  logic [TAG_COUNT_W-1:0] normal_used_q;
+  logic [TAG_COUNT_W-1:0] normal_used_d;
+  logic [TAG_COUNT_W-1:0] urgent_used_q;
+  logic [TAG_COUNT_W-1:0] urgent_used_d;
+
+  // address register
+  logic ar_valid_q;
+  logic ar_valid_d;
+  logic [TAG_W-1:0] ar_tag_q;
+  logic [TAG_W-1:0] ar_tag_d;
+  logic [BEAT_ADDR_W-1:0] ar_beat_q;
+  logic [BEAT_ADDR_W-1:0] ar_beat_d;
+  logic [BURST_W-1:0] ar_beats_q;
+  logic [BURST_W-1:0] ar_beats_d;
+  fb_class_e ar_cls_q;
+  fb_class_e ar_cls_d;
+  logic ar_command_q;
+  logic ar_command_d;
+  logic [JOB_W-1:0] ar_job_q;
+  logic [JOB_W-1:0] ar_job_d;
+
+  logic normal_ok;
+  logic urgent_fill_ok;
+  logic urgent_cmd_ok;
+  logic [DATA_STREAMS-1:0] stream_urgent;
+  logic [DATA_STREAMS-1:0][JOB_W-1:0] stream_job;
+  logic [DATA_STREAMS-1:0][BURST_W-1:0] stream_burst;
+  logic [DATA_STREAMS-1:0] data_req;
+  logic [DATA_STREAMS-1:0] arb_req;
+  logic [DATA_STREAMS-1:0] arb_gnt;
+  logic any_urgent;
+  logic any_data;
+  logic [1:0] cmd_req;
+  logic [1:0][BURST_W-1:0] cmd_burst;
+  logic take;
+  logic grant;
+  logic sel_fill;
+  logic arb_take;
+  fb_class_e cmd_sel;
+
+  assign normal_ok = normal_used_q < NORMAL_CAP;
+  assign urgent_fill_ok = urgent_used_q < URGENT_FILL_CAP;
+  assign urgent_cmd_ok = urgent_used_q < URGENT_CAP;
+
+  // requests
+  always_comb begin
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      stream_urgent[s] = cluster_cls_i[s/RD_STREAMS] == CLASS_URGENT;
+      stream_job[s] = cluster_job_i[s/RD_STREAMS];
+      stream_burst[s] = burst_beats(addr_q[s][BEAT_INDEX_W-1:0], left_q[s]);
+      data_req[s] = active_q[s] && (left_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
+          (stream_urgent[s] ? urgent_fill_ok : normal_ok) &&
+          !(discard_i && (stream_job[s] == discard_job_i));
+    end
+    for (int c = 0; c < 2; c++) begin
+      cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
+    end
+    cmd_req[CLASS_NORMAL] = (cmd_left_q[CLASS_NORMAL] != '0) && normal_ok &&
+        (count_q[CMD_STREAM+CLASS_NORMAL] != STREAM_CAP);
+    cmd_req[CLASS_URGENT] = (cmd_left_q[CLASS_URGENT] != '0) && urgent_cmd_ok;
+  end
+
+  assign any_urgent = |(data_req & stream_urgent);
+  assign any_data = |data_req;
+  assign arb_req = any_urgent ? (data_req & stream_urgent) : data_req;
+
+  fb_rr_arb #(
+      .N(DATA_STREAMS)
+  ) u_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (arb_req),
+      .gnt_o (arb_gnt),
+      .take_i(arb_take)
+  );
+
+  // urgent command, urgent fills, normal command, normal fills
+  assign take = !ar_valid_q || ar_ready_i;
+  assign sel_fill = !cmd_req[CLASS_URGENT] && (any_urgent || (!cmd_req[CLASS_NORMAL] && any_data));
+  assign cmd_sel = cmd_req[CLASS_URGENT] ? CLASS_URGENT : CLASS_NORMAL;
+  assign grant = take && (cmd_req[CLASS_URGENT] || cmd_req[CLASS_NORMAL] || any_data);
+  assign arb_take = take && sel_fill;
+
+  // granted burst
+  always_comb begin
+    alloc_o = '0;
+    alloc_o.valid = grant;
+    alloc_o.tag = free_tag_i;
+    if (sel_fill) begin
+      for (int s = 0; s < DATA_STREAMS; s++) begin
+        if (arb_gnt[s]) begin
+          alloc_o.stream = STREAM_W'(s);
+          alloc_o.dest = DEST_W'((s / RD_STREAMS) * NUM_TILES) + DEST_W'(dst_q[s].tile);
+          alloc_o.region = dst_q[s].region;
+          alloc_o.job = stream_job[s];
+          alloc_o.cls = stream_urgent[s] ? CLASS_URGENT : CLASS_NORMAL;
+          alloc_o.beats = stream_burst[s];
+          alloc_o.addr = addr_q[s];
+        end
+      end
+    end else begin
+      alloc_o.stream = STREAM_W'(CMD_STREAM + cmd_sel);
+      alloc_o.command = 1'b1;
+      alloc_o.dest = DEST_W'(CMD_DEST + cmd_sel);
+      alloc_o.cls = cmd_sel;
+      alloc_o.beats = cmd_burst[cmd_sel];
+      alloc_o.last = 8'(cmd_burst[cmd_sel]) == cmd_left_q[cmd_sel];
+      alloc_o.addr = cmd_addr_q[cmd_sel];
+    end
+  end
+
+  // stream updates
+  always_comb begin
+    active_d = active_q;
+    addr_d = addr_q;
+    left_d = left_q;
+    dst_d = dst_q;
+    cmd_addr_d = cmd_addr_q;
+    cmd_left_d = cmd_left_q;
+    count_d = count_q;
+    purge_o = '0;
+
+    // issue
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      if (arb_take && arb_gnt[s]) begin
+        addr_d[s] = addr_q[s] + BEAT_ADDR_W'(stream_burst[s]);
+        left_d[s] = left_q[s] - READ_BEATS_W'(stream_burst[s]);
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (grant && !sel_fill && (cmd_sel == fb_class_e'(c))) begin
+        cmd_addr_d[c] = cmd_addr_q[c] + BEAT_ADDR_W'(cmd_burst[c]);
+        cmd_left_d[c] = cmd_left_q[c] - 8'(cmd_burst[c]);
+      end
+      if (cmd_rd_req_i[c].valid && cmd_rd_ready_o[c]) begin
+        cmd_addr_d[c] = cmd_rd_req_i[c].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+        cmd_left_d[c] = cmd_rd_req_i[c].beats;
+      end
+    end
+
+    // tags per stream
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (s < DATA_STREAMS ? (arb_take && arb_gnt[s % DATA_STREAMS]) :
+          (grant && !sel_fill && (cmd_sel == fb_class_e'(s - DATA_STREAMS)))) begin
+        count_d[s] = count_d[s] + 1'b1;
+      end
+      if (retire_valid_i && (retire_stream_i == STREAM_W'(s))) begin
+        count_d[s] = count_d[s] - 1'b1;
+      end
+    end
+
+    // job start
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (load_i[c]) begin
+        for (int r = 0; r < RD_STREAMS; r++) begin
+          active_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind == RD_FILL;
+          addr_d[c*RD_STREAMS+r] = rd_stream_i[c][r].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+          left_d[c*RD_STREAMS+r] =
+              stream_beats(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
+          dst_d[c*RD_STREAMS+r] = rd_stream_i[c][r].dst;
+          count_d[c*RD_STREAMS+r] = '0;
+        end
+      end
+    end
+
+    // job discard empties the order lists of every stream of the job
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      if (discard_i && active_q[s] && (stream_job[s] == discard_job_i)) begin
+        purge_o[s]  = 1'b1;
+        active_d[s] = 1'b0;
+        left_d[s]   = '0;
+        count_d[s]  = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    normal_used_d = normal_used_q;
+    urgent_used_d = urgent_used_q;
+    if (grant) begin
+      if (alloc_o.cls == CLASS_URGENT) begin
+        urgent_used_d = urgent_used_d + 1'b1;
+      end else begin
+        normal_used_d = normal_used_d + 1'b1;
+      end
+    end
+    if (free_i.valid) begin
+      if (free_i.cls == CLASS_URGENT) begin
+        urgent_used_d = urgent_used_d - 1'b1;
+      end else begin
+        normal_used_d = normal_used_d - 1'b1;
+      end
+    end
+  end
+
+  // address register, refilled when empty or taken
+  always_comb begin
+    ar_valid_d = ar_valid_q;
+    ar_tag_d = ar_tag_q;
+    ar_beat_d = ar_beat_q;
+    ar_beats_d = ar_beats_q;
+    ar_cls_d = ar_cls_q;
+    ar_command_d = ar_command_q;
+    ar_job_d = ar_job_q;
+    if (take) begin
+      ar_valid_d = grant;
+      if (grant) begin
+        ar_tag_d = alloc_o.tag;
+        ar_beat_d = alloc_o.addr;
+        ar_beats_d = alloc_o.beats;
+        ar_cls_d = alloc_o.cls;
+        ar_command_d = alloc_o.command;
+        ar_job_d = alloc_o.job;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      addr_q <= '0;
+      left_q <= '0;
+      dst_q <= '0;
+      cmd_addr_q <= '0;
+      cmd_left_q <= '0;
+      count_q <= '0;
+      normal_used_q <= '0;
+      urgent_used_q <= '0;
+      ar_valid_q <= 1'b0;
+      ar_tag_q <= '0;
+      ar_beat_q <= '0;
+      ar_beats_q <= '0;
+      ar_cls_q <= CLASS_NORMAL;
+      ar_command_q <= 1'b0;
+      ar_job_q <= '0;
+    end else begin
+      active_q <= active_d;
+      addr_q <= addr_d;
+      left_q <= left_d;
+      dst_q <= dst_d;
+      cmd_addr_q <= cmd_addr_d;
+      cmd_left_q <= cmd_left_d;
+      count_q <= count_d;
+      normal_used_q <= normal_used_d;
+      urgent_used_q <= urgent_used_d;
+      ar_valid_q <= ar_valid_d;
+      ar_tag_q <= ar_tag_d;
+      ar_beat_q <= ar_beat_d;
+      ar_beats_q <= ar_beats_d;
+      ar_cls_q <= ar_cls_d;
+      ar_command_q <= ar_command_d;
+      ar_job_q <= ar_job_d;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      cmd_rd_ready_o[c] = cmd_left_q[c] == '0;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_id_o = AXI_ID_W'(ar_tag_q);
+  assign ar_addr_o = {ar_beat_q, BEAT_OFFSET_W'(0)};
+  assign ar_len_o = 8'(ar_beats_q) - 8'd1;
+  assign ar_qos_o = {3'b000, ar_cls_q == CLASS_URGENT};
+  assign ar_fire_o = ar_valid_q && ar_ready_i;
+  assign ar_command_o = ar_command_q;
+  assign ar_job_o = ar_job_q;
+
+  `FB_ASSERT(tag_available, grant |-> free_found_i)
+  `FB_ASSERT(normal_cap, normal_used_q <= NORMAL_CAP)
+  `FB_ASSERT(urgent_cap, urgent_used_q <= URGENT_CAP)
+  `FB_ASSERT(tags_add_up, (32'(normal_used_q) + 32'(urgent_used_q)) <= NUM_TAGS)
+  `FB_ASSERT(
+      free_counted,
+      free_i.valid |-> ((free_i.cls == CLASS_URGENT) ? (urgent_used_q != '0) : (normal_used_q != '0)))
+  `FB_ASSERT(
+      burst_in_block,
+      ar_valid_o |-> ((32'(ar_beat_q[BEAT_INDEX_W-1:0]) + 32'(ar_beats_q)) <= BURST_BEATS) && (ar_beats_q != '0))
+  `FB_ASSERT_STABLE(ar_stable, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o, ar_len_o, ar_qos_o})
+  `FB_ASSERT(cmd_beats_nonzero, cmd_rd_req_i[0].valid |-> cmd_rd_req_i[0].beats != '0)
+  `FB_ASSERT(cmd_urgent_beats_nonzero, cmd_rd_req_i[1].valid |-> cmd_rd_req_i[1].beats != '0)
+
+`ifdef FB_ASSERTIONS_ON
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
+    `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
+    `FB_ASSERT(
+        retire_counted,
+        retire_valid_i && (retire_stream_i == STREAM_W'(s)) |-> (count_q[s] != '0) || purge_o[s])
+  end
+`endif
+
+endmodule

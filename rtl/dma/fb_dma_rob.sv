@@ -1,0 +1,229 @@
+`include "fb_assert.svh"
+
+module fb_dma_rob
+  import fb_pkg::*;
+  import fb_dma_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic               [    AXI_ID_W-1:0] r_id_i,
+    input  logic               [  AXI_DATA_W-1:0] r_data_i,
+    input  logic               [             1:0] r_resp_i,
+    input  logic                                  r_last_i,
+    input  logic                                  r_valid_i,
+    output logic                                  r_ready_o,
+    output logic                                  rx_valid_o,
+    output logic               [       TAG_W-1:0] rx_tag_o,
+    output logic                                  rx_err_o,
+    output logic                                  rx_last_o,
+    input  logic               [BEAT_INDEX_W-1:0] rx_beat_i,
+    input  logic                                  rx_drop_i,
+    input  logic                                  rx_report_i,
+    input  logic               [ BEAT_ADDR_W-1:0] rx_addr_i,
+    input  logic               [       JOB_W-1:0] rx_job_i,
+    input  logic                                  rx_command_i,
+    output fb_dma_err_t                           rd_err_o,
+    output logic                                  rx_active_o,
+    output logic               [       JOB_W-1:0] rx_active_job_o,
+    input  logic               [    NUM_TAGS-1:0] req_i,
+    input  logic               [    NUM_TAGS-1:0] urgent_i,
+    output logic               [    NUM_TAGS-1:0] gnt_o,
+    input  fb_dma_deliver_t                       deliver_i,
+    output logic               [   NUM_DESTS-1:0] room_o,
+    output logic               [  FILL_DESTS-1:0] fill_push_o,
+    output fb_dma_fill_entry_t                    fill_entry_o,
+    input  logic               [  FILL_DESTS-1:0] fill_pop_i,
+    input  logic               [  FILL_DESTS-1:0] fill_flush_i,
+    output fb_cmd_rd_beat_t    [             1:0] cmd_rd_beat_o,
+    input  logic                                  discard_i,
+    input  logic               [       JOB_W-1:0] discard_job_i
+);
+
+  localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(FILL_DEPTH);
+
+  // response register
+  logic r_valid_q;
+  logic [TAG_W-1:0] r_tag_q;
+  logic [AXI_DATA_W-1:0] r_data_q;
+  logic r_err_q;
+  logic r_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_tag_q   <= '0;
+      r_err_q   <= 1'b0;
+      r_last_q  <= 1'b0;
+    end else begin
+      r_valid_q <= r_valid_i;
+      if (r_valid_i) begin
+        r_tag_q  <= TAG_W'(r_id_i);
+        r_err_q  <= r_resp_i[1];
+        r_last_q <= r_last_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) begin
+      r_data_q <= r_data_i;
+    end
+  end
+
+  assign r_ready_o = 1'b1;
+  assign rx_valid_o = r_valid_q;
+  assign rx_tag_o = r_tag_q;
+  assign rx_err_o = r_err_q;
+  assign rx_last_o = r_last_q;
+
+  assign rd_err_o.valid = rx_report_i;
+  assign rd_err_o.job = rx_job_i;
+  assign rd_err_o.kind = DMA_ERR_READ;
+  assign rd_err_o.addr = {rx_addr_i, BEAT_OFFSET_W'(0)};
+
+  assign rx_active_o = r_valid_q && !rx_command_i;
+  assign rx_active_job_o = rx_job_i;
+
+  // delivery choice: urgent heads first, then round robin
+  logic any_urgent;
+  logic [NUM_TAGS-1:0] arb_req;
+  logic [TAG_W-1:0] gnt_tag;
+  logic deliver;
+
+  assign any_urgent = |(req_i & urgent_i);
+  assign arb_req = any_urgent ? (req_i & urgent_i) : req_i;
+  assign deliver = |arb_req;
+
+  fb_rr_arb #(
+      .N(NUM_TAGS)
+  ) u_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (arb_req),
+      .gnt_o (gnt_o),
+      .take_i(deliver)
+  );
+
+  always_comb begin
+    gnt_tag = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (gnt_o[t]) begin
+        gnt_tag = gnt_tag | TAG_W'(t);
+      end
+    end
+  end
+
+  // reorder buffer, one slot per tag and beat
+  logic [AXI_DATA_W-1:0] rob_rdata;
+
+  fb_ram_rob u_rob (
+      .clk_i  (clk_i),
+      .we_i   (r_valid_q && !rx_drop_i),
+      .waddr_i({r_tag_q, rx_beat_i}),
+      .wdata_i(r_data_q),
+      .re_i   (deliver),
+      .raddr_i({gnt_tag, deliver_i.beat}),
+      .rdata_o(rob_rdata)
+  );
+
+  // beat in flight while the buffer reads
+  fb_dma_beat_t beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else begin
+      beat_q.valid <= deliver;
+      if (deliver) begin
+        beat_q.dest <= deliver_i.dest;
+        beat_q.region <= deliver_i.region;
+        beat_q.job <= deliver_i.job;
+        beat_q.last <= deliver_i.last;
+        beat_q.err <= deliver_i.err;
+      end
+    end
+  end
+
+  // fill queue credits
+  logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_q;
+  logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_d;
+
+  always_comb begin
+    for (int d = 0; d < FILL_DESTS; d++) begin
+      credit_d[d] = credit_q[d];
+      if (deliver && (deliver_i.dest == DEST_W'(d))) begin
+        credit_d[d] = credit_d[d] - 1'b1;
+      end
+      if (fill_pop_i[d]) begin
+        credit_d[d] = credit_d[d] + 1'b1;
+      end
+      if (fill_flush_i[d]) begin
+        credit_d[d] = FULL_CREDIT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= {FILL_DESTS{FULL_CREDIT}};
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  always_comb begin
+    room_o = '1;
+    for (int d = 0; d < FILL_DESTS; d++) begin
+      room_o[d] = credit_q[d] != '0;
+    end
+  end
+
+  // a beat of a job being discarded never reaches its fill queue
+  logic beat_killed;
+
+  assign beat_killed = discard_i && (beat_q.dest < DEST_W'(FILL_DESTS)) &&
+      (beat_q.job == discard_job_i);
+
+  always_comb begin
+    for (int d = 0; d < FILL_DESTS; d++) begin
+      fill_push_o[d] = beat_q.valid && !beat_killed && (beat_q.dest == DEST_W'(d));
+    end
+  end
+
+  assign fill_entry_o.job = beat_q.job;
+  assign fill_entry_o.region = beat_q.region;
+  assign fill_entry_o.data = rob_rdata;
+
+  // command beats
+  fb_cmd_rd_beat_t [1:0] cmd_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_beat_q <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        cmd_beat_q[c].valid <= beat_q.valid && (beat_q.dest == DEST_W'(CMD_DEST + c));
+        if (beat_q.valid && (beat_q.dest == DEST_W'(CMD_DEST + c))) begin
+          cmd_beat_q[c].last <= beat_q.last;
+          cmd_beat_q[c].err  <= beat_q.err;
+          cmd_beat_q[c].data <= rob_rdata;
+        end
+      end
+    end
+  end
+
+  assign cmd_rd_beat_o = cmd_beat_q;
+
+  `FB_ASSERT_KNOWN(r_valid_known, r_valid_i)
+  `FB_ASSERT(r_id_in_range, r_valid_i |-> (32'(r_id_i) < NUM_TAGS))
+  `FB_ASSERT(r_data_known, r_valid_i |-> !$isunknown({r_id_i, r_resp_i, r_last_i}))
+  `FB_ASSERT(deliver_has_credit,
+             deliver && (deliver_i.dest < DEST_W'(FILL_DESTS)) |-> room_o[deliver_i.dest])
+
+`ifdef FB_ASSERTIONS_ON
+  for (genvar d = 0; d < FILL_DESTS; d++) begin : gen_credit_check
+    `FB_ASSERT(credit_bounded, credit_q[d] <= FULL_CREDIT)
+  end
+`endif
+
+endmodule
