@@ -1,0 +1,49 @@
++incdir+rtl/include
+rtl/pkg/fb_pkg.sv
+rtl/common/fb_fifo.sv
+rtl/common/fb_skid.sv
+rtl/common/fb_rr_arb.sv
+rtl/common/fb_rst_sync.sv
+rtl/common/fb_compound_add.sv
+rtl/common/fb_fp32_add.sv
+rtl/common/fb_fp32_mul.sv
+rtl/common/fb_fp32_minmax.sv
+rtl/cluster/fb_lb_tile.sv
+rtl/cluster/fb_scanner_port.sv
+rtl/cluster/fb_scanner_fetch.sv
+rtl/cluster/fb_scanner.sv
+rtl/cluster/fb_writer_pack.sv
+rtl/cluster/fb_writer_port.sv
+rtl/cluster/fb_writer.sv
+rtl/cluster/fb_isect.sv
+rtl/cluster/fb_repeat.sv
+rtl/cluster/fb_crd_drop.sv
+rtl/cluster/fb_value_unit_alu.sv
+rtl/cluster/fb_value_unit.sv
+rtl/cluster/fb_reducer.sv
+rtl/cluster/fb_xbar.sv
+rtl/cluster/fb_cluster_cfg_check.sv
+rtl/cluster/fb_cluster_cfg.sv
+rtl/cluster/fb_cluster.sv
+rtl/dma/fb_dma_pkg.sv
+rtl/dma/fb_dma_first.sv
+rtl/dma/fb_dma_rd_req.sv
+rtl/dma/fb_dma_tags.sv
+rtl/dma/fb_dma_rob.sv
+rtl/dma/fb_dma_fill.sv
+rtl/dma/fb_dma_wr_stage.sv
+rtl/dma/fb_dma_wr.sv
+rtl/dma/fb_dma.sv
+rtl/cmd/fb_cmd_pkg.sv
+rtl/cmd/fb_cmd_regs.sv
+rtl/cmd/fb_cmd_ids.sv
+rtl/cmd/fb_cmd_front.sv
+rtl/cmd/fb_cmd_wdog.sv
+rtl/cmd/fb_cmd_jobs.sv
+rtl/cmd/fb_cmd_cpl.sv
+rtl/cmd/fb_cmd_proc.sv
+rtl/asap7/fb_ram_1r1w_regfile.sv
+rtl/asap7/fb_ram_tile.sv
+rtl/asap7/fb_ram_rob.sv
+rtl/asap7/fb_ram_merge.sv
+rtl/top/fb_top.sv
