@@ -70,7 +70,8 @@ module fb_dma_rob
     end
   end
 
-  assign r_ready_o = 1'b1;
+  // the synchronized reset is a flop output, so rready follows it without a glitch and is low in reset
+  assign r_ready_o = rst_ni;
   assign rx_valid_o = r_valid_q;
   assign rx_tag_o = r_tag_q;
   assign rx_err_o = r_err_q;
