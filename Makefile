@@ -61,11 +61,10 @@ $(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	  > $(BUILD)/test/vlt-unit-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-unit-$*.rc; true
 	@dv/tests/judge.sh vlt-unit-$* $(BUILD)/test/vlt-unit-$*.log $(BUILD)/test/vlt-unit-$*.rc > $@
 
-# file lists are rewritten with absolute paths so that runs can start in their own folders
+# file lists with nested lists expanded and absolute paths, so that runs can start in their own folders
 $(BUILD)/test/unit-%.f: FORCE
 	@mkdir -p $(BUILD)/test
-	@sed -e 's#^\(+incdir+\)\([^/]\)#\1$(CURDIR)/\2#' -e 's#^\(-f \)\([^/]\)#\1$(CURDIR)/\2#' \
-	  -e 's#^\([a-z][^ ]*\.\(sv\|v\|c\|svh\)\)$$#$(CURDIR)/\1#' dv/unit/$*/test.f > $@
+	@dv/tests/flatten.sh dv/unit/$*/test.f > $@
 
 $(BUILD)/test/sim-top-%.result: FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*

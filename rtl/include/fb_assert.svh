@@ -9,15 +9,15 @@
 `ifdef FB_ASSERTIONS_ON
 
 `define FB_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: assertion %s failed", `"name`");
 
 `define FB_ASSUME(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name : assume property (@(posedge clk) disable iff (!rst_n) (prop)) \
+  name : assume property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: assumption %s failed", `"name`");
 
 `define FB_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name : cover property (@(posedge clk) disable iff (!rst_n) (prop));
+  name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
 
 `define FB_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
   `FB_ASSERT(name, !$isunknown(sig), clk, rst_n)
