@@ -1,0 +1,712 @@
+module tb_cluster;
+  import fb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned JOB_CYCLES = 20000;
+  localparam int unsigned IN_LINES = 8;
+  localparam int unsigned OUT_LINES = 16;
+  localparam int unsigned OUT_BASE = 64;
+  localparam int unsigned OUT_REGION = 4;
+  localparam int unsigned CAP = OUT_LINES * LINE_WORDS * 2;
+
+  // checks of the shadow copy, info[31:24]
+  localparam int unsigned CHECK_ADDRESS = 1;
+  localparam int unsigned CHECK_REGION_OVERLAP = 3;
+  localparam int unsigned CHECK_INPUT_UNROUTED = 4;
+  localparam int unsigned CHECK_OUTPUT_UNROUTED = 5;
+  localparam int unsigned CHECK_ROUTE = 6;
+  localparam int unsigned CHECK_FILL_LENGTH = 7;
+  localparam int unsigned CHECK_WRITE_REGION = 9;
+  localparam int unsigned CHECK_NOT_BUILT = 10;
+  localparam int unsigned CHECK_ENCODING = 11;
+
+  // input arrays: tile, region
+  typedef enum int unsigned {
+    B_I_SEG,
+    B_I_CRD,
+    B_K_SEG,
+    B_K_CRD,
+    B_K_VAL,
+    C_J_SEG,
+    C_J_CRD,
+    C_K_SEG,
+    C_K_CRD,
+    C_K_VAL,
+    INPUTS
+  } input_e;
+
+  // output arrays
+  typedef enum int unsigned {
+    X_I_SEG,
+    X_I_CRD,
+    X_J_SEG,
+    X_J_CRD,
+    X_VAL,
+    OUTPUTS
+  } output_e;
+
+  function automatic int unsigned input_tile(input_e a);
+    case (a)
+      B_I_SEG, B_I_CRD, B_K_SEG: return 0;
+      B_K_CRD, B_K_VAL: return 1;
+      C_J_SEG, C_J_CRD, C_K_SEG: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int unsigned input_region(input_e a);
+    case (a)
+      B_I_SEG, B_K_CRD, C_J_SEG, C_K_CRD: return 0;
+      B_I_CRD, B_K_VAL, C_J_CRD, C_K_VAL: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  function automatic int unsigned output_tile(output_e a);
+    case (a)
+      X_I_SEG, X_I_CRD: return 0;
+      X_J_SEG: return 1;
+      X_J_CRD: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int unsigned output_region(output_e a);
+    return (a == X_I_CRD) ? OUT_REGION + 1 : OUT_REGION;
+  endfunction
+
+  function automatic logic [CFG_ADDR_W-1:0] cfg_addr(int unsigned unit, int unsigned register);
+    return {CFG_UNIT_W'(unit), CFG_REG_W'(register)};
+  endfunction
+
+  function automatic logic [31:0] loc_word(int unsigned tile, int unsigned region);
+    return 32'(tile) | (32'(region) << 2);
+  endfunction
+
+  // exact bf16 and fp32 values through doubles
+  function automatic real fp32_to_real(logic [31:0] bits);
+    logic [63:0] wide;
+    if (bits[30:0] == '0) return 0.0;
+    wide = {bits[31], 11'(int'(bits[30:23]) - 127 + 1023), bits[22:0], 29'd0};
+    return $bitstoreal(wide);
+  endfunction
+
+  function automatic logic [31:0] real_to_fp32(real value);
+    logic [63:0] wide;
+    if (value == 0.0) return 32'd0;
+    wide = $realtobits(value);
+    return {wide[63], 8'(int'(wide[62:52]) - 1023 + 127), wide[51:29]};
+  endfunction
+
+  // one inner-product example: B (rows x depth) and C transposed (cols x depth)
+  class ip_example;
+    logic [31:0] array[INPUTS][$];
+    int unsigned elem_bits[INPUTS];
+    logic [31:0] expected[OUTPUTS][$];
+
+    function new(int unsigned rows, int unsigned cols, int unsigned depth, int unsigned pct);
+      logic [15:0] table_bf16[12] = '{
+        16'h3F80,
+        16'h4000,
+        16'h4040,
+        16'h3F00,
+        16'h3FC0,
+        16'hBF80,
+        16'hC000,
+        16'h3E80,
+        16'hBF00,
+        16'h4080,
+        16'hC040,
+        16'h3F40
+      };
+      logic [15:0] b[][];
+      logic [15:0] c[][];
+      int unsigned stored_b[$];
+      int unsigned stored_c[$];
+      b = new[rows];
+      c = new[cols];
+      for (int i = 0; i < rows; i++) begin
+        b[i] = new[depth];
+        for (int k = 0; k < depth; k++)
+        b[i][k] = ($urandom_range(99) < pct) ? table_bf16[$urandom_range(11)] : 16'h0;
+      end
+      for (int j = 0; j < cols; j++) begin
+        c[j] = new[depth];
+        for (int k = 0; k < depth; k++)
+        c[j][k] = ($urandom_range(99) < pct) ? table_bf16[$urandom_range(11)] : 16'h0;
+      end
+      // row 1 of B stays stored with an empty fiber, other empty rows are left out
+      for (int i = 0; i < rows; i++) begin
+        automatic int unsigned nnz = 0;
+        for (int k = 0; k < depth; k++) if (b[i][k] != 0) nnz++;
+        if (nnz != 0 || i == 1) stored_b.push_back(i);
+        if (i == 1) for (int k = 0; k < depth; k++) b[i][k] = 16'h0;
+      end
+      for (int j = 0; j < cols; j++) begin
+        automatic int unsigned nnz = 0;
+        for (int k = 0; k < depth; k++) if (c[j][k] != 0) nnz++;
+        if (nnz != 0) stored_c.push_back(j);
+      end
+      for (int a = 0; a < INPUTS; a++) elem_bits[a] = 32;
+      elem_bits[B_K_VAL] = 16;
+      elem_bits[C_K_VAL] = 16;
+
+      // two compressed levels each
+      array[B_I_SEG] = '{0, stored_b.size()};
+      array[B_K_SEG].push_back(0);
+      foreach (stored_b[n]) begin
+        array[B_I_CRD].push_back(stored_b[n]);
+        for (int k = 0; k < depth; k++) begin
+          if (b[stored_b[n]][k] != 0) begin
+            array[B_K_CRD].push_back(k);
+            array[B_K_VAL].push_back(32'(b[stored_b[n]][k]));
+          end
+        end
+        array[B_K_SEG].push_back(array[B_K_CRD].size());
+      end
+      array[C_J_SEG] = '{0, stored_c.size()};
+      array[C_K_SEG].push_back(0);
+      foreach (stored_c[n]) begin
+        array[C_J_CRD].push_back(stored_c[n]);
+        for (int k = 0; k < depth; k++) begin
+          if (c[stored_c[n]][k] != 0) begin
+            array[C_K_CRD].push_back(k);
+            array[C_K_VAL].push_back(32'(c[stored_c[n]][k]));
+          end
+        end
+        array[C_K_SEG].push_back(array[C_K_CRD].size());
+      end
+
+      // product, written as two compressed levels
+      expected[X_I_SEG] = '{0, stored_b.size()};
+      expected[X_J_SEG].push_back(0);
+      foreach (stored_b[n]) begin
+        automatic int unsigned i = stored_b[n];
+        expected[X_I_CRD].push_back(i);
+        foreach (stored_c[m]) begin
+          automatic int unsigned j = stored_c[m];
+          automatic logic hit = 1'b0;
+          automatic real sum = 0.0;
+          for (int k = 0; k < depth; k++) begin
+            if (b[i][k] != 0 && c[j][k] != 0) begin
+              hit = 1'b1;
+              sum += fp32_to_real({b[i][k], 16'h0}) * fp32_to_real({c[j][k], 16'h0});
+            end
+          end
+          if (hit) begin
+            expected[X_J_CRD].push_back(j);
+            expected[X_VAL].push_back(real_to_fp32(sum));
+          end
+        end
+        expected[X_J_SEG].push_back(expected[X_J_CRD].size());
+      end
+    endfunction
+
+    // whole beats of 64-bit words
+    function void words(input_e a, ref logic [WORD_W-1:0] result[$]);
+      automatic int unsigned per_word = WORD_W / elem_bits[a];
+      automatic int unsigned count = (array[a].size() + per_word - 1) / per_word;
+      result.delete();
+      count = (count + LINE_WORDS - 1) / LINE_WORDS * LINE_WORDS;
+      if (count == 0) count = LINE_WORDS;
+      for (int w = 0; w < count; w++) begin
+        automatic logic [WORD_W-1:0] word = '0;
+        for (int e = 0; e < per_word; e++) begin
+          automatic int unsigned n = w * per_word + e;
+          if (n < array[a].size()) begin
+            if (elem_bits[a] == 16) word[16*e+:16] = array[a][n][15:0];
+            else word[32*e+:32] = array[a][n];
+          end
+        end
+        result.push_back(word);
+      end
+    endfunction
+  endclass
+
+  // dut
+  logic                                     clk;
+  logic                                     rst_n;
+  fb_cfg_wr_t                               cfg_wr;
+  logic                                     cfg_clear;
+  logic                                     cfg_start;
+  logic                                     flush;
+  logic              [      JOB_W-1:0]      job;
+  fb_cluster_err_t                          shadow_err;
+  logic                                     sinks_done;
+  fb_cluster_err_t                          err;
+  logic                                     active;
+  fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream;
+  fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream;
+  fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count;
+  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req;
+  logic              [  NUM_TILES-1:0]      fill_gnt;
+  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req;
+  logic              [  NUM_TILES-1:0]      drain_gnt;
+  fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp;
+  logic              [NUM_GATHERS-1:0]      gather_valid;
+  fb_token_t         [NUM_GATHERS-1:0]      gather_token;
+  logic              [NUM_GATHERS-1:0]      gather_ready;
+
+  fb_cluster dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .cfg_wr_i      (cfg_wr),
+    .cfg_clear_i   (cfg_clear),
+    .cfg_start_i   (cfg_start),
+    .flush_i       (flush),
+    .job_i         (job),
+    .shadow_err_o  (shadow_err),
+    .sinks_done_o  (sinks_done),
+    .err_o         (err),
+    .active_o      (active),
+    .rd_stream_o   (rd_stream),
+    .wr_stream_o   (wr_stream),
+    .array_count_o (array_count),
+    .fill_req_i    (fill_req),
+    .fill_gnt_o    (fill_gnt),
+    .drain_req_i   (drain_req),
+    .drain_gnt_o   (drain_gnt),
+    .drain_rsp_o   (drain_rsp),
+    .gather_valid_o(gather_valid),
+    .gather_token_o(gather_token),
+    .gather_ready_i(gather_ready)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // fill and drain ports, a word a grant
+  fb_tile_req_t              fill_queue [NUM_TILES][$];
+  fb_tile_req_t              drain_queue[NUM_TILES][$];
+  logic         [WORD_W-1:0] drained    [NUM_TILES][$];
+  int unsigned               cycle;
+  int unsigned               errors;
+  int unsigned               moved;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      moved <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_cluster: watchdog at cycle %0d", cycle);
+      if (active) moved <= moved + 1;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        if (fill_req[t].valid && fill_gnt[t]) void'(fill_queue[t].pop_front());
+        if (drain_req[t].valid && drain_gnt[t]) void'(drain_queue[t].pop_front());
+        if (drain_rsp[t].valid) begin
+          if (drain_rsp[t].err) $error("tb_cluster: drain response error on tile %0d", t);
+          drained[t].push_back(drain_rsp[t].rdata);
+        end
+      end
+      // the dma drops a flushed job's queued fills
+      if (flush) begin
+        for (int t = 0; t < NUM_TILES; t++) fill_queue[t].delete();
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      fill_req[t]  <= (fill_queue[t].size() != 0) ? fill_queue[t][0] : '0;
+      drain_req[t] <= (drain_queue[t].size() != 0) ? drain_queue[t][0] : '0;
+    end
+  end
+
+`ifdef TB_TRACE
+  always @(posedge clk) begin
+    if (flush || cfg_start) $display("%0d flush %0b start %0b", cycle, flush, cfg_start);
+    for (int d = 0; d < XBAR_DSTS; d++) begin
+      if (dut.dst_valid[d] && dut.dst_ready[d]) begin
+        $display("%0d dst %0d ctl %0d data %h", cycle, d, dut.dst_token[d].ctl,
+                 dut.dst_token[d].data);
+      end
+    end
+  end
+`endif
+
+  // stimulus helpers, all at the falling edge
+  task automatic cfg_write(int unsigned unit, int unsigned register, logic [31:0] data);
+    @(negedge clk);
+    cfg_wr.valid = 1'b1;
+    cfg_wr.addr  = cfg_addr(unit, register);
+    cfg_wr.data  = data;
+    @(negedge clk);
+    cfg_wr = '0;
+  endtask
+
+  task automatic pulse(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  task automatic expect_shadow(string name, logic valid, int unsigned unit, int unsigned code,
+                               int unsigned second, int unsigned first);
+    if (shadow_err.valid !== valid
+        || (valid && (shadow_err.status != STATUS_DESCRIPTOR || shadow_err.unit != CFG_UNIT_W'(unit)
+                      || shadow_err.info != {8'(code), 8'(second), 16'(first)}))) begin
+      $error("tb_cluster: %s: shadow error %0b unit %0d info %h, expected %0b unit %0d info %h",
+             name, shadow_err.valid, shadow_err.unit, shadow_err.info, valid, unit, {
+             8'(code), 8'(second), 16'(first)});
+      errors++;
+    end
+  endtask
+
+  task automatic route(int unsigned dst, int unsigned src);
+    cfg_write(UNIT_XBAR, dst, src);
+  endtask
+
+  task automatic region(int unsigned tile, int unsigned r, int unsigned base, int unsigned lines,
+                        fb_region_kind_e kind);
+    cfg_write(UNIT_TILE + tile, 2 * r, base);
+    cfg_write(UNIT_TILE + tile, 2 * r + 1, (32'(kind) << 16) | lines);
+  endtask
+
+  // the inner-product mapping of one cluster
+  task automatic load_inner_product(ip_example e);
+    logic [WORD_W-1:0] w[$];
+    pulse(cfg_clear);
+
+    // scanners: Bi, Cj, Bk, Ck
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CTRL,
+              1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_SEG, loc_word(input_tile(B_I_SEG), input_region(B_I_SEG)));
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CRD, loc_word(input_tile(B_I_CRD), input_region(B_I_CRD)));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL,
+              1 | (SCAN_COMPRESSED << 1) | (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_SEG, loc_word(input_tile(C_J_SEG), input_region(C_J_SEG)));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CRD, loc_word(input_tile(C_J_CRD), input_region(C_J_CRD)));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_SEG, loc_word(input_tile(B_K_SEG), input_region(B_K_SEG)));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CRD, loc_word(input_tile(B_K_CRD), input_region(B_K_CRD)));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_VAL, loc_word(input_tile(B_K_VAL), input_region(B_K_VAL)));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_SEG, loc_word(input_tile(C_K_SEG), input_region(C_K_SEG)));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, loc_word(input_tile(C_K_CRD), input_region(C_K_CRD)));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, loc_word(input_tile(C_K_VAL), input_region(C_K_VAL)));
+
+    // the rest of the graph
+    cfg_write(UNIT_ISECT, 0, 1 | (1 << 2) | (1 << 3) | (1 << 4));
+    cfg_write(UNIT_REPEAT, 0, 1);
+    cfg_write(UNIT_DROP, 0, 1 | (1 << 1));
+    cfg_write(UNIT_VALUE, 0, 1 | (OP_MUL << 1) | (VT_BF16 << 3) | (VT_BF16 << 5));
+    cfg_write(UNIT_REDUCER, 0, 1 | (OP_ADD << 1));
+
+    // writers: X level i, then X level j with values
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_CRD << 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG, loc_word(output_tile(X_I_SEG), output_region(X_I_SEG)
+              ));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(output_tile(X_I_CRD), output_region(X_I_CRD)
+              ));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG_CAP, CAP);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD_CAP, CAP);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_SEG, loc_word(output_tile(X_J_SEG), output_region(X_J_SEG)
+              ));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CRD, loc_word(output_tile(X_J_CRD), output_region(X_J_CRD)
+              ));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL, loc_word(output_tile(X_VAL), output_region(X_VAL)));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_SEG_CAP, CAP);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CRD_CAP, CAP);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL_CAP, CAP);
+
+    // routes
+    route(DST_WRITER + 0, SRC_SCANNER + 0);
+    route(DST_SCANNER + 1, SRC_SCANNER + 1);
+    route(DST_REPEAT + 0, SRC_SCANNER + 1);
+    route(DST_REPEAT + 1, SRC_SCANNER + 2);
+    route(DST_DROP + 0, SRC_SCANNER + 2);
+    route(DST_SCANNER + 3, SRC_SCANNER + 3);
+    route(DST_SCANNER + 2, SRC_REPEAT + 0);
+    route(DST_ISECT + 0, SRC_SCANNER + 4);
+    route(DST_ISECT + 1, SRC_SCANNER + 5);
+    route(DST_ISECT + 2, SRC_SCANNER + 6);
+    route(DST_ISECT + 3, SRC_SCANNER + 7);
+    route(DST_DROP + 1, SRC_ISECT + 0);
+    route(DST_VALUE + 0, SRC_ISECT + 1);
+    route(DST_VALUE + 1, SRC_ISECT + 2);
+    route(DST_REDUCER + 0, SRC_VALUE + 0);
+    route(DST_WRITER + 3, SRC_REDUCER + 0);
+    route(DST_WRITER + 2, SRC_DROP + 0);
+
+    // regions and streams
+    for (int a = 0; a < INPUTS; a++) begin
+      e.words(input_e'(a), w);
+      region(input_tile(input_e'(a)), input_region(input_e'(a)), IN_LINES * input_region(input_e'(a)
+             ), IN_LINES, REGION_INPUT);
+      cfg_write(UNIT_RDSTREAM, 8 * a + 0, 32'h1000_0000 + 32'h100 * a);
+      cfg_write(UNIT_RDSTREAM, 8 * a + 1, 32'h0000_00AB);
+      cfg_write(UNIT_RDSTREAM, 8 * a + 2, 8 * w.size());
+      cfg_write(UNIT_RDSTREAM, 8 * a + 3, RD_FILL | (input_tile(input_e'(a)) << 2) | (input_region(
+                input_e'(a)) << 4));
+    end
+    for (int a = 0; a < OUTPUTS; a++) begin
+      automatic int unsigned writer = (a == X_I_SEG || a == X_I_CRD) ? 0 : 1;
+      automatic
+      int unsigned
+      kind = (a == X_I_SEG || a == X_J_SEG) ? ARRAY_SEG : (a == X_VAL) ? ARRAY_VAL : ARRAY_CRD;
+      region(output_tile(output_e'(a)), output_region(output_e'(a)),
+             OUT_BASE + OUT_LINES * (output_region(output_e'(a)) - OUT_REGION), OUT_LINES,
+             REGION_OUTPUT);
+      cfg_write(UNIT_WRSTREAM, 4 * a + 0, 32'h2000_0000 + 32'h1000 * a);
+      cfg_write(UNIT_WRSTREAM, 4 * a + 2, 1 | (writer << 1) | (kind << 2) | (output_tile(
+                output_e'(a)) << 4) | (output_region(output_e'(a)) << 6));
+    end
+    cfg_write(UNIT_CLUSTER, 0, 32'b011);
+  endtask
+
+  task automatic queue_fill(ip_example e, logic [JOB_W-1:0] fill_job);
+    logic [WORD_W-1:0] w[$];
+    for (int a = 0; a < INPUTS; a++) begin
+      e.words(input_e'(a), w);
+      foreach (w[n]) begin
+        automatic fb_tile_req_t req = '0;
+        req.valid = 1'b1;
+        req.op = TILE_APPEND;
+        req.region = REGION_W'(input_region(input_e'(a)));
+        req.wdata = w[n];
+        req.job = fill_job;
+        fill_queue[input_tile(input_e'(a))].push_back(req);
+      end
+    end
+  endtask
+
+  task automatic check_tables(ip_example e);
+    logic [WORD_W-1:0] w[$];
+    for (int a = 0; a < INPUTS; a++) begin
+      e.words(input_e'(a), w);
+      if (rd_stream[a].kind != RD_FILL || rd_stream[a].len != 8 * w.size()
+          || rd_stream[a].addr != {16'h00AB, 32'h1000_0000 + 32'h100 * a}
+          || rd_stream[a].dst.tile != 2'(input_tile(
+          input_e'(a)
+        )) || rd_stream[a].dst.region != 3'(input_region(
+          input_e'(a)
+        ))) begin
+        $error("tb_cluster: read stream %0d table wrong", a);
+        errors++;
+      end
+    end
+    for (int a = 0; a < OUTPUTS; a++) begin
+      if (!wr_stream[a].enable || wr_stream[a].src.tile != 2'(output_tile(output_e'(a)))) begin
+        $error("tb_cluster: write stream %0d table wrong", a);
+        errors++;
+      end
+    end
+    for (int a = INPUTS; a < RD_STREAMS; a++) begin
+      if (rd_stream[a] != '0) begin
+        $error("tb_cluster: read stream %0d not idle", a);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic wait_sinks(string name);
+    int unsigned waited = 0;
+    while (!sinks_done) begin
+      @(negedge clk);
+      waited++;
+      if (err.valid) begin
+        $fatal(1, "tb_cluster: %s: stream error status %0d unit %0d info %h", name, err.status,
+               err.unit, err.info);
+      end
+      if (waited > JOB_CYCLES)
+        $fatal(1, "tb_cluster: %s: sinks not done in %0d cycles", name, waited);
+    end
+  endtask
+
+  function automatic fb_array_count_t output_count(output_e a);
+    case (a)
+      X_I_SEG: return array_count[0][ARRAY_SEG];
+      X_I_CRD: return array_count[0][ARRAY_CRD];
+      X_J_SEG: return array_count[1][ARRAY_SEG];
+      X_J_CRD: return array_count[1][ARRAY_CRD];
+      default: return array_count[1][ARRAY_VAL];
+    endcase
+  endfunction
+
+  task automatic drain_and_compare(string name, ip_example e);
+    $display("tb_cluster: %s: X has %0d rows and %0d nonzeros", name, e.expected[X_I_CRD].size(),
+             e.expected[X_J_CRD].size());
+    for (int a = 0; a < OUTPUTS; a++) begin
+      automatic output_e         array = output_e'(a);
+      automatic fb_array_count_t count = output_count(array);
+      automatic int unsigned     t = output_tile(array);
+      automatic int unsigned     want = e.expected[array].size();
+      automatic int unsigned     word_count = (want * 4 + 7) / 8;
+      automatic int unsigned     waited = 0;
+      if (!count.final_count || count.elements != want || count.elem_bytes != 3'd4) begin
+        $error(
+          "tb_cluster: %s: array %s count %0d final %0b bytes %0d, expected %0d final 1 bytes 4",
+          name, array.name(), count.elements, count.final_count, count.elem_bytes, want);
+        errors++;
+      end
+      drained[t].delete();
+      for (int n = 0; n < word_count; n++) begin
+        automatic fb_tile_req_t req = '0;
+        req.valid = 1'b1;
+        req.op = TILE_POP;
+        req.region = REGION_W'(output_region(array));
+        drain_queue[t].push_back(req);
+      end
+      while (drained[t].size() < word_count) begin
+        @(negedge clk);
+        if (++waited > 1000) $fatal(1, "tb_cluster: %s: drain of %s stuck", name, array.name());
+      end
+      for (int n = 0; n < want; n++) begin
+        automatic logic [31:0] got = drained[t][n/2][32*(n%2)+:32];
+        if (got !== e.expected[array][n]) begin
+          $error("tb_cluster: %s: %s[%0d] = %h, expected %h", name, array.name(), n, got,
+                 e.expected[array][n]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  task automatic start_job(logic [JOB_W-1:0] number);
+    @(negedge clk);
+    cfg_start = 1'b1;
+    job = number;
+    @(negedge clk);
+    cfg_start = 1'b0;
+  endtask
+
+  ip_example first;
+  ip_example second;
+  ip_example third;
+
+  initial begin
+    int unsigned moved_before;
+    rst_n = 1'b0;
+    cfg_wr = '0;
+    cfg_clear = 1'b0;
+    cfg_start = 1'b0;
+    flush = 1'b0;
+    job = '0;
+    gather_ready = '1;
+    errors = 0;
+    first = new(5, 4, 12, 40);
+    second = new(7, 6, 16, 60);
+    third = new(6, 5, 14, 35);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    if (sinks_done || err.valid || shadow_err.valid) begin
+      $error("tb_cluster: not idle after reset");
+      errors++;
+    end
+
+    // shadow checks, each seen one cycle after its write
+    pulse(cfg_clear);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1));
+    expect_shadow("unrouted input", 1'b1, UNIT_SCANNER + 2, CHECK_INPUT_UNROUTED, DST_SCANNER + 2,
+                  0);
+    route(DST_SCANNER + 2, SRC_REPEAT + 0);
+    expect_shadow("routed input", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1) | (1 << 7));
+    expect_shadow("unrouted output", 1'b1, UNIT_SCANNER + 2, CHECK_OUTPUT_UNROUTED, SRC_SCANNER + 5,
+                  1);
+    pulse(cfg_clear);
+    expect_shadow("clear", 1'b0, 0, 0, 0, 0);
+    cfg_write(30, 0, 32'h1);
+    expect_shadow("unknown address", 1'b1, 30, CHECK_ADDRESS, 0, (30 << CFG_REG_W));
+    region(1, 0, 0, 8, REGION_INPUT);
+    expect_shadow("address error kept", 1'b1, 30, CHECK_ADDRESS, 0, (30 << CFG_REG_W));
+    pulse(cfg_clear);
+    region(1, 0, 0, 8, REGION_INPUT);
+    region(1, 3, 4, 8, REGION_INPUT);
+    expect_shadow("overlap", 1'b1, UNIT_TILE + 1, CHECK_REGION_OVERLAP, 3, 0);
+    pulse(cfg_clear);
+    region(0, 2, 0, 1, REGION_INPUT);
+    cfg_write(UNIT_RDSTREAM, 8 * 5 + 2, 33);
+    cfg_write(UNIT_RDSTREAM, 8 * 5 + 3, RD_FILL | (0 << 2) | (2 << 4));
+    expect_shadow("fill length", 1'b1, UNIT_RDSTREAM, CHECK_FILL_LENGTH, 0, 5);
+    cfg_write(UNIT_RDSTREAM, 8 * 5 + 2, 32);
+    expect_shadow("fill fits", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRSTREAM, 4 * 2 + 2, 1 | (0 << 4) | (2 << 6));
+    expect_shadow("write stream from an input region", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_REGION, 0,
+                  2);
+    pulse(cfg_clear);
+    cfg_write(UNIT_REDUCER + 1, 0, 1 | (OP_MUL << 1));
+    route(DST_REDUCER + 1, SRC_VALUE + 1);
+    route(DST_GATHER, SRC_REDUCER + 1);
+    expect_shadow("reducer multiply", 1'b1, UNIT_REDUCER + 1, CHECK_ENCODING, 0, 0);
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    expect_shadow("route to a ring lane", 1'b1, UNIT_XBAR, CHECK_ROUTE, SRC_SCANNER + 0,
+                  DST_RING + 2);
+    pulse(cfg_clear);
+    cfg_write(UNIT_MERGE, 0, 1);
+    expect_shadow("merge enabled", 1'b1, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+    cfg_write(UNIT_RING, 3, 1);
+    expect_shadow("ring write", 1'b1, UNIT_RING, CHECK_NOT_BUILT, 0, (UNIT_RING << CFG_REG_W) | 3);
+    pulse(cfg_clear);
+    expect_shadow("clear after ring write", 1'b0, 0, 0, 0, 0);
+
+    // first job, run to the end
+    load_inner_product(first);
+    @(negedge clk);
+    expect_shadow("first job loaded", 1'b0, 0, 0, 0, 0);
+    start_job(1);
+    check_tables(first);
+    queue_fill(first, 1);
+    wait_sinks("first job");
+    drain_and_compare("first job", first);
+    pulse(flush);
+
+    // second job: load the next job behind it, then flush in mid-job and start at once
+    load_inner_product(second);
+    start_job(2);
+    queue_fill(second, 2);
+    load_inner_product(third);
+    expect_shadow("third job loaded", 1'b0, 0, 0, 0, 0);
+    repeat (40) @(negedge clk);
+    moved_before = moved;
+    if (sinks_done) begin
+      $error("tb_cluster: second job finished before its flush");
+      errors++;
+    end
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    cfg_start = 1'b1;
+    job = 3;
+    @(negedge clk);
+    cfg_start = 1'b0;
+    if (err.valid || sinks_done) begin
+      $error("tb_cluster: state left after the flush");
+      errors++;
+    end
+
+    // late fills of the flushed job reach the tiles and must be dropped
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int n = 0; n < LINE_WORDS; n++) begin
+        automatic fb_tile_req_t req = '0;
+        req.valid = 1'b1;
+        req.op = TILE_APPEND;
+        req.region = '0;
+        req.wdata = {WORD_W / 4{16'hDEAD}};
+        req.job = 2;
+        fill_queue[t].push_back(req);
+      end
+    end
+    check_tables(third);
+    queue_fill(third, 3);
+    wait_sinks("third job");
+    drain_and_compare("third job", third);
+    pulse(flush);
+
+    if (moved_before == 0) begin
+      $error("tb_cluster: no crossbar activity seen");
+      errors++;
+    end
+    repeat (4) @(negedge clk);
+    if (errors != 0) $fatal(1, "tb_cluster: %0d errors", errors);
+    $display("PASS tb_cluster");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/cluster/cluster.f
+dv/unit/cluster/tb_cluster.sv

@@ -1,0 +1,22 @@
++incdir+rtl/include
+rtl/pkg/fb_pkg.sv
+-f rtl/common/common.f
+rtl/cluster/fb_lb_tile.sv
+rtl/cluster/fb_scanner_port.sv
+rtl/cluster/fb_scanner_fetch.sv
+rtl/cluster/fb_scanner_mem.sv
+rtl/cluster/fb_scanner_out.sv
+rtl/cluster/fb_scanner.sv
+rtl/cluster/fb_writer_pack.sv
+rtl/cluster/fb_writer_port.sv
+rtl/cluster/fb_writer.sv
+rtl/cluster/fb_isect.sv
+rtl/cluster/fb_repeat.sv
+rtl/cluster/fb_crd_drop.sv
+rtl/cluster/fb_value_unit_alu.sv
+rtl/cluster/fb_value_unit.sv
+rtl/cluster/fb_reducer.sv
+rtl/cluster/fb_xbar.sv
+rtl/cluster/fb_cluster_cfg_check.sv
+rtl/cluster/fb_cluster_cfg.sv
+rtl/cluster/fb_cluster.sv

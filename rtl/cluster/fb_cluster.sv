@@ -1,0 +1,361 @@
+`include "fb_assert.svh"
+
+module fb_cluster
+  import fb_pkg::*;
+(
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  fb_cfg_wr_t                               cfg_wr_i,
+  input  logic                                     cfg_clear_i,
+  input  logic                                     cfg_start_i,
+  input  logic                                     flush_i,
+  input  logic              [      JOB_W-1:0]      job_i,
+  output fb_cluster_err_t                          shadow_err_o,
+  output logic                                     sinks_done_o,
+  output fb_cluster_err_t                          err_o,
+  output logic                                     active_o,
+  output fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream_o,
+  output fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream_o,
+  output fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count_o,
+  input  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req_i,
+  output logic              [  NUM_TILES-1:0]      fill_gnt_o,
+  input  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req_i,
+  output logic              [  NUM_TILES-1:0]      drain_gnt_o,
+  output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
+  output logic              [NUM_GATHERS-1:0]      gather_valid_o,
+  output fb_token_t         [NUM_GATHERS-1:0]      gather_token_o,
+  input  logic              [NUM_GATHERS-1:0]      gather_ready_i
+);
+
+  localparam int unsigned STREAM_UNITS = NUM_SCANNERS + NUM_WRITERS + NUM_ISECTS + NUM_REPEATS
+      + NUM_DROPS + NUM_VALUES + NUM_REDUCERS;
+  localparam int unsigned MERGE_SRCS = SRC_RING - SRC_MERGE;
+  localparam int unsigned RING_SRCS = XBAR_SRCS - SRC_RING;
+  localparam int unsigned UNBUILT_SRCS = MERGE_SRCS + RING_SRCS;
+  localparam int unsigned UNBUILT_DSTS = DST_GATHER - DST_MERGE;
+
+  // configuration
+  fb_scanner_cfg_t [NUM_SCANNERS-1:0]                  scanner_cfg;
+  fb_writer_cfg_t  [ NUM_WRITERS-1:0]                  writer_cfg;
+  fb_isect_cfg_t   [  NUM_ISECTS-1:0]                  isect_cfg;
+  fb_repeat_cfg_t  [ NUM_REPEATS-1:0]                  repeat_cfg;
+  fb_drop_cfg_t                                        drop_cfg;
+  fb_value_cfg_t   [  NUM_VALUES-1:0]                  value_cfg;
+  fb_reducer_cfg_t [NUM_REDUCERS-1:0]                  reducer_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */  // the merge-accumulator is not built yet
+  fb_merge_cfg_t                                       merge_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] xbar_sel;
+  fb_region_cfg_t  [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_cfg;
+  fb_cluster_cfg_t                                     cluster_cfg;
+
+  fb_cluster_cfg u_cfg (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_wr_i     (cfg_wr_i),
+    .clear_i      (cfg_clear_i),
+    .start_i      (cfg_start_i),
+    .flush_i      (flush_i),
+    .shadow_err_o (shadow_err_o),
+    .scanner_cfg_o(scanner_cfg),
+    .writer_cfg_o (writer_cfg),
+    .isect_cfg_o  (isect_cfg),
+    .repeat_cfg_o (repeat_cfg),
+    .drop_cfg_o   (drop_cfg),
+    .value_cfg_o  (value_cfg),
+    .reducer_cfg_o(reducer_cfg),
+    .merge_cfg_o  (merge_cfg),
+    .xbar_sel_o   (xbar_sel),
+    .region_o     (region_cfg),
+    .rd_stream_o  (rd_stream_o),
+    .wr_stream_o  (wr_stream_o),
+    .cluster_cfg_o(cluster_cfg)
+  );
+
+  // crossbar
+  logic      [XBAR_SRCS-1:0] src_valid;
+  fb_token_t [XBAR_SRCS-1:0] src_token;
+  logic      [XBAR_SRCS-1:0] src_ready;
+  logic      [XBAR_DSTS-1:0] dst_valid;
+  fb_token_t [XBAR_DSTS-1:0] dst_token;
+  logic      [XBAR_DSTS-1:0] dst_ready;
+
+  fb_xbar u_xbar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .sel_i      (xbar_sel),
+    .src_valid_i(src_valid),
+    .src_token_i(src_token),
+    .src_ready_o(src_ready),
+    .dst_valid_o(dst_valid),
+    .dst_token_o(dst_token),
+    .dst_ready_i(dst_ready),
+    .active_o   (active_o)
+  );
+
+  // merge-accumulator and ring ports, not built yet
+  assign src_valid[SRC_MERGE+:UNBUILT_SRCS] = '0;
+  assign src_token[SRC_MERGE+:UNBUILT_SRCS] = '0;
+  assign dst_ready[DST_MERGE+:UNBUILT_DSTS] = '0;
+
+  // gather outputs
+  assign gather_valid_o = dst_valid[DST_GATHER+:NUM_GATHERS];
+  assign gather_token_o = dst_token[DST_GATHER+:NUM_GATHERS];
+  assign dst_ready[DST_GATHER+:NUM_GATHERS] = gather_ready_i;
+
+  // tile clients
+  fb_tile_req_t [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_req;
+  logic         [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_gnt;
+  fb_tile_rsp_t [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_rsp;
+  fb_tile_req_t [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_req;
+  logic         [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_gnt;
+  fb_tile_rsp_t [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_rsp;
+  fb_tile_req_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // merge grants and fill responses have no taker
+  logic         [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_gnt;
+  fb_tile_rsp_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int u = 0; u < NUM_SCANNERS; u++) begin
+        tile_req[t][CLIENT_SCANNER0+u] = scanner_req[u][t];
+        scanner_gnt[u][t] = tile_gnt[t][CLIENT_SCANNER0+u];
+        scanner_rsp[u][t] = tile_rsp[t][CLIENT_SCANNER0+u];
+      end
+      for (int w = 0; w < NUM_WRITERS; w++) begin
+        tile_req[t][CLIENT_WRITER0+w] = writer_req[w][t];
+        writer_gnt[w][t] = tile_gnt[t][CLIENT_WRITER0+w];
+        writer_rsp[w][t] = tile_rsp[t][CLIENT_WRITER0+w];
+      end
+      tile_req[t][CLIENT_MERGE] = '0;
+      tile_req[t][CLIENT_FILL] = fill_req_i[t];
+      tile_req[t][CLIENT_DRAIN] = drain_req_i[t];
+      fill_gnt_o[t] = tile_gnt[t][CLIENT_FILL];
+      drain_gnt_o[t] = tile_gnt[t][CLIENT_DRAIN];
+      drain_rsp_o[t] = tile_rsp[t][CLIENT_DRAIN];
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
+    fb_lb_tile u_tile (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .job_i   (job_i),
+      .region_i(region_cfg[t]),
+      .req_i   (tile_req[t]),
+      .gnt_o   (tile_gnt[t]),
+      .rsp_o   (tile_rsp[t])
+    );
+  end
+
+  // unit errors, indexed by configuration unit number
+  fb_unit_err_t [STREAM_UNITS-1:0] unit_err;
+
+  // scanners
+  for (genvar u = 0; u < NUM_SCANNERS; u++) begin : gen_scanner
+    fb_scanner u_scanner (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (scanner_cfg[u]),
+      .in_valid_i (dst_valid[DST_SCANNER+u]),
+      .in_token_i (dst_token[DST_SCANNER+u]),
+      .in_ready_o (dst_ready[DST_SCANNER+u]),
+      .out_valid_o(src_valid[SRC_SCANNER+2*u+:2]),
+      .out_token_o(src_token[SRC_SCANNER+2*u+:2]),
+      .out_ready_i(src_ready[SRC_SCANNER+2*u+:2]),
+      .err_o      (unit_err[UNIT_SCANNER+u]),
+      .tile_req_o (scanner_req[u]),
+      .tile_gnt_i (scanner_gnt[u]),
+      .tile_rsp_i (scanner_rsp[u])
+    );
+  end
+
+  // writers
+  logic [NUM_WRITERS-1:0] writer_done;
+
+  for (genvar w = 0; w < NUM_WRITERS; w++) begin : gen_writer
+    fb_writer u_writer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (flush_i),
+      .cfg_i     (writer_cfg[w]),
+      .in_valid_i(dst_valid[DST_WRITER+2*w+:2]),
+      .in_token_i(dst_token[DST_WRITER+2*w+:2]),
+      .in_ready_o(dst_ready[DST_WRITER+2*w+:2]),
+      .err_o     (unit_err[UNIT_WRITER+w]),
+      .tile_req_o(writer_req[w]),
+      .tile_gnt_i(writer_gnt[w]),
+      .tile_rsp_i(writer_rsp[w]),
+      .count_o   (array_count_o[w]),
+      .done_o    (writer_done[w])
+    );
+  end
+
+  // intersect and union
+  for (genvar u = 0; u < NUM_ISECTS; u++) begin : gen_isect
+    fb_isect u_isect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (isect_cfg[u]),
+      .in_valid_i (dst_valid[DST_ISECT+4*u+:4]),
+      .in_token_i (dst_token[DST_ISECT+4*u+:4]),
+      .in_ready_o (dst_ready[DST_ISECT+4*u+:4]),
+      .out_valid_o(src_valid[SRC_ISECT+3*u+:3]),
+      .out_token_o(src_token[SRC_ISECT+3*u+:3]),
+      .out_ready_i(src_ready[SRC_ISECT+3*u+:3]),
+      .err_o      (unit_err[UNIT_ISECT+u])
+    );
+  end
+
+  // repeaters
+  for (genvar u = 0; u < NUM_REPEATS; u++) begin : gen_repeat
+    fb_repeat u_repeat (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (repeat_cfg[u]),
+      .in_valid_i (dst_valid[DST_REPEAT+2*u+:2]),
+      .in_token_i (dst_token[DST_REPEAT+2*u+:2]),
+      .in_ready_o (dst_ready[DST_REPEAT+2*u+:2]),
+      .out_valid_o(src_valid[SRC_REPEAT+u]),
+      .out_token_o(src_token[SRC_REPEAT+u]),
+      .out_ready_i(src_ready[SRC_REPEAT+u]),
+      .err_o      (unit_err[UNIT_REPEAT+u])
+    );
+  end
+
+  // coordinate dropper
+  fb_crd_drop u_drop (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .cfg_i      (drop_cfg),
+    .in_valid_i (dst_valid[DST_DROP+:2]),
+    .in_token_i (dst_token[DST_DROP+:2]),
+    .in_ready_o (dst_ready[DST_DROP+:2]),
+    .out_valid_o(src_valid[SRC_DROP+:2]),
+    .out_token_o(src_token[SRC_DROP+:2]),
+    .out_ready_i(src_ready[SRC_DROP+:2]),
+    .err_o      (unit_err[UNIT_DROP])
+  );
+
+  // value units
+  for (genvar u = 0; u < NUM_VALUES; u++) begin : gen_value
+    fb_value_unit u_value (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (value_cfg[u]),
+      .in_valid_i (dst_valid[DST_VALUE+2*u+:2]),
+      .in_token_i (dst_token[DST_VALUE+2*u+:2]),
+      .in_ready_o (dst_ready[DST_VALUE+2*u+:2]),
+      .out_valid_o(src_valid[SRC_VALUE+u]),
+      .out_token_o(src_token[SRC_VALUE+u]),
+      .out_ready_i(src_ready[SRC_VALUE+u]),
+      .err_o      (unit_err[UNIT_VALUE+u])
+    );
+  end
+
+  // reducers
+  for (genvar u = 0; u < NUM_REDUCERS; u++) begin : gen_reducer
+    fb_reducer u_reducer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (reducer_cfg[u]),
+      .in_valid_i (dst_valid[DST_REDUCER+u]),
+      .in_token_i (dst_token[DST_REDUCER+u]),
+      .in_ready_o (dst_ready[DST_REDUCER+u]),
+      .out_valid_o(src_valid[SRC_REDUCER+u]),
+      .out_token_o(src_token[SRC_REDUCER+u]),
+      .out_ready_i(src_ready[SRC_REDUCER+u]),
+      .err_o      (unit_err[UNIT_REDUCER+u])
+    );
+  end
+
+  // first stream error of the job
+  fb_cluster_err_t err_d, err_q;
+
+  always_comb begin
+    err_d = err_q;
+    if (!err_q.valid) begin
+      for (int u = STREAM_UNITS - 1; u >= 0; u--) begin
+        if (unit_err[u].valid) begin
+          err_d.valid  = 1'b1;
+          err_d.status = (unit_err[u].code == SERR_OVERFLOW) ? STATUS_OVERFLOW : STATUS_STREAM;
+          err_d.unit   = CFG_UNIT_W'(u);
+          err_d.info   = 32'(unit_err[u].code);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else if (flush_i) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // sinks
+  logic [NUM_GATHERS-1:0] gather_done_q;
+  logic [NUM_GATHERS-1:0] gather_routed;
+  logic [NUM_WRITERS-1:0] writer_sink;
+  logic                   gather_sink;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_done_q <= '0;
+    end else if (flush_i || cfg_start_i) begin
+      gather_done_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        if (gather_valid_o[g] && gather_ready_i[g] && gather_token_o[g].ctl == CTL_DONE) begin
+          gather_done_q[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      gather_routed[g] = xbar_sel[DST_GATHER+g] != XBAR_NONE;
+    end
+    for (int w = 0; w < NUM_WRITERS; w++) begin
+      writer_sink[w] = cluster_cfg.writer_sink[w] && writer_cfg[w].enable;
+    end
+    gather_sink = cluster_cfg.gather_sink && (|gather_routed);
+  end
+
+  // an idle configuration has no sink, so done stays low between jobs
+  assign sinks_done_o = ((|writer_sink) || gather_sink)
+      && ((writer_sink & ~writer_done) == '0)
+      && (!gather_sink || ((gather_routed & ~gather_done_q) == '0));
+
+  // assertions
+`ifdef FB_ASSERTIONS_ON
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  `FB_ASSERT(err_sticky, err_q.valid && !flush_i |=> $stable(err_q))
+  `FB_ASSERT(flush_clears_err, flush_i |=> !err_q.valid)
+  `FB_ASSERT(unbuilt_routes_idle, dst_valid[DST_MERGE+:UNBUILT_DSTS] == '0)
+  for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather_assert
+    `FB_ASSERT(gather_stable,
+               gather_valid_o[g] && !gather_ready_i[g] && !flush_i |=> gather_valid_o[g] && $stable(
+                 gather_token_o[g]
+               ))
+  end
+  `FB_ASSERT_KNOWN(sinks_done_known, sinks_done_o)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,337 @@
+`include "fb_assert.svh"
+
+module fb_cluster_cfg_check
+  import fb_pkg::*;
+(
+  input  fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_i,
+  input  fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_i,
+  input  fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_i,
+  input  fb_repeat_cfg_t    [ NUM_REPEATS-1:0]                  repeat_i,
+  input  fb_drop_cfg_t                                          drop_i,
+  input  fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_i,
+  input  fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_i,
+  input  logic                                                  merge_enable_i,
+  input  logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] sel_i,
+  input  fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_i,
+  input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
+  input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
+  output fb_cluster_err_t                                       err_o
+);
+
+  localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
+  localparam int unsigned LINE_BYTES_LOG2 = 5;
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned CODE_W = 8;
+
+  // check codes, info[31:24]
+  localparam logic [CODE_W-1:0] CHECK_REGION_PAST_TILE = 8'd2;
+  localparam logic [CODE_W-1:0] CHECK_REGION_OVERLAP = 8'd3;
+  localparam logic [CODE_W-1:0] CHECK_INPUT_UNROUTED = 8'd4;
+  localparam logic [CODE_W-1:0] CHECK_OUTPUT_UNROUTED = 8'd5;
+  localparam logic [CODE_W-1:0] CHECK_ROUTE = 8'd6;
+  localparam logic [CODE_W-1:0] CHECK_FILL_LENGTH = 8'd7;
+  localparam logic [CODE_W-1:0] CHECK_FILL_REGION = 8'd8;
+  localparam logic [CODE_W-1:0] CHECK_WRITE_REGION = 8'd9;
+  localparam logic [CODE_W-1:0] CHECK_NOT_BUILT = 8'd10;
+  localparam logic [CODE_W-1:0] CHECK_ENCODING = 8'd11;
+
+  // slot offsets, in priority order
+  localparam int unsigned AT_PAST_TILE = 0;
+  localparam int unsigned AT_OVERLAP = AT_PAST_TILE + NUM_TILES * NUM_REGIONS;
+  localparam int unsigned AT_INPUT = AT_OVERLAP + NUM_TILES * NUM_REGIONS * NUM_REGIONS;
+  localparam int unsigned AT_OUTPUT = AT_INPUT + XBAR_DSTS;
+  localparam int unsigned AT_ROUTE = AT_OUTPUT + XBAR_SRCS;
+  localparam int unsigned AT_FILL_LENGTH = AT_ROUTE + XBAR_DSTS;
+  localparam int unsigned AT_FILL_REGION = AT_FILL_LENGTH + RD_STREAMS;
+  localparam int unsigned AT_WRITE_REGION = AT_FILL_REGION + RD_STREAMS;
+  localparam int unsigned AT_NOT_BUILT = AT_WRITE_REGION + WR_STREAMS;
+  localparam int unsigned AT_ENC_SCANNER = AT_NOT_BUILT + 1;
+  localparam int unsigned AT_ENC_WRITER = AT_ENC_SCANNER + NUM_SCANNERS;
+  localparam int unsigned AT_ENC_REDUCER = AT_ENC_WRITER + NUM_WRITERS;
+  localparam int unsigned AT_ENC_REGION = AT_ENC_REDUCER + NUM_REDUCERS;
+  localparam int unsigned AT_ENC_RD = AT_ENC_REGION + NUM_TILES * NUM_REGIONS;
+  localparam int unsigned AT_ENC_WR = AT_ENC_RD + RD_STREAMS;
+  localparam int unsigned SLOTS_USED = AT_ENC_WR + WR_STREAMS;
+  localparam int unsigned LEVELS = $clog2(SLOTS_USED);
+  localparam int unsigned SLOTS = 1 << LEVELS;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [CFG_UNIT_W-1:0] unit;
+    logic [31:0]           info;
+  } finding_t;
+
+  function automatic finding_t finding(logic fail, logic [CFG_UNIT_W-1:0] unit,
+                                       logic [CODE_W-1:0] code, int unsigned second,
+                                       int unsigned first);
+    finding_t result;
+    result.valid = fail;
+    result.unit  = unit;
+    result.info  = {code, 24'((second << INDEX_W) + first)};
+    return result;
+  endfunction
+
+  // routed sources
+  logic [XBAR_SRCS-1:0] source_routed;
+  logic [XBAR_DSTS-1:0] dst_unrouted;
+
+  always_comb begin
+    source_routed = '0;
+    for (int d = 0; d < XBAR_DSTS; d++) begin
+      dst_unrouted[d] = (sel_i[d] == XBAR_NONE);
+      for (int s = 0; s < XBAR_SRCS; s++) begin
+        if (sel_i[d] == XBAR_SEL_W'(s)) source_routed[s] = 1'b1;
+      end
+    end
+  end
+
+  // used inputs and enabled outputs of the enabled units
+  logic [XBAR_DSTS-1:0]                 input_used;
+  logic [XBAR_DSTS-1:0][CFG_UNIT_W-1:0] input_unit;
+  logic [XBAR_DSTS-1:0][           1:0] input_port;
+  logic [XBAR_SRCS-1:0]                 output_used;
+  logic [XBAR_SRCS-1:0][CFG_UNIT_W-1:0] output_unit;
+  logic [XBAR_SRCS-1:0][           1:0] output_port;
+
+  always_comb begin
+    input_used  = '0;
+    input_unit  = '0;
+    input_port  = '0;
+    output_used = '0;
+    output_unit = '0;
+    output_port = '0;
+
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      input_used[DST_SCANNER+u] = scanner_i[u].enable && scanner_i[u].root != ROOT_ONCE;
+      input_unit[DST_SCANNER+u] = UNIT_SCANNER + CFG_UNIT_W'(u);
+      output_used[SRC_SCANNER+2*u] = scanner_i[u].enable && scanner_i[u].out0_en;
+      output_used[SRC_SCANNER+2*u+1] = scanner_i[u].enable && scanner_i[u].out1_en;
+      for (int k = 0; k < 2; k++) begin
+        output_unit[SRC_SCANNER+2*u+k] = UNIT_SCANNER + CFG_UNIT_W'(u);
+        output_port[SRC_SCANNER+2*u+k] = 2'(k);
+      end
+    end
+
+    for (int u = 0; u < NUM_WRITERS; u++) begin
+      input_used[DST_WRITER+2*u]   = writer_i[u].enable && writer_i[u].mode != WRITE_DENSE;
+      input_used[DST_WRITER+2*u+1] = writer_i[u].enable && writer_i[u].mode != WRITE_CRD;
+      for (int k = 0; k < 2; k++) begin
+        input_unit[DST_WRITER+2*u+k] = UNIT_WRITER + CFG_UNIT_W'(u);
+        input_port[DST_WRITER+2*u+k] = 2'(k);
+      end
+    end
+
+    for (int u = 0; u < NUM_ISECTS; u++) begin
+      for (int k = 0; k < 4; k++) begin
+        input_used[DST_ISECT+4*u+k] = isect_i[u].enable;
+        input_unit[DST_ISECT+4*u+k] = UNIT_ISECT + CFG_UNIT_W'(u);
+        input_port[DST_ISECT+4*u+k] = 2'(k);
+      end
+      output_used[SRC_ISECT+3*u]   = isect_i[u].enable && isect_i[u].crd_en;
+      output_used[SRC_ISECT+3*u+1] = isect_i[u].enable && isect_i[u].ref0_en;
+      output_used[SRC_ISECT+3*u+2] = isect_i[u].enable && isect_i[u].ref1_en;
+      for (int k = 0; k < 3; k++) begin
+        output_unit[SRC_ISECT+3*u+k] = UNIT_ISECT + CFG_UNIT_W'(u);
+        output_port[SRC_ISECT+3*u+k] = 2'(k);
+      end
+    end
+
+    for (int u = 0; u < NUM_REPEATS; u++) begin
+      for (int k = 0; k < 2; k++) begin
+        input_used[DST_REPEAT+2*u+k] = repeat_i[u].enable;
+        input_unit[DST_REPEAT+2*u+k] = UNIT_REPEAT + CFG_UNIT_W'(u);
+        input_port[DST_REPEAT+2*u+k] = 2'(k);
+      end
+      output_used[SRC_REPEAT+u] = repeat_i[u].enable;
+      output_unit[SRC_REPEAT+u] = UNIT_REPEAT + CFG_UNIT_W'(u);
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      input_used[DST_DROP+k]  = drop_i.enable;
+      input_unit[DST_DROP+k]  = UNIT_DROP;
+      input_port[DST_DROP+k]  = 2'(k);
+      output_unit[SRC_DROP+k] = UNIT_DROP;
+      output_port[SRC_DROP+k] = 2'(k);
+    end
+    output_used[SRC_DROP]   = drop_i.enable && drop_i.outer_en;
+    output_used[SRC_DROP+1] = drop_i.enable && drop_i.inner_en;
+
+    for (int u = 0; u < NUM_VALUES; u++) begin
+      for (int k = 0; k < 2; k++) begin
+        input_used[DST_VALUE+2*u+k] = value_i[u].enable;
+        input_unit[DST_VALUE+2*u+k] = UNIT_VALUE + CFG_UNIT_W'(u);
+        input_port[DST_VALUE+2*u+k] = 2'(k);
+      end
+      output_used[SRC_VALUE+u] = value_i[u].enable;
+      output_unit[SRC_VALUE+u] = UNIT_VALUE + CFG_UNIT_W'(u);
+    end
+
+    for (int u = 0; u < NUM_REDUCERS; u++) begin
+      input_used[DST_REDUCER+u]  = reducer_i[u].enable;
+      input_unit[DST_REDUCER+u]  = UNIT_REDUCER + CFG_UNIT_W'(u);
+      output_used[SRC_REDUCER+u] = reducer_i[u].enable;
+      output_unit[SRC_REDUCER+u] = UNIT_REDUCER + CFG_UNIT_W'(u);
+    end
+  end
+
+  // findings in priority order
+  finding_t [SLOTS-1:0] slot;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) slot[i] = '0;
+
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int a = 0; a < NUM_REGIONS; a++) begin
+        automatic
+        logic [LINE_SIZE_W:0]
+        a_end = (LINE_SIZE_W + 1)'(region_i[t][a].base) + (LINE_SIZE_W + 1)'(region_i[t][a].size);
+        automatic logic a_live = region_i[t][a].kind != REGION_OFF;
+        slot[AT_PAST_TILE+t*NUM_REGIONS+a] = finding(
+          a_live && a_end > (LINE_SIZE_W + 1)'(TILE_LINES),
+          UNIT_TILE + CFG_UNIT_W'(t),
+          CHECK_REGION_PAST_TILE,
+          0,
+          a
+        );
+        for (int b = a + 1; b < NUM_REGIONS; b++) begin
+          automatic
+          logic [LINE_SIZE_W:0]
+          b_end = (LINE_SIZE_W + 1)'(region_i[t][b].base) + (LINE_SIZE_W + 1)'(region_i[t][b].size);
+          automatic
+          logic
+          both_live = a_live && region_i[t][b].kind != REGION_OFF
+              && region_i[t][a].size != '0 && region_i[t][b].size != '0;
+          automatic
+          logic
+          meet = ((LINE_SIZE_W+1)'(region_i[t][a].base) < b_end)
+              && ((LINE_SIZE_W+1)'(region_i[t][b].base) < a_end);
+          slot[AT_OVERLAP+(t*NUM_REGIONS+a)*NUM_REGIONS+b] =
+            finding(both_live && meet, UNIT_TILE + CFG_UNIT_W'(t), CHECK_REGION_OVERLAP, b, a);
+        end
+      end
+    end
+
+    for (int d = 0; d < XBAR_DSTS; d++) begin
+      slot[AT_INPUT+d] = finding(
+        input_used[d] && dst_unrouted[d],
+        input_unit[d],
+        CHECK_INPUT_UNROUTED,
+        d,
+        int'(input_port[d])
+      );
+      slot[AT_ROUTE+d] = finding(
+        !dst_unrouted[d] && (sel_i[d] >= XBAR_SEL_W'(SRC_MERGE)
+                               || (d >= DST_MERGE && d < DST_GATHER)),
+        UNIT_XBAR,
+        CHECK_ROUTE,
+        int'(sel_i[d]),
+        d
+      );
+    end
+
+    for (int s = 0; s < XBAR_SRCS; s++) begin
+      slot[AT_OUTPUT+s] = finding(
+        output_used[s] && !source_routed[s],
+        output_unit[s],
+        CHECK_OUTPUT_UNROUTED,
+        s,
+        int'(output_port[s])
+      );
+    end
+
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      automatic fb_array_loc_t dst = rd_stream_i[s].dst;
+      automatic fb_region_kind_e target_kind = region_i[dst.tile][dst.region].kind;
+      automatic
+      logic [31:0]
+      region_bytes = 32'(region_i[dst.tile][dst.region].size) << LINE_BYTES_LOG2;
+      automatic logic filling = rd_stream_i[s].kind == RD_FILL;
+      slot[AT_FILL_LENGTH+s] = finding(filling && rd_stream_i[s].len > region_bytes, UNIT_RDSTREAM,
+                                       CHECK_FILL_LENGTH, 0, s);
+      slot[AT_FILL_REGION+s] =
+        finding(filling && target_kind != REGION_INPUT, UNIT_RDSTREAM, CHECK_FILL_REGION, 0, s);
+      slot[AT_ENC_RD+s] =
+        finding(rd_stream_i[s].kind == fb_rd_kind_e'(2'd3), UNIT_RDSTREAM, CHECK_ENCODING, 0, s);
+    end
+
+    for (int s = 0; s < WR_STREAMS; s++) begin
+      automatic fb_array_loc_t   src = wr_stream_i[s].src;
+      automatic fb_region_kind_e source_kind = region_i[src.tile][src.region].kind;
+      slot[AT_WRITE_REGION+s] = finding(
+        wr_stream_i[s].enable && source_kind != REGION_OUTPUT,
+        UNIT_WRSTREAM,
+        CHECK_WRITE_REGION,
+        0,
+        s
+      );
+      slot[AT_ENC_WR+s] = finding(
+        wr_stream_i[s].enable && wr_stream_i[s].array == fb_array_e'(2'd3),
+        UNIT_WRSTREAM,
+        CHECK_ENCODING,
+        0,
+        s
+      );
+    end
+
+    slot[AT_NOT_BUILT] = finding(merge_enable_i, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      slot[AT_ENC_SCANNER+u] = finding(
+        scanner_i[u].enable && (scanner_i[u].mode > SCAN_GATHER || scanner_i[u].root > ROOT_PER_TOKEN),
+        UNIT_SCANNER + CFG_UNIT_W'(u),
+        CHECK_ENCODING,
+        0,
+        0
+      );
+    end
+    for (int u = 0; u < NUM_WRITERS; u++) begin
+      slot[AT_ENC_WRITER+u] = finding(
+        writer_i[u].enable && writer_i[u].mode > WRITE_DENSE,
+        UNIT_WRITER + CFG_UNIT_W'(u),
+        CHECK_ENCODING,
+        0,
+        0
+      );
+    end
+    for (int u = 0; u < NUM_REDUCERS; u++) begin
+      slot[AT_ENC_REDUCER+u] = finding(
+        reducer_i[u].enable && reducer_i[u].op == OP_MUL,
+        UNIT_REDUCER + CFG_UNIT_W'(u),
+        CHECK_ENCODING,
+        0,
+        0
+      );
+    end
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        slot[AT_ENC_REGION+t*NUM_REGIONS+r] = finding(
+          region_i[t][r].kind > REGION_SPILL, UNIT_TILE + CFG_UNIT_W'(t), CHECK_ENCODING, 0, r);
+      end
+    end
+  end
+
+  // first finding, balanced tree
+  finding_t [LEVELS:0][SLOTS-1:0] tree;
+
+  always_comb begin
+    for (int l = 0; l <= LEVELS; l++) begin
+      for (int i = 0; i < SLOTS; i++) tree[l][i] = '0;
+    end
+    tree[0] = slot;
+    for (int l = 0; l < LEVELS; l++) begin
+      for (int i = 0; i < (SLOTS >> (l + 1)); i++) begin
+        tree[l+1][i] = tree[l][2*i].valid ? tree[l][2*i] : tree[l][2*i+1];
+      end
+    end
+  end
+
+  `FB_ASSERT_INIT(slots_fit, SLOTS_USED <= SLOTS)
+
+  always_comb begin
+    err_o.valid  = tree[LEVELS][0].valid;
+    err_o.status = tree[LEVELS][0].valid ? STATUS_DESCRIPTOR : STATUS_OK;
+    err_o.unit   = tree[LEVELS][0].unit;
+    err_o.info   = tree[LEVELS][0].info;
+  end
+
+endmodule
