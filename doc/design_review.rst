@@ -1,0 +1,170 @@
+==========================
+Finback-SpTA design review
+==========================
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets recomputed. Each fault below was
+shown with a failing case and fixed in the architecture before the RTL was
+written. A second review of the updated plan found the cases R2-1 to R2-5.
+The specification carries the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - With merged stops, an entirely zero operand and a single empty fiber
+       give the same stream (``S2 D``), so a reducer or writer cannot count
+       fibers and writes values without coordinates.
+     - high
+     - Stops are never merged. Every fiber ends with its own S0 and every
+       enclosing fiber with its own stop.
+     - top-level ``empty_fibers`` and ``zero``
+   * - DR2
+     - With merged stops, the dropper removes a fiber whose stop is S1 and
+       loses the level-1 stop (``4 6 S0 D`` instead of ``4 6 S1 D``).
+     - high
+     - Follows from DR1: the dropper removes only the bare S0 of a dropped
+       fiber, and higher stops pass.
+     - primitive unit test (dropper, S1 kept)
+   * - DR3
+     - An aborted job followed at once by a new job on the same cluster: the
+       old job's queued fill beats and late read responses land in the new
+       job's regions, and a half-staged write burst mixes both jobs.
+     - high
+     - Tags, fill-queue entries and staged bursts carry a job number. The
+       flush cycle discards the job's tags, queued fills and unissued
+       bursts, and fill writes check the job number.
+     - cluster unit test (flush, then start at once), top-level ``wdog`` and
+       ``axi_err``
+   * - DR4
+     - The shadow configuration keeps an earlier job's routes and streams, so
+       stale streams refill the new job's regions and a stale route forks an
+       output to an idle unit. A rejected load leaves partial writes.
+     - high
+     - Every load first resets the shadow copy to the idle image. A failed
+       load is never made active. Enabled units with unrouted ports are
+       rejected.
+     - cluster unit test (shadow checks), top-level ``desc_err``
+   * - DR5
+     - An input array that ends inside a beat is filled past its region into
+       the next, or its fill pointer stops inside a line and a reader waits
+       for ever.
+     - high
+     - Region bases and sizes are whole lines, fills move whole beats, and
+       line reads stay inside the region.
+     - top-level ``region_edge``
+   * - DR6
+     - The completion tail and interrupt move when the record is issued, so
+       software reads a stale record, a record error arrives after software
+       took the record, and the summary can land after the record.
+     - high
+     - Summary, its response, record, its response, then tail and interrupt.
+       A record error is fatal and the tail stays. A summary error is
+       reported in the record.
+     - command processor unit test, top-level ``axi_err``
+   * - DR7
+     - One command sequence serves both rings, so an urgent doorbell waits
+       behind a normal descriptor load of hundreds of cycles, against a
+       40-cycle target.
+     - high
+     - A front end per class. The urgent entry read goes straight to the
+       urgent DMA queue, and the path is budgeted stage by stage.
+     - top-level ``urgent``
+   * - DR8
+     - A scanner sharing its tile with a second reader reaches about 0.8
+       coordinates a cycle with random references, and value fibers fall to
+       between 0.5 and 0.64.
+     - high
+     - Every array of a scanner can sit in any tile of its cluster, reads run
+       ahead of the consumer, the next segment pair is fetched during the
+       current fiber, and the measured placements are fixed.
+     - scanner unit test (rate at both placements)
+   * - DR9
+     - A completion ring shared by both classes holds the urgent cluster
+       while software drains normal records, so urgent latency depends on
+       normal traffic.
+     - medium
+     - Clusters are freed at job end. Each class has a pending-completion
+       buffer of two, and urgent records go first.
+     - top-level ``cq_full``
+   * - DR10
+     - One stream into a busy tile takes every normal tag, leaving the other
+       streams one tag per tag freed. Full width also needs four tiles
+       filling.
+     - medium
+     - A stream holds at most 16 tags. The four-tile condition is stated with
+       the bandwidth figure.
+     - DMA unit test (stream tag cap, bandwidth)
+   * - DR11
+     - An operand must fit one 32 KB region, so SpMM with 512 BF16 columns
+       is limited to K of 32, and partial outputs of split jobs cannot be
+       summed.
+     - medium
+     - Gather streams read dense rows from memory into a circular region as
+       references arrive (lands later).
+     - not yet tested
+   * - DR12
+     - A single-path FP32 adder misses the two-stage timing budget by about
+       0.25 ns.
+     - medium
+     - Dual-path adder (near and far) with a compound adder and
+       leading-zero anticipation, cut after alignment, shared by all FP32
+       users.
+     - FP32 unit test, synthesis of the FP32 cells
+   * - R2-1
+     - A job that ends normally still has reads in flight (a 32 KB fill into
+       one tile behind an all-zero operand). Its clusters are freed, the
+       next job starts, and the old tags, fill pointers and lines feed it
+       stale words. A late error response hits a job already reported good.
+     - high
+     - Every job end, normal or not, flushes the clusters and discards the
+       job's DMA reads in the same cycle. The record waits until those reads
+       have drained, and an error response to a discarded read is dropped.
+     - top-level ``fill_in_flight``
+   * - R2-2
+     - A job asking for more clusters than its class owns (an urgent job of
+       two clusters after reset) waits for ever and blocks every later job of
+       its ring.
+     - high
+     - A cluster count of zero or above the longest run the class owns is
+       rejected with STATUS_DESCRIPTOR, and the ring goes on. A waiting job
+       is checked again when URGENT_CLUSTERS changes.
+     - top-level ``desc_err``, command processor unit test
+   * - R2-3
+     - A second urgent doorbell arrives while the first urgent job's fills
+       hold all eight urgent tags under 400 cycles of latency, so the entry
+       read waits about 300 cycles.
+     - high
+     - One urgent tag is kept for urgent command reads, and these go ahead of
+       all other urgent requests.
+     - top-level ``urgent``, DMA unit test
+   * - R2-4
+     - A finished job whose end is held by a full completion ring moves
+       nothing, and the watchdog times it out although its result is
+       complete.
+     - medium
+     - The watchdog of a job stops once its sinks are done and its writes
+       are done.
+     - top-level ``cq_full``, command processor unit test
+   * - R2-5
+     - Flushing subnormals turns the exact BF16 product 2^-70 x 2^-70 into
+       0 and 1.5 x 2^-126 - 2^-126 into 0, breaking the exact-product and
+       error-bound requirements, while a flushing reference model hides it.
+     - high
+     - FP32 subnormals are supported in every cell and in the reference
+       model (gradual underflow, round to nearest even), with the extra
+       shifts inside the two-stage timing budget.
+     - FP32 unit test
+
+The reviews found these parts sound: the crossbar port counts against the
+unit counts, the fit of the promised kernel mappings, the reorder buffer
+size against 400 cycles of latency, the dense-mode merge buffer, the ring hop
+arithmetic, and the absence of any reconvergent fork in the mappings whose
+buffering grows with the data.

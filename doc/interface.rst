@@ -1,0 +1,1410 @@
+==========================
+Finback-SpTA interface
+==========================
+
+Finback-SpTA is a sparse tensor algebra engine with four clusters of
+fibertree stream primitives. Software places jobs in two submission rings in
+memory (urgent and normal), rings a doorbell through the AXI4-Lite slave, and
+collects one completion record per job from a completion ring. The engine
+reads descriptors, tensors and dense operands through its AXI4 master and
+writes results and records through the same port. Everything software and
+the memory system see is given here, and the units behind the ports are
+described in *Finback-SpTA architecture*.
+
+Ports
+=====
+
+The top level is ``fb_top``. It has one clock and one reset. In the text
+below, AXI signals are named by their channel and function (``ARVALID``,
+``RREADY``) where the port is clear from the context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 533 MHz in the reference flow (1.876 ns)
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s_axil_awaddr_i``
+     - in
+     - 16
+     - Register write address
+   * - ``s_axil_awprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axil_wdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb_i``
+     - in
+     - 4
+     - Ignored, every write writes the whole register
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_araddr_i``
+     - in
+     - 16
+     - Register read address
+   * - ``s_axil_arprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_rdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp_o``
+     - out
+     - 2
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``m_axi_awid_o``
+     - out
+     - 6
+     - Write class (0 normal, 1 urgent)
+   * - ``m_axi_awaddr_o``
+     - out
+     - 48
+     - Write burst address
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - Beats minus one, at most 7
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always INCR (1)
+   * - ``m_axi_awlock_o``, ``m_axi_awcache_o``, ``m_axi_awprot_o``
+     - out
+     - 1, 4, 3
+     - Always 0
+   * - ``m_axi_awqos_o``
+     - out
+     - 4
+     - 1 for the urgent class, 0 for the normal class
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 256
+     - Write data
+   * - ``m_axi_wstrb_o``
+     - out
+     - 32
+     - Byte strobes
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_bid_i``, ``m_axi_bresp_i``
+     - in
+     - 6, 2
+     - Write response
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_arid_o``
+     - out
+     - 6
+     - Read tag (0 to 63)
+   * - ``m_axi_araddr_o``, ``m_axi_arlen_o``, ``m_axi_arsize_o``,
+       ``m_axi_arburst_o``
+     - out
+     - 48, 8, 3, 2
+     - As for the write address channel
+   * - ``m_axi_arlock_o``, ``m_axi_arcache_o``, ``m_axi_arprot_o``,
+       ``m_axi_arqos_o``
+     - out
+     - 1, 4, 3, 4
+     - As for the write address channel
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_rid_i``, ``m_axi_rdata_i``, ``m_axi_rresp_i``, ``m_axi_rlast_i``
+     - in
+     - 6, 256, 2, 1
+     - Read data
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, driven from a flop
+
+Clock and reset
+===============
+
+The block has a single clock domain, so a reset always resets the whole
+block. ``rst_ni`` is applied asynchronously and released through a two-flop
+synchronizer. While ``rst_ni`` is low, and until the synchronized reset is
+released, every ready and valid output is low (``s_axil_awready_o``,
+``s_axil_wready_o``, ``s_axil_bvalid_o``, ``s_axil_arready_o``,
+``s_axil_rvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
+``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``) and ``irq_o`` is
+low. The synchronized release takes effect
+at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In the cycle
+after that edge the AXI4-Lite slave accepts a read address, a write address
+and write data, and ``m_axi_rready_o`` and ``m_axi_bready_o`` are high.
+
+A reset in mid-traffic abandons all jobs, queued requests and transactions in
+flight. Registers return to their reset values, and no record is written for
+an abandoned job. The AXI interconnect on both ports must be reset together
+with the block, because responses to transactions issued before the reset must
+not arrive after it. Memory contents, including the rings, are untouched.
+
+AXI4-Lite slave
+===============
+
+The slave serves one read and one write at a time. A write takes effect at
+the clock edge at which the later of its address and data is accepted (they
+may come in either order or together), and its response is valid from that
+edge. Read data is valid from the second edge after the read address
+handshake. The next write or read is accepted after the response handshake.
+Address bits [1:0] and ``s_axil_wstrb_i`` are ignored. Registers have no read
+side effects.
+
+An address that is not in the register map returns SLVERR. A write to it
+changes nothing, and a read returns 0. A write to a read-only register is
+ignored and returns OKAY.
+
+AXI4 master
+===========
+
+All bursts use 32-byte beats (``AxSIZE`` = 5), ``INCR`` bursts of one to eight
+beats, and never crosses a 256-byte boundary. Burst addresses are multiples of
+32. ``AxLOCK``, ``AxCACHE`` and ``AxPROT`` are 0. ``AxQOS`` is 1 for a request
+of the urgent class and 0 for the normal class.
+
+Reads
+-----
+
+``ARID`` is the tag of the burst. The read engine owns 64 tags, so at most 64
+reads are in flight. Eight tags belong to the urgent class and 56 to the
+normal class, and one of the urgent tags is kept for urgent command reads
+(ring entries and descriptors). Which tag numbers serve which class is not
+fixed. A data stream holds at most 16 tags at a time. ``RREADY`` is high in
+every cycle after reset, because each tag has room reserved in the reorder
+buffer. Responses may arrive in any order across IDs.
+
+Writes
+------
+
+``AWID`` is the class (0 normal, 1 urgent), so the responses of one class
+arrive in order. A burst is staged whole before its address is issued, and
+at most two bursts have W beats outstanding at a time, so an urgent burst
+waits behind at most 16 normal W beats. W beats follow the order of the
+addresses. A burst's first W beat may be sent before, with or after its
+address. ``BREADY`` is high after reset, except that it may fall after an
+error response until that error has been passed on to its job.
+
+All beats of a data write have all strobes set, except the last beat of an
+array, whose strobes cover exactly the array's remaining bytes (elements times
+element size, counted from the array's start). A summary beat and a record
+beat have all strobes set.
+
+Responses
+---------
+
+``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error. EXOKAY is treated as
+OKAY. The effect depends on the transaction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Transaction with an error response
+     - Effect
+   * - Ring entry or descriptor read
+     - The job ends with STATUS_FETCH
+   * - Data read of a running job
+     - The job ends with STATUS_READ
+   * - Data read of a job that has already ended
+     - Dropped
+   * - Data write
+     - The job ends with STATUS_WRITE
+   * - Summary write
+     - Reported in the job's record as STATUS_WRITE, unless the job already
+       carries another error
+   * - Completion record write
+     - Fatal error
+
+Priority
+--------
+
+When both classes have an address ready in the same cycle, the urgent one is
+issued, on AR and on AW alike. Within a class, command reads and writes (ring
+entries, descriptors, summaries and records) go ahead of data reads and
+writes, and data streams of one class share the channel round robin. An
+address already presented with ``AxVALID`` stays on the channel until
+``AxREADY``, as AXI requires, so an urgent address can wait behind one normal
+address.
+
+Registers
+=========
+
+Registers are 32 bits wide at byte offsets on the AXI4-Lite slave. Bits not
+listed read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0xFB5A0001
+     - Block identifier
+   * - 0x004
+     - CAPABILITY
+     - RO
+     - 0x00004044
+     - Sizes of this build
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0x00000000
+     - Ring fetch enable
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x00000000
+     - Fatal error and busy flags
+   * - 0x010
+     - INT_STATUS
+     - W1C
+     - 0x00000000
+     - Interrupt causes
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 0x00000000
+     - Interrupt mask
+   * - 0x018
+     - URGENT_CLUSTERS
+     - RW
+     - 0x00000008
+     - Clusters owned by the urgent class
+   * - 0x01C
+     - WDOG_LIMIT
+     - RW
+     - 0x000F4240
+     - Watchdog limit in cycles (1,000,000)
+   * - 0x020
+     - FATAL_ADDR_LO
+     - RO
+     - 0x00000000
+     - Address of the failed record write, bits [31:0]
+   * - 0x024
+     - FATAL_ADDR_HI
+     - RO
+     - 0x00000000
+     - Address of the failed record write, bits [47:32] in [15:0]
+   * - 0x028
+     - CYCLES
+     - RO
+     - 0x00000000
+     - Free-running cycle counter, wraps
+   * - 0x040
+     - NQ_BASE_LO
+     - RW
+     - 0x00000000
+     - Normal ring base, bits [31:5] (bits [4:0] read as 0)
+   * - 0x044
+     - NQ_BASE_HI
+     - RW
+     - 0x00000000
+     - Normal ring base, bits [47:32] in [15:0]
+   * - 0x048
+     - NQ_SIZE
+     - RW
+     - 0x00000000
+     - Normal ring size
+   * - 0x04C
+     - NQ_HEAD
+     - RO
+     - 0x00000000
+     - Next normal entry the block reads
+   * - 0x050
+     - NQ_TAIL
+     - RW
+     - 0x00000000
+     - Normal doorbell
+   * - 0x060 to 0x070
+     - UQ_BASE_LO, UQ_BASE_HI, UQ_SIZE, UQ_HEAD, UQ_TAIL
+     - as NQ
+     - 0x00000000
+     - Urgent ring, same layout as the normal ring
+   * - 0x080
+     - CQ_BASE_LO
+     - RW
+     - 0x00000000
+     - Completion ring base, bits [31:5] (bits [4:0] read as 0)
+   * - 0x084
+     - CQ_BASE_HI
+     - RW
+     - 0x00000000
+     - Completion ring base, bits [47:32] in [15:0]
+   * - 0x088
+     - CQ_SIZE
+     - RW
+     - 0x00000000
+     - Completion ring size
+   * - 0x08C
+     - CQ_HEAD
+     - RW
+     - 0x00000000
+     - Software's consumer index
+   * - 0x090
+     - CQ_TAIL
+     - RO
+     - 0x00000000
+     - Next record slot the block writes
+   * - 0x0C0 + 4c
+     - CLUSTER_STATUS[c]
+     - RO
+     - 0x00000000
+     - State of cluster c (0 to 3)
+
+Every other offset is unmapped.
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Field
+   * - CAPABILITY
+     - [3:0]
+     - Number of clusters (4)
+   * -
+     - [7:4]
+     - Tiles per cluster (4)
+   * -
+     - [15:8]
+     - Read tags (64)
+   * - CONTROL
+     - [0]
+     - ``enable``: ring entries are fetched only while set
+   * - STATUS
+     - [0]
+     - ``fatal``: a record write failed, held until reset
+   * -
+     - [1]
+     - ``normal_busy``: the normal ring holds unread entries, or a normal
+       job is between its entry read and the publication of its record
+   * -
+     - [2]
+     - ``urgent_busy``: the same for the urgent class
+   * - INT_STATUS, INT_ENABLE
+     - [0]
+     - ``normal_done``: a normal record was published
+   * -
+     - [1]
+     - ``urgent_done``: an urgent record was published
+   * -
+     - [2]
+     - ``job_error``: a record with a status other than STATUS_OK was
+       published
+   * -
+     - [3]
+     - ``fatal``: a record write failed
+   * - URGENT_CLUSTERS
+     - [3:0]
+     - Bit c set: cluster c runs only urgent jobs. Bit c clear: cluster c
+       runs only normal jobs
+   * - WDOG_LIMIT
+     - [31:0]
+     - Idle cycles after which a running job ends with STATUS_TIMEOUT. 0
+       disables the watchdog
+   * - NQ_SIZE, UQ_SIZE, CQ_SIZE
+     - [4:0]
+     - log2 of the number of entries. A value above 16 is stored as 16. A
+       write clears the ring's HEAD and TAIL
+   * - NQ_HEAD, UQ_HEAD
+     - [15:0]
+     - Index of the next entry the block reads
+   * - NQ_TAIL, UQ_TAIL
+     - [15:0]
+     - Index one past the last entry software has written
+   * - CQ_HEAD
+     - [15:0]
+     - Index of the next record software will read
+   * - CQ_TAIL
+     - [15:0]
+     - Index of the slot the next record goes to
+   * - CLUSTER_STATUS[c]
+     - [0]
+     - ``busy``: a job is running on the cluster
+   * -
+     - [1]
+     - ``urgent``: the running job is of the urgent class
+   * -
+     - [7:4]
+     - ``job``: number of the running job
+
+Ring indices count entries and are held modulo the ring size. Bits of HEAD,
+TAIL and the written index above log2 of the size read as 0. ``irq_o`` is
+``|(INT_STATUS & INT_ENABLE)`` registered, so it follows a change of either
+register by one cycle. CLUSTER_STATUS fields other than ``busy`` read as 0
+while ``busy`` is clear.
+
+Rings
+=====
+
+A submission ring is an array of 2^SIZE entries of 32 bytes at its base
+address. It is empty when HEAD equals TAIL and holds at most 2^SIZE - 1
+entries. Software writes entries at TAIL and then writes the new TAIL (the
+doorbell). While CONTROL.enable is set the block reads the entry at HEAD
+whenever HEAD differs from TAIL, and advances HEAD once the entry's data has
+arrived, so software may reuse a slot as soon as HEAD has passed it. Software
+must not move TAIL past HEAD. Clearing CONTROL.enable stops further entry
+reads. Entries already read go on to completion.
+
+The completion ring is an array of 2^CQ_SIZE records of 32 bytes. The block
+writes the record of a job at CQ base + 32 x CQ_TAIL, waits for its write
+response, and then advances CQ_TAIL and sets the interrupt status bits in the
+same cycle. The ring is full when (CQ_TAIL + 1) mod 2^CQ_SIZE equals CQ_HEAD,
+and no record is written while it is full. Software reads records from
+CQ_HEAD onward and writes CQ_HEAD to release them.
+
+Writes to BASE_LO, BASE_HI and SIZE of any ring are ignored while
+CONTROL.enable is set. With enable clear they take effect at once, also for a
+job that is still in the block, so software clears enable and waits until
+STATUS shows both classes idle before it moves a ring.
+
+Memory layouts
+==============
+
+All layouts are little endian. Word n of a structure occupies bytes 4n to
+4n + 3, and each structure starts on a 32-byte boundary.
+
+Ring entry
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Field
+     - Description
+   * - 0
+     - ``desc_addr_lo``
+     - Descriptor address, bits [31:0]. Bits [4:0] are ignored
+   * - 1
+     - ``desc_addr_hi``
+     - Descriptor address, bits [47:32] in [15:0]
+   * - 2
+     - ``desc_len``
+     - Descriptor length in bytes
+   * - 3
+     - ``tag``
+     - Copied to the record
+   * - 4
+     - ``user``
+     - Not used by the block
+   * - 5 to 7
+     -
+     - Zero
+
+Descriptor
+----------
+
+A descriptor is a 32-byte header followed by ``entries`` configuration
+entries of 8 bytes each, so ``desc_len`` must be 32 + 8 x ``entries``.
+
+.. list-table:: Descriptor header
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - [2:0]
+     - ``clusters``
+     - Number of clusters the job uses, 1 to 4
+   * -
+     - [9:3]
+     -
+     - Zero
+   * -
+     - [11:10]
+     - ``vtype``
+     - Value type of the job (BF16 0, INT16 1, FP32 2, INT32 3), for
+       software only. Each unit takes its types from its own registers
+   * -
+     - [15:12]
+     - ``flags``
+     - Zero, ignored
+   * -
+     - [31:16]
+     - ``magic``
+     - 0xFB5A
+   * - 1
+     - [31:0]
+     - ``entries``
+     - Number of configuration entries, at most 4096
+   * - 2
+     - [31:0]
+     - ``summary_addr_lo``
+     - Summary address, bits [31:0]. Bits [4:0] are ignored
+   * - 3
+     - [15:0]
+     - ``summary_addr_hi``
+     - Summary address, bits [47:32]
+   * - 4 to 7
+     -
+     -
+     - Zero
+
+.. list-table:: Descriptor entry
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - [15:0]
+     - ``addr``
+     - Configuration address {unit[5:0], register[9:0]}
+   * -
+     - [29:16]
+     -
+     - Zero
+   * -
+     - [31:30]
+     - ``cluster``
+     - Logical cluster, below ``clusters``
+   * - 1
+     - [31:0]
+     - ``data``
+     - Register value
+
+Entries are applied in descriptor order, so a later write to the same
+register wins.
+
+Summary
+-------
+
+The summary holds one 32-byte beat per logical cluster c, at summary address
++ 32c. Word 3w + a holds the element count of array a of writer w.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Element count
+   * - 0, 1, 2
+     - Writer 0: segment, coordinate and value arrays
+   * - 3, 4, 5
+     - Writer 1: segment, coordinate and value arrays
+   * - 6, 7
+     - Zero
+
+The counts of a disabled writer are zero. A summary is written for each job
+that started, whatever its status, and its counts are exact only for
+STATUS_OK.
+
+Completion record
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - [31:0]
+     - ``tag``
+     - From the ring entry. Zero when the ring entry could not be read
+   * - 1
+     - [3:0]
+     - ``status``
+     - Job status code
+   * -
+     - [8]
+     - ``cls``
+     - Class (0 normal, 1 urgent)
+   * -
+     - [15:12]
+     - ``job``
+     - Job number. Zero for a job that never started
+   * -
+     - [31:16]
+     - ``err_unit``
+     - Unit that reported the error: [5:0] configuration unit id, [9:8]
+       logical cluster. Zero when no unit reported it
+   * - 2
+     - [31:0]
+     - ``err_addr_lo``
+     - Error address, bits [31:0]
+   * - 3
+     - [15:0]
+     - ``err_addr_hi``
+     - Error address, bits [47:32]
+   * - 4
+     - [31:0]
+     - ``err_info``
+     - Error detail, by status
+   * - 5
+     - [31:0]
+     - ``cycles``
+     - Cycles from the job's start to its end. Zero for a job that never
+       started
+   * - 6, 7
+     -
+     -
+     - Zero
+
+Bits of word 1 not listed are zero.
+
+Job status
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 40 30
+
+   * - Code
+     - Name
+     - Cause
+     - Error fields
+   * - 0
+     - STATUS_OK
+     - The job finished
+     - All zero
+   * - 1
+     - STATUS_DESCRIPTOR
+     - A header or configuration check failed
+     - diagnostic only
+   * - 2
+     - STATUS_FETCH
+     - Error response to the ring entry or descriptor read
+     - ``err_addr``
+   * - 3
+     - STATUS_READ
+     - Error response to a data read
+     - ``err_addr``
+   * - 4
+     - STATUS_WRITE
+     - Error response to a data or summary write
+     - ``err_addr``
+   * - 5
+     - STATUS_STREAM
+     - A primitive saw a token its rules forbid
+     - ``err_unit``, ``err_info``
+   * - 6
+     - STATUS_OVERFLOW
+     - A writer's array passed its capacity
+     - ``err_unit``, ``err_info``
+   * - 7
+     - STATUS_TIMEOUT
+     - Watchdog
+     - none
+
+A record reports the first error of its job. When several errors arise in
+the same cycle, which one is reported is free.
+
+Error fields
+------------
+
+``err_addr`` holds, for STATUS_FETCH, STATUS_READ and STATUS_WRITE, the
+address of the burst that received the first error response (for a summary
+write, the address of the failed summary beat). Otherwise it is zero.
+``err_info`` holds, for STATUS_STREAM and STATUS_OVERFLOW reported by a
+writer or another primitive, the stream error code in bits [2:0]. For
+STATUS_DESCRIPTOR and STATUS_FETCH, ``err_unit`` and ``err_info`` are
+diagnostic only and carry no value that software may rely on.
+
+Stream error codes
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - SERR_RESERVED
+     - A token with control code 3, or an EMPTY token on a coordinate input of
+       an intersect unit or the dropper
+   * - 2
+     - SERR_STOP
+     - Stops that disagree in level between paired inputs, a stop against a
+       done, a stop the unit cannot raise or lower further, a stream whose
+       structure differs from its partner's (a value unit's operands, a
+       writer's values against its coordinates, a reference against its
+       coordinate), or a higher stop or done inside an open fiber where the
+       unit needs its S0 first (dropper inner input, reducer)
+   * - 3
+     - SERR_REGION
+     - A read at or past the end of its region
+   * - 4
+     - SERR_ORDER
+     - A coordinate not above its predecessor in the same fiber, at an
+       intersect or union input or a writer's coordinate input
+   * - 5
+     - SERR_TYPE
+     - A value unit whose operand types mix float and integer, an EMPTY
+       token on a writer's coordinate input, or an enabled scanner or writer
+       mode that the unit does not support
+   * - 6
+     - SERR_OVERFLOW
+     - A writer array past its capacity
+
+A unit that reports a stream error stops consuming, and the job ends with
+STATUS_STREAM, or STATUS_OVERFLOW for code 6. The output arrays of a job that
+ends with any status other than STATUS_OK are not specified.
+
+Job life cycle
+==============
+
+A job passes through the stages below. Each class has its own front end
+(entry read, descriptor read, checks and shadow load), so the two classes
+load jobs independently. Within a class, jobs are read, loaded and started in
+ring order.
+
+#. **Entry read.** The front end reads the entry at HEAD as a one-beat
+   command read of its class and advances HEAD.
+#. **Descriptor read.** The header is read, then the entries in bursts. The
+   header checks are made as soon as the header arrives, and a failed one
+   rejects the job with STATUS_DESCRIPTOR at once.
+#. **Allocation.** The job takes the lowest-numbered run of ``clusters``
+   consecutive clusters owned by its class whose shadow configuration is
+   free. Runs do not wrap from cluster 3 to cluster 0. Logical cluster c is
+   physical cluster base + c. The job waits here while no such run exists.
+#. **Load.** The shadow configuration of each allocated cluster is reset to
+   the idle image in one cycle, and the entries are applied one a cycle.
+#. **Check.** An entry with a logical cluster out of range, or a failed
+   configuration check after the last entry, rejects the job with
+   STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
+   goes on.
+#. **Start.** When none of the allocated clusters has a running job, the shadow
+   configuration becomes active in all of them in one cycle and the job's
+   DMA streams start. Starts are taken one a cycle, urgent first, then the
+   job with the lower base cluster.
+#. **Run.**
+#. **End.** A job ends when all enabled sinks of its clusters have seen done
+   and all its write streams have written their arrays with all write
+   responses received, or at its first error, or at the watchdog limit. In the
+   cycle it ends, its clusters are flushed and its DMA requests not yet issued
+   and its reads still in flight are discarded. The clusters are free from the
+   next cycle. This is the same for every end, normal or not. The end
+   conditions are evaluated from the fourth cycle after the start. A cluster
+   with no enabled sink counts as done, so a job without sinks (a descriptor
+   with no entries, for example) ends at that point.
+#. **Completion.** When the job's discarded reads have all returned, the
+   summary is written and its responses awaited, then the record is written
+   and its response awaited, and then CQ_TAIL advances and INT_STATUS is set.
+
+A job rejected before it started (STATUS_FETCH or STATUS_DESCRIPTOR) passes
+from the stage that failed directly to completion, without a summary. It
+takes a pending-completion entry like any other job, and its front end waits
+for one. HEAD advances past an entry whose read failed, so the ring goes on.
+
+Urgent latency
+--------------
+
+When the urgent front end is idle and the urgent ring empty, the read of the
+ring entry named by an urgent doorbell is presented on AR at most 10 cycles
+after the doorbell's write data handshake, plus the cycles in which one
+normal read address that was already presented waits for ``ARREADY``. This
+holds whatever the normal class is doing. The stages are listed in
+*Finback-SpTA architecture*.
+
+Checks
+------
+
+A descriptor is rejected with STATUS_DESCRIPTOR when any of these holds:
+
+* ``desc_len`` differs from 32 + 8 x ``entries``, or ``entries`` exceeds 4096
+* ``magic`` differs from 0xFB5A
+* ``clusters`` is 0, or larger than the longest run of consecutive clusters
+  that the class owns
+* an entry names a logical cluster at or above ``clusters``
+* an entry writes an address outside the configuration map, or a value that
+  the map marks as a descriptor error
+* a check of a cluster's shadow configuration fails (see `Configuration
+  checks`_)
+
+A job waiting at allocation is checked again against its class's longest run
+whenever URGENT_CLUSTERS is written, and rejected if it no longer fits.
+
+Watchdog
+--------
+
+A running job has one watchdog counter. It counts the cycles in which no token
+moves through the crossbar of any of the job's clusters and no address or data
+beat of the job moves on the AXI master, and returns to 0 in any cycle in
+which one does. It stops counting, and never ends the job, once all sinks of
+the job have seen done and its writes are done, so a finished job whose end is
+held (see `Completion and pending buffers`_) is never timed out. When the
+counter reaches WDOG_LIMIT the job ends with STATUS_TIMEOUT within four
+further cycles. The counter is compared with the register's current value in
+each cycle. WDOG_LIMIT must exceed the longest legal stall, which
+*Finback-SpTA architecture* bounds.
+
+Completion and pending buffers
+------------------------------
+
+Each class has a pending-completion buffer of two entries. A job takes an
+entry when it ends, and frees it when its record is published. A job whose
+class buffer is full cannot end: it keeps its clusters until an entry frees,
+while the other class is not held. Records of one class are published in the
+order their jobs ended. When records of both classes are ready, the urgent
+one is written first.
+
+A full completion ring holds record writing of both classes. Clusters are
+still freed at job end, and each class goes on ending jobs until its pending
+buffer is full.
+
+Fatal error
+-----------
+
+An error response to a record write sets STATUS.fatal and INT_STATUS.fatal,
+and stores the record's address in FATAL_ADDR. INT_STATUS.fatal is set again
+in every cycle until reset, so a write of 1 cannot clear it. CQ_TAIL does not
+advance. From then until reset no ring entry is read and no summary or record
+is written. Running jobs still end and free their clusters.
+
+Configuration space of a cluster
+================================
+
+Each unit register of a cluster has a 16-bit configuration address {unit[5:0],
+register[9:0]}, written through descriptor entries. Each cluster holds a
+shadow copy, loaded by a job, and an active copy, used by the running job. The
+idle image, to which a load first resets the shadow copy, has all registers at
+0, except the crossbar selects, which are 0x3F (unrouted). A write to an
+address that is not in the tables below, or to one of their reserved
+registers, is a descriptor error. Unlisted bits of a register are ignored.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Unit id
+     - Unit
+     - Registers
+   * - 0 to 3
+     - Scanner 0 to 3
+     - 0 CTRL, 1 SEG, 2 CRD, 3 VAL, 4 DIM
+   * - 4, 5
+     - Writer 0, 1
+     - 0 CTRL, 1 SEG, 2 CRD, 3 VAL, 4 SEG_CAP, 5 CRD_CAP, 6 VAL_CAP
+   * - 6, 7
+     - Intersect 0, 1
+     - 0 CTRL
+   * - 8, 9
+     - Repeater 0, 1
+     - 0 CTRL
+   * - 10
+     - Dropper
+     - 0 CTRL
+   * - 11, 12
+     - Value unit 0, 1
+     - 0 CTRL
+   * - 13, 14
+     - Reducer 0, 1
+     - 0 CTRL
+   * - 15
+     - Merge-accumulator
+     - 0 CTRL, 1 SPILL
+   * - 16
+     - Crossbar
+     - d (0 to 39): source of destination d
+   * - 17 to 20
+     - Tile 0 to 3
+     - 2r: region r base, 2r + 1: region r kind and size (r from 0 to 7)
+   * - 21
+     - Read streams
+     - 8s + n for stream s (0 to 15), n as below
+   * - 22
+     - Write streams
+     - 4s + n for stream s (0 to 7), n as below
+   * - 23
+     - Ring stop
+     - Lands later. Any write is a descriptor error
+   * - 24
+     - Cluster
+     - 0 SINKS
+
+Unit registers
+--------------
+
+An array location ({tile, region}) is written as [1:0] tile and [4:2]
+region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Bits
+     - Field
+   * - Scanner CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [3:1]
+     - ``mode``: COMPRESSED 0, DENSE 1, CMP_VALUE 2, DENSE_VAL 3, LOOKUP 4,
+       GATHER 5 (lands later, a descriptor error if enabled), 6 and 7 a
+       descriptor error if enabled
+   * -
+     - [5:4]
+     - ``root``: OFF 0, ONCE 1, PER_TOKEN 2, 3 a descriptor error if enabled
+   * -
+     - [6]
+     - ``out0_en``: coordinate output used
+   * -
+     - [7]
+     - ``out1_en``: reference or value output used
+   * -
+     - [8]
+     - ``val_wide``: value entries are 32 bits, else 16 bits
+   * - Scanner SEG, CRD, VAL
+     - [4:0]
+     - Array location
+   * - Scanner DIM
+     - [31:0]
+     - Dimension of a dense level
+   * - Writer CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [2:1]
+     - ``mode``: WRITE_CRD 0, WRITE_CRD_VAL 1, WRITE_DENSE 2, 3 a descriptor
+       error if enabled
+   * -
+     - [3]
+     - ``val_wide``: value entries are 32 bits, else 16 bits
+   * - Writer SEG, CRD, VAL
+     - [4:0]
+     - Array location
+   * - Writer SEG_CAP, CRD_CAP, VAL_CAP
+     - [31:0]
+     - Capacity of the array in memory, in elements
+   * - Intersect CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [1]
+     - ``union``: union, else intersection
+   * -
+     - [2], [3], [4]
+     - ``crd_en``, ``ref0_en``, ``ref1_en``: outputs used
+   * - Repeater CTRL
+     - [0]
+     - ``enable``
+   * - Dropper CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [1], [2]
+     - ``outer_en``, ``inner_en``: outputs used
+   * - Value unit CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [2:1]
+     - ``op``: MUL 0, ADD 1, MAX 2, MIN 3
+   * -
+     - [4:3]
+     - ``a_type``: BF16 0, INT16 1, FP32 2, INT32 3
+   * -
+     - [6:5]
+     - ``b_type``, coded as ``a_type``
+   * - Reducer CTRL
+     - [0]
+     - ``enable``
+   * -
+     - [2:1]
+     - ``op``: ADD 1, MAX 2, MIN 3. MUL (0) is a descriptor error if enabled
+   * -
+     - [3]
+     - ``int``: INT32 arithmetic, else FP32
+   * -
+     - [4]
+     - ``empty_zero``: an empty fiber gives +0, else nothing
+   * - Merge CTRL
+     - [0]
+     - ``enable``. Lands later: 1 is a descriptor error
+   * -
+     - [1]
+     - ``mode``: SORTED 0, DENSE 1
+   * -
+     - [2]
+     - ``int``: INT32 arithmetic, else FP32
+   * -
+     - [13:3]
+     - ``columns``: row length in dense mode, at most 1024
+   * - Merge SPILL
+     - [4:0]
+     - Array location of the spill region
+   * - Crossbar d
+     - [5:0]
+     - Source index (0 to 31), 0x3F for unrouted. 32 to 62 are a
+       descriptor error
+   * - Tile region base (2r)
+     - [9:0]
+     - Region base in lines of four words (32 bytes)
+   * - Tile region kind and size (2r + 1)
+     - [10:0]
+     - Region size in lines, up to 1024
+   * -
+     - [18:16]
+     - ``kind``: OFF 0, INPUT 1, OUTPUT 2, GATHER 3 (lands later), SPILL 4
+       (lands later). 5 to 7 are a descriptor error
+   * - Cluster SINKS
+     - [1:0]
+     - Bit w: writer w is a sink of the job
+   * -
+     - [2]
+     - Gather sink (lands later)
+
+.. list-table:: Read stream s, register 8s + n
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - n
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - Address, bits [31:0], a multiple of 32
+   * - 1
+     - [15:0]
+     - Address, bits [47:32]
+   * - 2
+     - [31:0]
+     - Length in bytes
+   * - 3
+     - [1:0]
+     - ``kind``: OFF 0, FILL 1, GATHER 2 (lands later), 3 a descriptor error
+   * -
+     - [3:2], [6:4]
+     - Destination tile and region
+   * - 4
+     - [7:0]
+     - Gather source (lands later)
+   * - 5
+     - [15:0]
+     - Gather row length in bytes (lands later)
+   * - 6
+     - [31:0]
+     - Gather row stride in bytes (lands later)
+   * - 7
+     -
+     - Reserved
+
+.. list-table:: Write stream s, register 4s + n
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - n
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - Address, bits [31:0], a multiple of 32
+   * - 1
+     - [15:0]
+     - Address, bits [47:32]
+   * - 2
+     - [0]
+     - ``enable``
+   * -
+     - [1]
+     - ``writer``: writer whose array the stream writes
+   * -
+     - [3:2]
+     - ``array``: segment 0, coordinate 1, value 2, 3 a descriptor error if
+       enabled
+   * -
+     - [5:4], [8:6]
+     - Source tile and region
+   * - 3
+     -
+     - Reserved
+
+A fill stream copies the beats that cover its address range, from the
+address rounded down to a multiple of 32 to the end rounded up, into an
+input region from the region's start. A write stream drains an output region
+to memory from its address onward, in bursts that end at 256-byte
+boundaries, as the writer fills it, and finishes when the writer's count of
+that array is final. An output region must hold at least 8 lines (256 bytes)
+when its array can outgrow it, because a burst is written only when it is
+whole, and a smaller region would hold its writer until the watchdog ends
+the job.
+
+Crossbar numbering
+------------------
+
+Each destination selects one source. A source selected by several
+destinations is a fork.
+
+.. list-table:: Sources
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Index
+     - Source
+   * - 2u, 2u + 1
+     - Scanner u (0 to 3): coordinate output, reference or value output
+   * - 8 + 3u to 10 + 3u
+     - Intersect u (0, 1): coordinate, ref0, ref1
+   * - 14 + u
+     - Repeater u
+   * - 16, 17
+     - Dropper: outer, inner
+   * - 18 + u
+     - Value unit u
+   * - 20 + u
+     - Reducer u
+   * - 22, 23
+     - Merge-accumulator: coordinate, value (lands later)
+   * - 24 to 31
+     - Ring eject lanes 0 to 7 (lands later)
+
+.. list-table:: Destinations
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Index
+     - Destination
+   * - u
+     - Scanner u (0 to 3): reference input
+   * - 4 + 2w, 5 + 2w
+     - Writer w (0, 1): coordinate, value
+   * - 8 + 4u to 11 + 4u
+     - Intersect u (0, 1): crd0, ref0, crd1, ref1
+   * - 16 + 2u, 17 + 2u
+     - Repeater u (0, 1): reference, repeat signal
+   * - 20, 21
+     - Dropper: outer, inner
+   * - 22 + 2u, 23 + 2u
+     - Value unit u (0, 1): a, b
+   * - 26 + u
+     - Reducer u
+   * - 28, 29
+     - Merge-accumulator: coordinate, value (lands later)
+   * - 30 to 37
+     - Ring inject lanes 0 to 7 (lands later)
+   * - 38, 39
+     - DMA gather inputs 0, 1 (lands later)
+
+Until the ring and the merge-accumulator land, a route from or to them is a
+descriptor error. Ring lanes 0 to 3 run toward the next higher cluster and
+lanes 4 to 7 toward the next lower one.
+
+Configuration checks
+--------------------
+
+The shadow copy of each cluster is checked for the cases below. The
+record's ``err_info`` carries the check code in bits [31:24] and the indices
+concerned in bits [23:0], for diagnosis only. When several checks fail, the
+lowest code is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Code
+     - Check
+   * - 1
+     - A write to an address outside the configuration map
+   * - 2
+     - A region other than OFF that passes the end of its tile (base + size
+       above 1024 lines)
+   * - 3
+     - Two regions of one tile that overlap, neither of them OFF or of size 0
+   * - 4
+     - An enabled unit with an input that it uses set to unrouted. A scanner
+       uses its input unless its root mode is ONCE. A writer uses its
+       coordinate input unless its mode is WRITE_DENSE, and its value input
+       unless its mode is WRITE_CRD. Other units use all their inputs
+   * - 5
+     - An enabled unit output that no destination selects. The outputs of
+       the repeater, value unit and reducer are always enabled, the others
+       have enable bits
+   * - 6
+     - A route from or to the merge-accumulator or a ring lane, or from a
+       source number above 31
+   * - 7
+     - A fill stream whose length exceeds its region's size in bytes
+   * - 8
+     - A fill stream whose region is not an INPUT region
+   * - 9
+     - An enabled write stream whose region is not an OUTPUT region
+   * - 10
+     - An enabled merge-accumulator, a write to the ring stop, or an enabled
+       gather function (GATHER scanner mode, GATHER or SPILL region, gather
+       read stream, gather sink, route to a DMA gather input), until they
+       land
+   * - 11
+     - A reserved value marked in the tables above
+
+Tokens
+======
+
+A token is a 3-bit control code and a 32-bit data word (35 bits, control in
+the upper bits). A crossbar lane carries it with a valid bit (36 bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - DATA
+     - Coordinate, reference or value, by the stream's role
+   * - 1
+     - EMPTY
+     - A missing reference or value (union). Reads as zero in a value stream
+   * - 2
+     - DONE
+     - End of the stream, exactly once and last
+   * - 3
+     - reserved
+     - Stream error SERR_RESERVED
+   * - 4 to 7
+     - S0 to S3
+     - Stop of level 0 to 3
+
+Stops are never merged. Every fiber ends with its own S0, and every
+enclosing fiber ends after it with its own stop of its level. Coordinates
+within a fiber strictly increase as unsigned numbers, and 0xFFFFFFFF is a
+legal coordinate.
+
+A value token carries BF16 and INT16 values in data [15:0] with data [31:16]
+zero. FP32 and INT32 values use all 32 bits.
+
+In memory, segment and coordinate entries are 32 bits, two to a 64-bit tile
+word with entry 2k in bits [31:0]. Value entries are 16 bits, four to a
+word with entry 4k in bits [15:0], or 32 bits when ``val_wide`` is set. The
+same packing holds in memory, in little-endian byte order.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - AXI4-Lite read and write in the same cycle
+     - The order is free. A read of the register being written returns the
+       old or the new value
+   * - Doorbell (TAIL write) and a HEAD advance in the same cycle
+     - Both take effect. The front end compares HEAD with the new TAIL from
+       the next cycle
+   * - INT_STATUS write of 1 and a hardware set of the same bit
+     - The bit ends set
+   * - CQ_HEAD write and a record held by a full completion ring
+     - The record write may start from the cycle after the write
+   * - Write to a ring's BASE_LO, BASE_HI or SIZE while CONTROL.enable is set
+     - Ignored (OKAY response)
+   * - URGENT_CLUSTERS written while jobs run
+     - Takes effect for later allocations. Running and loaded jobs keep
+       their clusters, and a job waiting at allocation is checked again
+   * - Job end (flush) and the start of a loaded job on the same cluster
+     - The flush comes first. The loaded job starts in the next cycle at the
+       earliest, and none of the ended job's reads reaches its regions
+   * - Two jobs reach their end in the same cycle
+     - They end in consecutive cycles, the urgent job first, then the job
+       with the lower base cluster. A rejection from a front end ends after
+       the running jobs of its class
+   * - Urgent and normal addresses on AR or AW in the same cycle
+     - Urgent first
+   * - Urgent command read and urgent data read
+     - Command read first
+   * - Reorder-buffer drain, several streams with a beat ready
+     - Urgent streams first, then round robin over streams whose tile has
+       room for the beat
+   * - Two clients request one tile in the same cycle
+     - One access a cycle, round robin. A client that stays eligible is
+       granted within eight cycles
+   * - A reader reaches an input region's fill pointer
+     - The reader stalls until the word has been filled
+   * - A writer finds its output region full
+     - The writer stalls until the DMA has drained a word
+   * - Completion ring full
+     - Record writing of both classes stops. Jobs still end and free their
+       clusters until their class's pending buffer is full, and a full
+       buffer holds further ends of that class only
+   * - Record of each class ready in the same cycle
+     - Urgent first
+   * - Read error response for a read of a job that has ended
+     - Dropped
+   * - Several errors of one job in the same cycle
+     - The reported one is free
