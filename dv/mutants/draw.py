@@ -66,7 +66,7 @@ def main():
     tests = dict(pair.split("=", 1) for pair in args.test)
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else []
-    header = "id\tfile\tline\tkind\told\tnew\ttest"
+    header = "id\tfile\tline\tkind\told\tnew\ttest\tstate"
     if not rows:
         rows = [header]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in rows[1:]}
@@ -87,7 +87,7 @@ def main():
         path = line.split("\t")[0]
         stem = pathlib.Path(path).stem
         test = next((value for key, value in tests.items() if stem.startswith(key)), "none")
-        rows.append(f"M{next_id:02d}\t{line}\t{test}")
+        rows.append(f"M{next_id:02d}\t{line}\t{test}\tactive")
         next_id += 1
     table.write_text("\n".join(rows) + "\n")
 

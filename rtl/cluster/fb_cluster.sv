@@ -337,9 +337,8 @@ module fb_cluster
     gather_sink = cluster_cfg.gather_sink && (|gather_routed);
   end
 
-  // an idle configuration has no sink, so done stays low between jobs
-  assign sinks_done_o = ((|writer_sink) || gather_sink)
-      && ((writer_sink & ~writer_done) == '0)
+  // a cluster without a sink of its own (one that only feeds others) counts as done
+  assign sinks_done_o = ((writer_sink & ~writer_done) == '0)
       && (!gather_sink || ((gather_routed & ~gather_done_q) == '0));
 
   // assertions

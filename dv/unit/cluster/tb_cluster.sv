@@ -594,7 +594,8 @@ module tb_cluster;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    if (sinks_done || err.valid || shadow_err.valid) begin
+    // an idle configuration has no sink, which counts as done
+    if (!sinks_done || err.valid || shadow_err.valid) begin
       $error("tb_cluster: not idle after reset");
       errors++;
     end
