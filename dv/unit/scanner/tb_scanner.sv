@@ -1,0 +1,1195 @@
+module tb_scanner;
+  import fb_pkg::*;
+
+  localparam int unsigned SCANNERS = 2;
+  localparam int unsigned CLIENT_READER = 2;
+  localparam longint unsigned WATCHDOG_CYCLES = 400000;
+  localparam longint unsigned CASE_CYCLES = 80000;
+
+  typedef struct {
+    int unsigned       region;
+    logic [WORD_W-1:0] word;
+    logic [JOB_W-1:0]  job;
+  } fill_item_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic flush = 1'b0;
+  logic [JOB_W-1:0] job = 4'd3;
+  longint unsigned cycle = 0;
+  int errors = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  // tiles
+  fb_region_cfg_t [NUM_REGIONS-1:0] region_cfg[NUM_TILES];
+  fb_tile_req_t [TILE_CLIENTS-1:0] tile_req[NUM_TILES];
+  fb_tile_req_t [TILE_CLIENTS-1:0] tb_req[NUM_TILES];
+  logic [TILE_CLIENTS-1:0] tile_gnt[NUM_TILES];
+  fb_tile_rsp_t [TILE_CLIENTS-1:0] tile_rsp[NUM_TILES];
+
+  // units
+  fb_scanner_cfg_t scan_cfg[SCANNERS];
+  logic scan_in_valid[SCANNERS];
+  fb_token_t scan_in_token[SCANNERS];
+  logic scan_in_ready[SCANNERS];
+  logic [1:0] scan_out_valid[SCANNERS];
+  fb_token_t [1:0] scan_out_token[SCANNERS];
+  logic [1:0] scan_out_ready[SCANNERS];
+  fb_unit_err_t scan_err[SCANNERS];
+  fb_tile_req_t [NUM_TILES-1:0] scan_req[SCANNERS];
+  logic [NUM_TILES-1:0] scan_gnt[SCANNERS];
+  fb_tile_rsp_t [NUM_TILES-1:0] scan_rsp[SCANNERS];
+
+  fb_writer_cfg_t wr_cfg;
+  logic [1:0] wr_in_valid;
+  fb_token_t [1:0] wr_in_token;
+  logic [1:0] wr_in_ready;
+  fb_unit_err_t wr_err;
+  fb_tile_req_t [NUM_TILES-1:0] wr_req;
+  logic [NUM_TILES-1:0] wr_gnt;
+  fb_tile_rsp_t [NUM_TILES-1:0] wr_rsp;
+  fb_array_count_t [2:0] wr_count;
+  logic wr_done;
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
+    always_comb begin
+      tile_req[t] = tb_req[t];
+      for (int s = 0; s < SCANNERS; s++) begin
+        tile_req[t][CLIENT_SCANNER0+s] = scan_req[s][t];
+      end
+      tile_req[t][CLIENT_WRITER0] = wr_req[t];
+    end
+
+    fb_lb_tile u_tile (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .flush_i (flush),
+        .job_i   (job),
+        .region_i(region_cfg[t]),
+        .req_i   (tile_req[t]),
+        .gnt_o   (tile_gnt[t]),
+        .rsp_o   (tile_rsp[t])
+    );
+
+    assign wr_gnt[t] = tile_gnt[t][CLIENT_WRITER0];
+    assign wr_rsp[t] = tile_rsp[t][CLIENT_WRITER0];
+  end
+
+  for (genvar s = 0; s < SCANNERS; s++) begin : gen_scan
+    for (genvar t = 0; t < NUM_TILES; t++) begin : gen_link
+      assign scan_gnt[s][t] = tile_gnt[t][CLIENT_SCANNER0+s];
+      assign scan_rsp[s][t] = tile_rsp[t][CLIENT_SCANNER0+s];
+    end
+
+    fb_scanner u_scanner (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .flush_i    (flush),
+        .cfg_i      (scan_cfg[s]),
+        .in_valid_i (scan_in_valid[s]),
+        .in_token_i (scan_in_token[s]),
+        .in_ready_o (scan_in_ready[s]),
+        .out_valid_o(scan_out_valid[s]),
+        .out_token_o(scan_out_token[s]),
+        .out_ready_i(scan_out_ready[s]),
+        .err_o      (scan_err[s]),
+        .tile_req_o (scan_req[s]),
+        .tile_gnt_i (scan_gnt[s]),
+        .tile_rsp_i (scan_rsp[s])
+    );
+  end
+
+  fb_writer u_writer (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .flush_i   (flush),
+      .cfg_i     (wr_cfg),
+      .in_valid_i(wr_in_valid),
+      .in_token_i(wr_in_token),
+      .in_ready_o(wr_in_ready),
+      .err_o     (wr_err),
+      .tile_req_o(wr_req),
+      .tile_gnt_i(wr_gnt),
+      .tile_rsp_i(wr_rsp),
+      .count_o   (wr_count),
+      .done_o    (wr_done)
+  );
+
+  // fill client: appends queued words in order, with random gaps
+  fill_item_t fill_q[NUM_TILES][$];
+  int unsigned fill_gap_max = 4;
+
+  // second reader: reads a filled range over and over
+  logic reader_on[NUM_TILES];
+  int unsigned reader_region[NUM_TILES];
+  int unsigned reader_words[NUM_TILES];
+  int unsigned reader_grants[NUM_TILES];
+
+  // drain client: pops a region a given number of times
+  int unsigned drain_region[NUM_TILES];
+  int unsigned drain_left[NUM_TILES];
+  int unsigned drain_gap_max = 0;
+  logic [WORD_W-1:0] drain_words[NUM_TILES][$];
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : gen_clients
+    initial begin
+      int unsigned gap;
+      int unsigned offset;
+      fill_item_t  item;
+      gap = 0;
+      offset = 0;
+      reader_on[t] = 1'b0;
+      reader_grants[t] = 0;
+      drain_left[t] = 0;
+      tb_req[t] = '0;
+      forever begin
+        @(posedge clk);
+        // fill
+        if (tb_req[t][CLIENT_FILL].valid && tile_gnt[t][CLIENT_FILL]) begin
+          tb_req[t][CLIENT_FILL].valid <= 1'b0;
+          gap = $urandom_range(fill_gap_max, 0);
+        end else if (!tb_req[t][CLIENT_FILL].valid) begin
+          if (gap > 0) begin
+            gap--;
+          end else if (fill_q[t].size() > 0) begin
+            item = fill_q[t].pop_front();
+            tb_req[t][CLIENT_FILL] <= '{
+                valid: 1'b1,
+                op: TILE_APPEND,
+                region: REGION_W'(item.region),
+                offset: '0,
+                wdata: item.word,
+                job: item.job
+            };
+          end
+        end
+        // reader
+        if (tb_req[t][CLIENT_READER].valid && tile_gnt[t][CLIENT_READER]) begin
+          reader_grants[t]++;
+          offset = (offset + 1 >= reader_words[t]) ? 0 : offset + 1;
+        end
+        if (!tb_req[t][CLIENT_READER].valid || tile_gnt[t][CLIENT_READER]) begin
+          tb_req[t][CLIENT_READER] <= '{
+              valid: reader_on[t],
+              op: TILE_READ,
+              region: REGION_W'(reader_region[t]),
+              offset: TILE_ADDR_W'(offset),
+              wdata: '0,
+              job: '0
+          };
+        end
+        // drain
+        if (tile_rsp[t][CLIENT_DRAIN].valid) begin
+          drain_words[t].push_back(tile_rsp[t][CLIENT_DRAIN].rdata);
+        end
+        if (tb_req[t][CLIENT_DRAIN].valid && tile_gnt[t][CLIENT_DRAIN]) begin
+          drain_left[t]--;
+          tb_req[t][CLIENT_DRAIN].valid <= 1'b0;
+        end else if (!tb_req[t][CLIENT_DRAIN].valid && drain_left[t] > 0 && $urandom_range(
+                drain_gap_max, 0
+            ) == 0) begin
+          tb_req[t][CLIENT_DRAIN] <= '{
+              valid: 1'b1,
+              op: TILE_POP,
+              region: REGION_W'(drain_region[t]),
+              offset: '0,
+              wdata: '0,
+              job: '0
+          };
+        end
+      end
+    end
+  end
+
+  // scanner stream drivers and monitors
+  fb_token_t scan_in_q[SCANNERS][$];
+  fb_token_t scan_got[SCANNERS][2][$];
+  int unsigned in_gap_pct = 30;
+  int unsigned ready_pct = 70;
+
+  for (genvar s = 0; s < SCANNERS; s++) begin : gen_scan_tb
+    initial begin
+      scan_in_valid[s]  = 1'b0;
+      scan_in_token[s]  = '0;
+      scan_out_ready[s] = '0;
+      forever begin
+        @(posedge clk);
+        for (int o = 0; o < 2; o++) begin
+          if (scan_out_valid[s][o] && scan_out_ready[s][o]) begin
+            scan_got[s][o].push_back(scan_out_token[s][o]);
+          end
+          scan_out_ready[s][o] <= ($urandom_range(99, 0) < ready_pct);
+        end
+        if (scan_in_valid[s] && scan_in_ready[s] && scan_in_q[s].size() > 0) begin
+          void'(scan_in_q[s].pop_front());
+        end
+        if (!scan_in_valid[s] || scan_in_ready[s]) begin
+          if (scan_in_q[s].size() > 0 && $urandom_range(99, 0) >= in_gap_pct) begin
+            scan_in_valid[s] <= 1'b1;
+            scan_in_token[s] <= scan_in_q[s][0];
+          end else begin
+            scan_in_valid[s] <= 1'b0;
+          end
+        end
+        if (flush) begin
+          scan_in_valid[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // writer stream drivers
+  fb_token_t wr_in_q[2][$];
+
+  initial begin
+    wr_in_valid = '0;
+    wr_in_token = '0;
+    forever begin
+      @(posedge clk);
+      for (int i = 0; i < 2; i++) begin
+        logic taken;
+        taken = wr_in_valid[i] && wr_in_ready[i];
+        // a flush can empty the queue under a token in flight
+        if (taken && wr_in_q[i].size() > 0) begin
+          void'(wr_in_q[i].pop_front());
+        end
+        if (!wr_in_valid[i] || wr_in_ready[i]) begin
+          if (wr_in_q[i].size() > 0 && $urandom_range(99, 0) >= in_gap_pct) begin
+            wr_in_valid[i] <= 1'b1;
+            wr_in_token[i] <= wr_in_q[i][0];
+          end else begin
+            wr_in_valid[i] <= 1'b0;
+          end
+        end
+        if (flush) begin
+          wr_in_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // arrays of the level under test, per scanner
+  int unsigned seg_a[SCANNERS][$];
+  int unsigned crd_a[SCANNERS][$];
+  int unsigned val_a[SCANNERS][$];
+
+  function automatic fb_token_t tok(fb_ctl_e ctl, int unsigned data = 0);
+    fb_token_t token;
+    token.ctl  = ctl;
+    token.data = data;
+    return token;
+  endfunction
+
+  function automatic fb_array_loc_t at(int unsigned tile, int unsigned region);
+    fb_array_loc_t loc;
+    loc.tile   = TILE_SEL_W'(tile);
+    loc.region = REGION_W'(region);
+    return loc;
+  endfunction
+
+  // entries into words, padded to whole lines
+  function automatic void pack(input int unsigned entries[$], input int unsigned bits,
+                               output logic [WORD_W-1:0] words[$]);
+    int unsigned per_word;
+    logic [WORD_W-1:0] word;
+    per_word = WORD_W / bits;
+    words = {};
+    word = '0;
+    for (int i = 0; i < entries.size(); i++) begin
+      if (bits == 16) begin
+        word[(i%per_word)*16+:16] = entries[i][15:0];
+      end else begin
+        word[(i%per_word)*32+:32] = entries[i];
+      end
+      if (i % per_word == per_word - 1 || i == entries.size() - 1) begin
+        words.push_back(word);
+        word = '0;
+      end
+    end
+    while (words.size() % LINE_WORDS != 0 || words.size() == 0) begin
+      words.push_back('0);
+    end
+  endfunction
+
+  // region of exactly the array's lines, filled by the fill client
+  function automatic void place(input int unsigned tile, input int unsigned region,
+                                input int unsigned base, input int unsigned entries[$],
+                                input int unsigned bits, input int unsigned extra_lines = 0);
+    logic [WORD_W-1:0] words[$];
+    pack(entries, bits, words);
+    region_cfg[tile][region] = '{
+        kind: REGION_INPUT,
+        base: LINE_ADDR_W'(base),
+        size: LINE_SIZE_W'(words.size() / LINE_WORDS + extra_lines)
+    };
+    for (int i = 0; i < words.size(); i++) begin
+      fill_q[tile].push_back('{region: region, word: words[i], job: job});
+    end
+  endfunction
+
+  function automatic int unsigned lines_of(input int unsigned entries, input int unsigned bits);
+    int unsigned words;
+    words = (entries * bits + WORD_W - 1) / WORD_W;
+    if (words == 0) begin
+      words = 1;
+    end
+    return (words + LINE_WORDS - 1) / LINE_WORDS;
+  endfunction
+
+  // random compressed level: n fibers, total a multiple of 8 so the last
+  // fiber ends exactly at the region's last word
+  function automatic void make_level(input int s, input int unsigned fibers,
+                                     input int unsigned max_len, input int unsigned min_len,
+                                     input bit wide);
+    int unsigned total;
+    seg_a[s] = {0};
+    crd_a[s] = {};
+    val_a[s] = {};
+    total = 0;
+    for (int f = 0; f < fibers; f++) begin
+      int unsigned len;
+      int unsigned c;
+      len = $urandom_range(max_len, min_len);
+      if ($urandom_range(3, 0) == 0 && min_len == 0) begin
+        len = 0;
+      end
+      if (f == fibers - 1) begin
+        while ((total + len) % 8 != 0 || total + len == 0) begin
+          len++;
+        end
+      end
+      c = $urandom_range(3, 0);
+      for (int i = 0; i < len; i++) begin
+        if (i == len - 1 && f % 5 == 2) begin
+          c = 32'hFFFF_FFFF;
+        end
+        crd_a[s].push_back(c);
+        c = c + 1 + $urandom_range(6, 0);
+      end
+      total += len;
+      seg_a[s].push_back(total);
+    end
+    for (int i = 0; i < total; i++) begin
+      val_a[s].push_back(wide ? $urandom() : $urandom_range(32'hFFFF, 0));
+    end
+  endfunction
+
+  // nested input stream of refs: groups of fibers, with empty refs
+  function automatic void make_refs(input int unsigned limit, input int unsigned groups,
+                                    output fb_token_t refs[$]);
+    refs = {};
+    for (int g = 0; g < groups; g++) begin
+      int unsigned inner;
+      inner = $urandom_range(3, 0);
+      for (int f = 0; f < inner; f++) begin
+        int unsigned count;
+        count = $urandom_range(4, 0);
+        for (int i = 0; i < count; i++) begin
+          if ($urandom_range(7, 0) == 0) begin
+            refs.push_back(tok(CTL_EMPTY));
+          end else begin
+            refs.push_back(tok(CTL_DATA, $urandom_range(limit - 1, 0)));
+          end
+        end
+        refs.push_back(tok(CTL_S0));
+      end
+      refs.push_back(tok(CTL_S1));
+    end
+    refs.push_back(tok(CTL_DONE));
+  endfunction
+
+  // reference model of the scanner output streams
+  function automatic void model(input int s, input fb_scanner_cfg_t cfg, input fb_token_t ins[$],
+                                output fb_token_t exp0[$], output fb_token_t exp1[$]);
+    fb_token_t stream[$];
+    bit lookup;
+    lookup = cfg.mode == SCAN_LOOKUP;
+    exp0   = {};
+    exp1   = {};
+    stream = ins;
+    if (cfg.root == ROOT_ONCE) begin
+      stream = {tok(CTL_DATA, 0), tok(CTL_DONE)};
+    end
+    foreach (stream[k]) begin
+      fb_token_t t;
+      int unsigned r;
+      bit empty;
+      t = stream[k];
+      r = (cfg.root == ROOT_OFF) ? t.data : 0;
+      empty = (t.ctl == CTL_EMPTY) && (cfg.root == ROOT_OFF);
+      if (t.ctl == CTL_DATA || t.ctl == CTL_EMPTY) begin
+        if (lookup) begin
+          exp1.push_back(tok(CTL_DATA, empty ? 0 : val_a[s][r]));
+        end else begin
+          if (!empty) begin
+            if (cfg.mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE}) begin
+              for (int unsigned p = seg_a[s][r]; p < seg_a[s][r+1]; p++) begin
+                exp0.push_back(tok(CTL_DATA, crd_a[s][p]));
+                exp1.push_back(tok(CTL_DATA, cfg.mode == SCAN_CMP_VALUE ? val_a[s][p] : p));
+              end
+            end else begin
+              for (int unsigned i = 0; i < cfg.dim; i++) begin
+                int unsigned position;
+                position = r * cfg.dim + i;
+                exp0.push_back(tok(CTL_DATA, i));
+                exp1.push_back(
+                    tok(CTL_DATA, cfg.mode == SCAN_DENSE_VAL ? val_a[s][position] : position));
+              end
+            end
+          end
+          exp0.push_back(tok(CTL_S0));
+          exp1.push_back(tok(CTL_S0));
+        end
+      end else if (t.ctl == CTL_DONE) begin
+        if (!lookup) begin
+          exp0.push_back(t);
+        end
+        exp1.push_back(t);
+      end else begin
+        if (lookup) begin
+          exp1.push_back(t);
+        end else begin
+          exp0.push_back(tok(fb_stop(fb_stop_level(t.ctl) + 2'd1)));
+          exp1.push_back(tok(fb_stop(fb_stop_level(t.ctl) + 2'd1)));
+        end
+      end
+    end
+  endfunction
+
+  task automatic do_flush();
+    @(posedge clk);
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_cfg[s] <= '0;
+      scan_in_q[s]   = {};
+      scan_got[s][0] = {};
+      scan_got[s][1] = {};
+    end
+    wr_cfg <= '0;
+    wr_in_q[0] = {};
+    wr_in_q[1] = {};
+    for (int t = 0; t < NUM_TILES; t++) begin
+      reader_on[t] = 1'b0;
+      drain_left[t] = 0;
+      fill_q[t] = {};
+    end
+    repeat (12) @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      region_cfg[t] <= '0;
+      drain_words[t] = {};
+    end
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_got[s][0] = {};
+      scan_got[s][1] = {};
+    end
+    @(posedge clk);
+  endtask
+
+  function automatic string show(fb_token_t t);
+    if (t.ctl == CTL_DATA) begin
+      return $sformatf("%0h", t.data);
+    end
+    if (t.ctl == CTL_EMPTY) begin
+      return "E";
+    end
+    if (t.ctl == CTL_DONE) begin
+      return "D";
+    end
+    return $sformatf("S%0d", fb_stop_level(t.ctl));
+  endfunction
+
+  function automatic void compare(input string name, input fb_token_t got[$],
+                                  input fb_token_t exp[$]);
+    if (got.size() != exp.size()) begin
+      $error("%s: %0d tokens, expected %0d", name, got.size(), exp.size());
+      errors++;
+    end
+    for (int i = 0; i < got.size() && i < exp.size(); i++) begin
+      if (got[i] !== exp[i]) begin
+        $error("%s: token %0d is %s, expected %s", name, i, show(got[i]), show(exp[i]));
+        errors++;
+        break;
+      end
+    end
+  endfunction
+
+  // start a scanner and check both outputs against the model
+  task automatic run_scan(input int s, input string name, input fb_scanner_cfg_t cfg,
+                          input fb_token_t ins[$]);
+    fb_token_t exp0[$];
+    fb_token_t exp1[$];
+    longint unsigned start;
+    model(s, cfg, ins, exp0, exp1);
+    if (cfg.root != ROOT_ONCE) begin
+      scan_in_q[s] = ins;
+    end
+    scan_cfg[s] <= cfg;
+    start = cycle;
+    while (((cfg.out0_en && scan_got[s][0].size() < exp0.size())
+            || (cfg.out1_en && scan_got[s][1].size() < exp1.size()))
+           && cycle - start < CASE_CYCLES && !scan_err[s].valid) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (scan_err[s].valid) begin
+      $error("%s: unexpected stream error %0d", name, scan_err[s].code);
+      errors++;
+    end
+    if (!cfg.out0_en) begin
+      exp0 = {};
+    end
+    if (!cfg.out1_en) begin
+      exp1 = {};
+    end
+    compare({name, " out0"}, scan_got[s][0], exp0);
+    compare({name, " out1"}, scan_got[s][1], exp1);
+    $display("case %s: %0d/%0d tokens, %0d cycles", name, exp0.size(), exp1.size(), cycle - start);
+  endtask
+
+  // start a scanner and wait for a given stream error
+  task automatic run_scan_err(input int s, input string name, input fb_scanner_cfg_t cfg,
+                              input fb_token_t ins[$], input fb_stream_err_e code);
+    longint unsigned start;
+    scan_in_q[s] = ins;
+    scan_cfg[s] <= cfg;
+    start = cycle;
+    while (!scan_err[s].valid && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    if (!scan_err[s].valid || scan_err[s].code != code) begin
+      $error("%s: error %0d (valid %0b), expected %0d", name, scan_err[s].code, scan_err[s].valid,
+             code);
+      errors++;
+    end
+    $display("case %s: stream error %0d", name, scan_err[s].code);
+  endtask
+
+  function automatic fb_scanner_cfg_t scan_config(fb_scan_mode_e mode, fb_root_mode_e root,
+                                                  bit wide, fb_array_loc_t seg, fb_array_loc_t crd,
+                                                  fb_array_loc_t val, int unsigned dim);
+    scan_config = '{
+        enable: 1'b1,
+        mode: mode,
+        root: root,
+        out0_en: 1'b1,
+        out1_en: 1'b1,
+        val_wide: wide,
+        seg: seg,
+        crd: crd,
+        val: val,
+        dim: dim
+    };
+  endfunction
+
+  // compressed modes with arrays in the given tiles
+  task automatic case_compressed(input string name, input fb_scan_mode_e mode, input bit wide,
+                                 input int unsigned seg_tile, input int unsigned crd_tile,
+                                 input int unsigned val_tile);
+    fb_token_t refs[$];
+    int unsigned fibers;
+    fibers = 24;
+    make_level(0, fibers, 12, 0, wide);
+    place(seg_tile, 0, 0, seg_a[0], 32);
+    // appends of another job are dropped
+    for (int i = 0; i < 3; i++) begin
+      fill_q[crd_tile].push_back('{region: 1, word: 64'hDEAD_BEEF_0BAD_F00D, job: job + 1'b1});
+    end
+    place(crd_tile, 1, 100, crd_a[0], 32);
+    place(val_tile, 2, 400, val_a[0], wide ? 32 : 16);
+    make_refs(fibers, 6, refs);
+    // back-to-back empty refs and the last fiber
+    refs.push_front(tok(CTL_S0));
+    refs.push_front(tok(CTL_DATA, fibers - 1));
+    refs.push_front(tok(CTL_EMPTY));
+    refs.push_front(tok(CTL_EMPTY));
+    run_scan(0, name, scan_config(
+             mode, ROOT_OFF, wide, at(seg_tile, 0), at(crd_tile, 1), at(val_tile, 2), 0), refs);
+  endtask
+
+  task automatic case_dense(input string name, input fb_scan_mode_e mode, input bit wide,
+                            input int unsigned dim, input int unsigned rows);
+    fb_token_t refs[$];
+    val_a[0] = {};
+    for (int i = 0; i < rows * dim; i++) begin
+      val_a[0].push_back(wide ? $urandom() : $urandom_range(32'hFFFF, 0));
+    end
+    if (mode == SCAN_DENSE_VAL) begin
+      place(3, 5, 8, val_a[0], wide ? 32 : 16);
+    end
+    make_refs(rows, 5, refs);
+    run_scan(0, name, scan_config(mode, ROOT_OFF, wide, at(0, 0), at(0, 1), at(3, 5), dim), refs);
+  endtask
+
+  // writer checks
+  function automatic void unpack(input logic [WORD_W-1:0] words[$], input int unsigned bits,
+                                 input int unsigned count, output int unsigned entries[$]);
+    int unsigned per_word;
+    per_word = WORD_W / bits;
+    entries  = {};
+    for (int i = 0; i < count; i++) begin
+      logic [WORD_W-1:0] word;
+      word = words[i/per_word];
+      entries.push_back(bits == 16 ? 32'(word[(i%per_word)*16+:16]) : word[(i%per_word)*32+:32]);
+    end
+  endfunction
+
+  function automatic void check_array(input string name, input int unsigned tile,
+                                      input int unsigned bits, input int unsigned exp[$],
+                                      input int unsigned count);
+    int unsigned got[$];
+    int unsigned words;
+    words = (exp.size() * bits + WORD_W - 1) / WORD_W;
+    if (count != exp.size()) begin
+      $error("%s: count %0d, expected %0d", name, count, exp.size());
+      errors++;
+    end
+    if (drain_words[tile].size() != words) begin
+      $error("%s: %0d words drained, expected %0d", name, drain_words[tile].size(), words);
+      errors++;
+      return;
+    end
+    unpack(drain_words[tile], bits, exp.size(), got);
+    for (int i = 0; i < exp.size(); i++) begin
+      if (got[i] != exp[i]) begin
+        $error("%s: entry %0d is %0h, expected %0h", name, i, got[i], exp[i]);
+        errors++;
+        return;
+      end
+    end
+    // unused entries of the last word are zero
+    for (int i = exp.size(); i < words * (WORD_W / bits); i++) begin
+      logic [WORD_W-1:0] word;
+      word = drain_words[tile][i/(WORD_W/bits)];
+      if ((bits == 16 ? 32'(word[(i%4)*16+:16]) : word[(i%2)*32+:32]) != 0) begin
+        $error("%s: padding entry %0d not zero", name, i);
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
+  // writer level from a coordinate stream of the given fibers, values alongside
+  task automatic case_writer(input string name, input fb_write_mode_e mode, input bit wide,
+                             input int unsigned out_lines, input int unsigned drain_gap);
+    int unsigned seg[$];
+    int unsigned crd[$];
+    int unsigned val[$];
+    int unsigned bits;
+    fb_token_t crd_stream[$];
+    fb_token_t val_stream[$];
+    longint unsigned start;
+    bits = wide ? 32 : 16;
+    seg  = {0};
+    for (int g = 0; g < 4; g++) begin
+      int unsigned fibers;
+      fibers = $urandom_range(4, 0);
+      for (int f = 0; f < fibers; f++) begin
+        int unsigned len;
+        int unsigned c;
+        len = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(9, 1);
+        c   = $urandom_range(5, 0);
+        for (int i = 0; i < len; i++) begin
+          int unsigned v;
+          v = wide ? $urandom() : $urandom_range(32'hFFFF, 0);
+          crd.push_back(c);
+          crd_stream.push_back(tok(CTL_DATA, c));
+          if ($urandom_range(9, 0) == 0) begin
+            val_stream.push_back(tok(CTL_EMPTY));
+            v = 0;
+          end else begin
+            val_stream.push_back(tok(CTL_DATA, v));
+          end
+          val.push_back(v);
+          c = c + 1 + $urandom_range(100, 0);
+        end
+        seg.push_back(crd.size());
+        crd_stream.push_back(tok(CTL_S0));
+        val_stream.push_back(tok(CTL_S0));
+      end
+      crd_stream.push_back(tok(CTL_S1));
+      val_stream.push_back(tok(CTL_S1));
+    end
+    crd_stream.push_back(tok(CTL_DONE));
+    val_stream.push_back(tok(CTL_DONE));
+
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(out_lines)
+      };
+      drain_region[a] = a + 1;
+    end
+    drain_left[0] = mode == WRITE_DENSE ? 0 : (seg.size() * 32 + WORD_W - 1) / WORD_W;
+    drain_left[1] = mode == WRITE_DENSE ? 0 : (crd.size() * 32 + WORD_W - 1) / WORD_W;
+    drain_left[2] = mode == WRITE_CRD ? 0 : (val.size() * bits + WORD_W - 1) / WORD_W;
+    drain_gap_max = drain_gap;
+    if (mode != WRITE_DENSE) begin
+      wr_in_q[0] = crd_stream;
+    end
+    if (mode != WRITE_CRD) begin
+      wr_in_q[1] = val_stream;
+    end
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: mode,
+        val_wide: wide,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: 1000,
+        crd_cap: 1000,
+        val_cap: 1000
+    };
+    start = cycle;
+    while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
+           && cycle - start < CASE_CYCLES && !wr_err.valid) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (!wr_done || wr_err.valid) begin
+      $error("%s: done %0b, error %0b code %0d", name, wr_done, wr_err.valid, wr_err.code);
+      errors++;
+    end
+    for (int a = 0; a < 3; a++) begin
+      if (!wr_count[a].final_count) begin
+        $error("%s: array %0d count not final", name, a);
+        errors++;
+      end
+    end
+    if (mode != WRITE_DENSE) begin
+      check_array({name, " seg"}, 0, 32, seg, wr_count[ARRAY_SEG].elements);
+      check_array({name, " crd"}, 1, 32, crd, wr_count[ARRAY_CRD].elements);
+    end
+    if (mode != WRITE_CRD) begin
+      check_array({name, " val"}, 2, bits, val, wr_count[ARRAY_VAL].elements);
+      if (int'(wr_count[ARRAY_VAL].elem_bytes) != bits / 8) begin
+        $error("%s: val elem_bytes %0d", name, wr_count[ARRAY_VAL].elem_bytes);
+        errors++;
+      end
+    end
+    $display("case %s: %0d coordinates, %0d fibers, %0d cycles", name, crd.size(), seg.size() - 1,
+             cycle - start);
+  endtask
+
+  task automatic case_writer_err(input string name, input fb_token_t crd_stream[$],
+                                 input fb_token_t val_stream[$], input int unsigned crd_cap,
+                                 input fb_stream_err_e code);
+    longint unsigned start;
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(8)
+      };
+    end
+    wr_in_q[0] = crd_stream;
+    wr_in_q[1] = val_stream;
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: WRITE_CRD_VAL,
+        val_wide: 1'b0,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: 1000,
+        crd_cap: crd_cap,
+        val_cap: 1000
+    };
+    start = cycle;
+    while (!wr_err.valid && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    if (!wr_err.valid || wr_err.code != code) begin
+      $error("%s: error %0d (valid %0b), expected %0d", name, wr_err.code, wr_err.valid, code);
+      errors++;
+    end
+    if (wr_done) begin
+      $error("%s: done after an error", name);
+      errors++;
+    end
+    $display("case %s: stream error %0d", name, wr_err.code);
+  endtask
+
+  // rate with a second reader on the coordinate tile, fibers of 16
+  task automatic measure(input string name, input bit random_refs, input int unsigned seg_tile,
+                         output real rate);
+    fb_token_t refs[$];
+    int unsigned fibers;
+    longint unsigned start;
+    longint unsigned stop;
+    int unsigned coordinates;
+    fb_token_t exp0[$];
+    fb_token_t exp1[$];
+    fb_scanner_cfg_t cfg;
+    fibers = 128;
+    make_level(0, fibers, 16, 16, 1'b0);
+    place(seg_tile, 0, 0, seg_a[0], 32);
+    place(0, 1, 200, crd_a[0], 32);
+    // wait for the fill before the clock starts
+    while (fill_q[0].size() != 0 || fill_q[seg_tile].size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    for (int f = 0; f < fibers; f++) begin
+      refs.push_back(tok(CTL_DATA, random_refs ? $urandom_range(fibers - 1, 0) : f));
+    end
+    refs.push_back(tok(CTL_S0));
+    refs.push_back(tok(CTL_DONE));
+    reader_region[0] = 1;
+    reader_words[0] = 64;
+    reader_on[0] = 1'b1;
+    repeat (4) @(posedge clk);
+    cfg = scan_config(SCAN_COMPRESSED, ROOT_OFF, 1'b0, at(seg_tile, 0), at(0, 1), at(0, 2), 0);
+    model(0, cfg, refs, exp0, exp1);
+    coordinates = exp0.size() - fibers - 2;
+    in_gap_pct = 0;
+    ready_pct = 100;
+    scan_in_q[0] = refs;
+    scan_cfg[0] <= cfg;
+    start = cycle;
+    while (scan_got[0][0].size() < exp0.size() && cycle - start < CASE_CYCLES) begin
+      @(posedge clk);
+    end
+    stop = cycle;
+    reader_on[0] = 1'b0;
+    repeat (10) @(posedge clk);
+    compare({name, " out0"}, scan_got[0][0], exp0);
+    compare({name, " out1"}, scan_got[0][1], exp1);
+    rate = real'(coordinates) / real'(stop - start);
+    $display("case %s: %0d coordinates in %0d cycles, reader granted %0d times", name, coordinates,
+             stop - start, reader_grants[0]);
+    in_gap_pct = 30;
+    ready_pct  = 70;
+  endtask
+
+  // flush while a scan, its fill and a second reader are running
+  task automatic abrupt_flush();
+    @(posedge clk);
+    flush <= 1'b1;
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_in_q[s] = {};
+    end
+    for (int t = 0; t < NUM_TILES; t++) begin
+      reader_on[t] = 1'b0;
+      fill_q[t] = {};
+    end
+    @(posedge clk);
+    flush <= 1'b0;
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_cfg[s] <= '0;
+    end
+    for (int t = 0; t < NUM_TILES; t++) begin
+      region_cfg[t] <= '0;
+    end
+    repeat (20) @(posedge clk);
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_got[s][0] = {};
+      scan_got[s][1] = {};
+    end
+  endtask
+
+  // one access of the merge client, with the response cycle checked
+  task automatic merge_access(input fb_tile_op_e op, input int unsigned offset,
+                              input logic [WORD_W-1:0] wdata, output logic [WORD_W-1:0] rdata,
+                              output logic err);
+    longint unsigned granted;
+    tb_req[3][CLIENT_MERGE] <= '{
+        valid: 1'b1,
+        op: op,
+        region: 7,
+        offset: TILE_ADDR_W'(offset),
+        wdata: wdata,
+        job: '0
+    };
+    do begin
+      @(posedge clk);
+    end while (!(tb_req[3][CLIENT_MERGE].valid && tile_gnt[3][CLIENT_MERGE]));
+    granted = cycle - 1;
+    tb_req[3][CLIENT_MERGE].valid <= 1'b0;
+    rdata = '0;
+    err   = 1'b0;
+    if (op == TILE_READ) begin
+      do begin
+        @(posedge clk);
+      end while (!tile_rsp[3][CLIENT_MERGE].valid && cycle - granted < 20);
+      rdata = tile_rsp[3][CLIENT_MERGE].rdata;
+      err   = tile_rsp[3][CLIENT_MERGE].err;
+      if (cycle - 1 - granted != 3) begin
+        $error("spill: response %0d cycles after the grant, expected 3", cycle - 1 - granted);
+        errors++;
+      end
+    end
+  endtask
+
+  // spill region: write then read back, past the end an error
+  task automatic case_spill();
+    logic [WORD_W-1:0] rdata;
+    logic err;
+    region_cfg[3][7] = '{kind: REGION_SPILL, base: 900, size: 2};
+    for (int i = 0; i < 10; i++) begin
+      merge_access(TILE_WRITE, i, {32'(i), 32'hC0DE_0000 + 32'(i)}, rdata, err);
+    end
+    for (int i = 9; i >= 0; i--) begin
+      merge_access(TILE_READ, i, '0, rdata, err);
+      if (i < 8 && (err || rdata != {32'(i), 32'hC0DE_0000 + 32'(i)})) begin
+        $error("spill: word %0d read %h err %0b", i, rdata, err);
+        errors++;
+      end
+      if (i >= 8 && !err) begin
+        $error("spill: read past the region without error");
+        errors++;
+      end
+    end
+    $display("case spill: done");
+  endtask
+
+  initial begin
+    fb_token_t refs[$];
+    fb_token_t none[$];
+    fb_scanner_cfg_t cfg;
+    real rate_a;
+    real rate_b;
+
+    for (int s = 0; s < SCANNERS; s++) begin
+      scan_cfg[s] = '0;
+    end
+    wr_cfg = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      region_cfg[t] = '0;
+      reader_region[t] = 0;
+      reader_words[t] = 1;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // compressed levels, arrays spread over tiles or sharing one
+    case_compressed("compressed_one_tile", SCAN_COMPRESSED, 1'b0, 0, 0, 0);
+    do_flush();
+    case_compressed("compressed_split", SCAN_COMPRESSED, 1'b0, 1, 2, 3);
+    do_flush();
+    case_compressed("cmp_value_narrow", SCAN_CMP_VALUE, 1'b0, 1, 2, 3);
+    do_flush();
+    case_compressed("cmp_value_wide_one_tile", SCAN_CMP_VALUE, 1'b1, 2, 2, 2);
+    do_flush();
+    fill_gap_max = 12;
+    case_compressed("cmp_value_slow_fill", SCAN_CMP_VALUE, 1'b0, 0, 1, 1);
+    fill_gap_max = 4;
+    do_flush();
+
+    // dense levels
+    case_dense("dense", SCAN_DENSE, 1'b0, 5, 40);
+    do_flush();
+    // one long fiber exercises every partial product of ref x dim
+    refs = {tok(CTL_DATA, 32'h0001_0003), tok(CTL_S0), tok(CTL_DONE)};
+    ready_pct = 100;
+    run_scan(0, "dense_wrap", scan_config(
+             SCAN_DENSE, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 32'h0001_0001), refs);
+    ready_pct = 70;
+    do_flush();
+    make_refs(4, 3, refs);
+    run_scan(0, "dense_dim0", scan_config(
+             SCAN_DENSE, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 0), refs);
+    do_flush();
+    refs = {tok(CTL_DATA, 32'h8000_0001), tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_S0), tok(CTL_DONE)};
+    run_scan(0, "dense_large_ref", scan_config(
+             SCAN_DENSE, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 7), refs);
+    do_flush();
+    case_dense("dense_val_narrow", SCAN_DENSE_VAL, 1'b0, 7, 30);
+    do_flush();
+    case_dense("dense_val_wide", SCAN_DENSE_VAL, 1'b1, 3, 50);
+    do_flush();
+
+    // lookup
+    for (bit w = 0;; w = 1) begin
+      val_a[0] = {};
+      for (int i = 0; i < 90; i++) begin
+        val_a[0].push_back(w ? $urandom() : $urandom_range(32'hFFFF, 0));
+      end
+      place(1, 4, 33, val_a[0], w ? 32 : 16);
+      make_refs(90, 6, refs);
+      run_scan(0, w ? "lookup_wide" : "lookup_narrow", scan_config(
+               SCAN_LOOKUP, ROOT_OFF, w, at(0, 0), at(0, 1), at(1, 4), 0), refs);
+      do_flush();
+      if (w) begin
+        break;
+      end
+    end
+
+    // root modes
+    seg_a[0] = {0, 11};
+    crd_a[0] = {};
+    for (int i = 0; i < 11; i++) begin
+      crd_a[0].push_back(i * 3 + 1);
+    end
+    crd_a[0][10] = 32'hFFFF_FFFF;
+    place(0, 3, 50, seg_a[0], 32);
+    place(2, 6, 60, crd_a[0], 32);
+    run_scan(0, "root_once", scan_config(
+             SCAN_COMPRESSED, ROOT_ONCE, 1'b0, at(0, 3), at(2, 6), at(0, 0), 0), none);
+    do_flush();
+    place(0, 3, 50, seg_a[0], 32);
+    place(2, 6, 60, crd_a[0], 32);
+    refs = {
+      tok(CTL_DATA, 7),
+      tok(CTL_EMPTY),
+      tok(CTL_S0),
+      tok(CTL_DATA, 99),
+      tok(CTL_S0),
+      tok(CTL_S1),
+      tok(CTL_DONE)
+    };
+    run_scan(0, "root_per_token", scan_config(
+             SCAN_COMPRESSED, ROOT_PER_TOKEN, 1'b0, at(0, 3), at(2, 6), at(0, 0), 0), refs);
+    do_flush();
+    run_scan(0, "root_once_dense", scan_config(
+             SCAN_DENSE, ROOT_ONCE, 1'b0, at(0, 3), at(2, 6), at(0, 0), 9), none);
+    do_flush();
+    val_a[0] = {32'h1234};
+    place(3, 0, 0, val_a[0], 16);
+    run_scan(0, "root_once_lookup", scan_config(
+             SCAN_LOOKUP, ROOT_ONCE, 1'b0, at(0, 0), at(0, 0), at(3, 0), 0), none);
+    do_flush();
+
+    // output enables: out1 off, then out0 off
+    make_level(0, 10, 8, 0, 1'b0);
+    place(0, 0, 0, seg_a[0], 32);
+    place(1, 1, 0, crd_a[0], 32);
+    make_refs(10, 4, refs);
+    cfg = scan_config(SCAN_COMPRESSED, ROOT_OFF, 1'b0, at(0, 0), at(1, 1), at(0, 0), 0);
+    cfg.out1_en = 1'b0;
+    run_scan(0, "out1_off", cfg, refs);
+    do_flush();
+    place(0, 0, 0, seg_a[0], 32);
+    place(1, 1, 0, crd_a[0], 32);
+    cfg.out1_en = 1'b1;
+    cfg.out0_en = 1'b0;
+    run_scan(0, "out0_off", cfg, refs);
+    do_flush();
+
+    // two scanners at once, coordinates of both in tile 0
+    fork
+      begin
+        fb_token_t r0[$];
+        make_level(0, 30, 20, 0, 1'b0);
+        place(1, 0, 0, seg_a[0], 32);
+        place(0, 1, 0, crd_a[0], 32);
+        make_refs(30, 6, r0);
+        run_scan(0, "pair_first", scan_config(
+                 SCAN_COMPRESSED, ROOT_OFF, 1'b0, at(1, 0), at(0, 1), at(0, 0), 0), r0);
+      end
+      begin
+        fb_token_t r1[$];
+        make_level(1, 30, 20, 0, 1'b1);
+        place(2, 0, 0, seg_a[1], 32);
+        place(0, 2, 300, crd_a[1], 32);
+        place(3, 0, 0, val_a[1], 32);
+        make_refs(30, 6, r1);
+        run_scan(1, "pair_second", scan_config(
+                 SCAN_CMP_VALUE, ROOT_OFF, 1'b1, at(2, 0), at(0, 2), at(3, 0), 0), r1);
+      end
+    join
+    do_flush();
+
+    // stream errors
+    make_level(0, 10, 8, 0, 1'b0);
+    place(0, 0, 0, seg_a[0], 32);
+    place(0, 1, 10, crd_a[0], 32);
+    cfg = scan_config(SCAN_COMPRESSED, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 0);
+    run_scan_err(0, "ref_past_region", cfg, {tok(CTL_DATA, 2), tok(CTL_DATA, 40)}, SERR_REGION);
+    do_flush();
+    run_scan_err(0, "ref_max", cfg, {tok(CTL_DATA, 32'hFFFF_FFFF)}, SERR_REGION);
+    do_flush();
+    run_scan_err(0, "stop_too_deep", cfg, {tok(CTL_S3)}, SERR_STOP);
+    do_flush();
+    run_scan_err(0, "reserved", cfg, {tok(CTL_RSVD)}, SERR_RESERVED);
+    do_flush();
+    cfg.mode = SCAN_GATHER;
+    run_scan_err(0, "gather_mode", cfg, {tok(CTL_DATA, 0)}, SERR_TYPE);
+    do_flush();
+    val_a[0] = {1, 2, 3, 4};
+    place(0, 2, 20, val_a[0], 16);
+    cfg = scan_config(SCAN_DENSE_VAL, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 4);
+    run_scan_err(0, "dense_val_past_region", cfg, {tok(CTL_DATA, 0), tok(CTL_DATA, 5)},
+                 SERR_REGION);
+    do_flush();
+
+    // writer
+    case_writer("writer_crd_val_full_regions", WRITE_CRD_VAL, 1'b0, 1, 6);
+    do_flush();
+    case_writer("writer_crd", WRITE_CRD, 1'b0, 2, 1);
+    do_flush();
+    case_writer("writer_crd_val_wide", WRITE_CRD_VAL, 1'b1, 64, 0);
+    do_flush();
+    case_writer("writer_dense_narrow", WRITE_DENSE, 1'b0, 1, 3);
+    do_flush();
+    case_writer_err("writer_overflow", {
+                    tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_DATA, 3), tok(CTL_S0), tok(CTL_DONE)
+                    }, {
+                    tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_DATA, 3), tok(CTL_S0), tok(CTL_DONE)
+                    }, 2, SERR_OVERFLOW);
+    do_flush();
+    case_writer_err("writer_stop_mismatch", {tok(CTL_DATA, 1), tok(CTL_S0), tok(CTL_DONE)}, {
+                    tok(CTL_DATA, 1), tok(CTL_S1), tok(CTL_DONE)}, 100, SERR_STOP);
+    do_flush();
+    case_writer_err("writer_order", {tok(CTL_DATA, 5), tok(CTL_DATA, 5), tok(CTL_S0)}, {
+                    tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_S0)}, 100, SERR_ORDER);
+    do_flush();
+
+    // flush in mid-scan, then a clean scan on the same tiles
+    fill_gap_max = 10;
+    fork
+      case_compressed("abrupt_victim", SCAN_CMP_VALUE, 1'b0, 0, 0, 1);
+    join_none
+    repeat (150) @(posedge clk);
+    reader_region[0] = 1;
+    reader_words[0] = 4;
+    reader_on[0] = 1'b1;
+    repeat (50) @(posedge clk);
+    disable fork;
+    abrupt_flush();
+    fill_gap_max = 4;
+    case_compressed("after_abrupt_flush", SCAN_CMP_VALUE, 1'b0, 0, 0, 1);
+    do_flush();
+    make_refs(20, 4, refs);
+    val_a[0] = {32'h55AA, 32'h1234};
+    place(2, 3, 0, val_a[0], 16);
+    run_scan(0, "lookup_per_token", scan_config(
+             SCAN_LOOKUP, ROOT_PER_TOKEN, 1'b0, at(0, 0), at(0, 0), at(2, 3), 0), refs);
+    do_flush();
+    case_spill();
+    do_flush();
+
+    // rates
+    measure("rate_a", 1'b0, 0, rate_a);
+    do_flush();
+    measure("rate_b", 1'b1, 1, rate_b);
+    do_flush();
+    $display("MEASURE scanner_rate_a=%0.2f", rate_a);
+    $display("MEASURE scanner_rate_b=%0.2f", rate_b);
+    if (rate_a < 0.9 || rate_b < 0.9) begin
+      $error("scanner rate below 0.9 coordinates a cycle");
+      errors++;
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_scanner: %0d errors", errors);
+    end
+    $display("PASS tb_scanner");
+    $finish;
+  end
+
+endmodule

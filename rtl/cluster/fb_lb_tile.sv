@@ -1,0 +1,335 @@
+`include "fb_assert.svh"
+
+module fb_lb_tile
+  import fb_pkg::*;
+(
+    input  logic                              clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
+    input  logic                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                              flush_i,
+    input  logic           [       JOB_W-1:0] job_i,
+    input  fb_region_cfg_t [ NUM_REGIONS-1:0] region_i,
+    input  fb_tile_req_t   [TILE_CLIENTS-1:0] req_i,
+    output logic           [TILE_CLIENTS-1:0] gnt_o,
+    output fb_tile_rsp_t   [TILE_CLIENTS-1:0] rsp_o
+);
+
+  // pointers count words and reach the full region size
+  localparam int unsigned PTR_W = TILE_ADDR_W + 1;
+  localparam int unsigned CLIENT_W = $clog2(TILE_CLIENTS);
+
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] limit;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] head_q;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] head_d;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] tail_q;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] tail_d;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] used_q;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] used_d;
+  logic [NUM_REGIONS-1:0] full;
+  logic [NUM_REGIONS-1:0] empty;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] fill_next;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] head_next;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] tail_next;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] used_inc;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] used_dec;
+
+  logic [TILE_CLIENTS-1:0] eligible;
+  logic [TILE_CLIENTS-1:0] request;
+  logic [TILE_CLIENTS-1:0] grant;
+
+  logic [CLIENT_W-1:0] grant_client;
+  /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is implied by the grant
+  fb_tile_req_t grant_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fb_region_kind_e grant_kind;
+  logic [PTR_W-1:0] grant_limit;
+  logic grant_in_range;
+
+  // access stage
+  logic access_d;
+  logic access_q;
+  logic write_d;
+  logic write_q;
+  logic respond_d;
+  logic respond_q;
+  logic error_d;
+  logic error_q;
+  logic [REGION_W-1:0] region_q;
+  logic [TILE_ADDR_W-1:0] offset_d;
+  logic [TILE_ADDR_W-1:0] offset_q;
+  logic [WORD_W-1:0] wdata_q;
+  logic [CLIENT_W-1:0] client_q;
+  logic [TILE_ADDR_W-1:0] ram_addr;
+  logic [WORD_W-1:0] ram_rdata;
+
+  // read data stage
+  logic read_respond_q;
+  logic read_error_q;
+  logic [CLIENT_W-1:0] read_client_q;
+
+  // response stage
+  logic rsp_valid_q;
+  logic rsp_error_q;
+  logic [CLIENT_W-1:0] rsp_client_q;
+  logic [WORD_W-1:0] rsp_rdata_q;
+
+  // region state
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region
+    assign limit[r] = {region_i[r].size, 2'b00};
+    assign full[r] = used_q[r] == limit[r];
+    assign empty[r] = used_q[r] == '0;
+
+    // next values are formed per region, off the grant path
+    assign fill_next[r] = head_q[r] + 1'b1;
+    assign head_next[r] = (fill_next[r] == limit[r]) ? '0 : fill_next[r];
+    assign tail_next[r] = (tail_q[r] + 1'b1 == limit[r]) ? '0 : tail_q[r] + 1'b1;
+    assign used_inc[r] = used_q[r] + 1'b1;
+    assign used_dec[r] = used_q[r] - 1'b1;
+  end
+
+  // eligibility
+  always_comb begin
+    eligible = '0;
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      logic [REGION_W-1:0] region;
+      logic in_range;
+      region   = req_i[c].region;
+      in_range = {1'b0, req_i[c].offset} < limit[region];
+      unique case (req_i[c].op)
+        TILE_READ: begin
+          if (region_i[region].kind == REGION_INPUT) begin
+            eligible[c] = !in_range || ({1'b0, req_i[c].offset} < head_q[region]);
+          end else begin
+            eligible[c] = 1'b1;
+          end
+        end
+        TILE_APPEND: begin
+          if (region_i[region].kind == REGION_OUTPUT) begin
+            eligible[c] = !full[region];
+          end else begin
+            eligible[c] = 1'b1;
+          end
+        end
+        TILE_POP: begin
+          if (region_i[region].kind == REGION_OUTPUT) begin
+            eligible[c] = !empty[region];
+          end else begin
+            eligible[c] = 1'b1;
+          end
+        end
+        default: eligible[c] = 1'b1;
+      endcase
+    end
+  end
+
+  // nothing is granted in the flush cycle because every pointer is cleared there
+  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_request
+    assign request[c] = req_i[c].valid && eligible[c] && !flush_i;
+  end
+
+  fb_rr_arb #(
+      .N(TILE_CLIENTS)
+  ) u_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (request),
+      .gnt_o (grant),
+      .take_i(|grant)
+  );
+
+  assign gnt_o = grant;
+
+  // granted request
+  always_comb begin
+    grant_client = '0;
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      if (grant[c]) begin
+        grant_client = CLIENT_W'(c);
+      end
+    end
+  end
+
+  assign grant_req = req_i[grant_client];
+  assign grant_kind = region_i[grant_req.region].kind;
+  assign grant_limit = limit[grant_req.region];
+  assign grant_in_range = {1'b0, grant_req.offset} < grant_limit;
+
+  // pointer update and access decode
+  always_comb begin
+    logic [REGION_W-1:0] region;
+    region = grant_req.region;
+    head_d = head_q;
+    tail_d = tail_q;
+    used_d = used_q;
+    access_d = 1'b0;
+    write_d = 1'b0;
+    respond_d = 1'b0;
+    error_d = 1'b0;
+    offset_d = grant_req.offset;
+
+    if (|grant) begin
+      unique case (grant_req.op)
+        TILE_READ: begin
+          respond_d = 1'b1;
+          error_d   = !grant_in_range || grant_kind == REGION_OFF;
+          access_d  = !error_d;
+        end
+        TILE_APPEND: begin
+          offset_d = head_q[region][TILE_ADDR_W-1:0];
+          if (grant_kind == REGION_INPUT) begin
+            // fill of a discarded job: granted, then dropped
+            if (grant_req.job == job_i && head_q[region] != grant_limit) begin
+              access_d = 1'b1;
+              write_d = 1'b1;
+              head_d[region] = fill_next[region];
+            end
+          end else if (grant_kind == REGION_OUTPUT) begin
+            access_d = 1'b1;
+            write_d = 1'b1;
+            head_d[region] = head_next[region];
+            used_d[region] = used_inc[region];
+          end
+        end
+        TILE_POP: begin
+          respond_d = 1'b1;
+          offset_d  = tail_q[region][TILE_ADDR_W-1:0];
+          if (grant_kind == REGION_OUTPUT) begin
+            access_d = 1'b1;
+            tail_d[region] = tail_next[region];
+            used_d[region] = used_dec[region];
+          end else begin
+            error_d = 1'b1;
+          end
+        end
+        TILE_WRITE: begin
+          access_d = grant_in_range && grant_kind != REGION_OFF;
+          write_d  = access_d;
+        end
+        default: ;
+      endcase
+    end
+
+    if (flush_i) begin
+      head_d = '0;
+      tail_d = '0;
+      used_d = '0;
+      access_d = 1'b0;
+      respond_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      used_q <= '0;
+      access_q <= 1'b0;
+      write_q <= 1'b0;
+      respond_q <= 1'b0;
+      error_q <= 1'b0;
+      region_q <= '0;
+      offset_q <= '0;
+      client_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      used_q <= used_d;
+      access_q <= access_d;
+      write_q <= write_d;
+      respond_q <= respond_d;
+      error_q <= error_d;
+      region_q <= grant_req.region;
+      offset_q <= offset_d;
+      client_q <= grant_client;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_d && write_d) begin
+      wdata_q <= grant_req.wdata;
+    end
+  end
+
+  // sram access, one cycle after the grant
+  assign ram_addr = {region_i[region_q].base, 2'b00} + offset_q;
+
+  fb_ram_tile u_ram (
+      .clk_i  (clk_i),
+      .en_i   (access_q),
+      .we_i   (write_q),
+      .addr_i (ram_addr),
+      .wdata_i(wdata_q),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_respond_q <= 1'b0;
+      read_error_q <= 1'b0;
+      read_client_q <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_client_q <= '0;
+    end else begin
+      read_respond_q <= respond_q && !flush_i;
+      read_error_q <= error_q;
+      read_client_q <= client_q;
+      rsp_valid_q <= read_respond_q && !flush_i;
+      rsp_error_q <= read_error_q;
+      rsp_client_q <= read_client_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_respond_q) begin
+      rsp_rdata_q <= read_error_q ? '0 : ram_rdata;
+    end
+  end
+
+  // responses, three cycles after the grant
+  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_rsp
+    assign rsp_o[c].valid = rsp_valid_q && (rsp_client_q == CLIENT_W'(c));
+    assign rsp_o[c].err   = rsp_error_q;
+    assign rsp_o[c].rdata = rsp_rdata_q;
+  end
+
+  // assertions
+  `FB_ASSERT_ONEHOT0(grant_onehot, grant)
+  `FB_ASSERT(grant_eligible, (grant & ~(request)) == '0)
+  `FB_ASSERT(access_in_tile, access_q |-> !$isunknown(ram_addr))
+
+  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_client_assert
+    `FB_ASSERT_STABLE(req_held, req_i[c].valid, gnt_o[c] || flush_i, req_i[c])
+  end
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_assert
+    `FB_ASSERT(used_bounded, used_q[r] <= limit[r] || region_i[r].kind != REGION_OUTPUT)
+    `FB_ASSERT(fill_bounded, head_q[r] <= limit[r] || region_i[r].kind != REGION_INPUT)
+  end
+
+  `FB_ASSERT(
+      fill_fits,
+      (|grant) && grant_req.op == TILE_APPEND && grant_kind == REGION_INPUT && grant_req.job == job_i |-> head_q[grant_req.region] != grant_limit)
+
+`ifdef FB_ASSERTIONS_ON
+  // a client that stays eligible waits at most TILE_CLIENTS - 1 cycles
+  localparam int unsigned WAIT_W = $clog2(TILE_CLIENTS + 1);
+  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_wait
+    logic [WAIT_W-1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!request[c] || grant[c]) begin
+        wait_q <= '0;
+      end else if (wait_q != WAIT_W'(TILE_CLIENTS)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    `FB_ASSERT(bounded_wait, request[c] && !grant[c] |-> wait_q < WAIT_W'(TILE_CLIENTS - 1))
+  end
+`endif
+
+endmodule

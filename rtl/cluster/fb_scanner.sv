@@ -1,0 +1,696 @@
+`include "fb_assert.svh"
+
+module fb_scanner
+  import fb_pkg::*;
+#(
+    parameter int unsigned SEG_BUF_DEPTH = 4,
+    parameter int unsigned CRD_BUF_DEPTH = 8,
+    parameter int unsigned VAL_BUF_DEPTH = 8,
+    parameter int unsigned TASK_DEPTH = 4,
+    parameter int unsigned EMIT_DEPTH = 4,
+    localparam int unsigned N_IN = 1,
+    localparam int unsigned N_OUT = 2
+) (
+    input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                            flush_i,
+    input  fb_scanner_cfg_t                 cfg_i,
+    input  logic            [     N_IN-1:0] in_valid_i,
+    input  fb_token_t       [     N_IN-1:0] in_token_i,
+    output logic            [     N_IN-1:0] in_ready_o,
+    output logic            [    N_OUT-1:0] out_valid_o,
+    output fb_token_t       [    N_OUT-1:0] out_token_o,
+    input  logic            [    N_OUT-1:0] out_ready_i,
+    output fb_unit_err_t                    err_o,
+    output fb_tile_req_t    [NUM_TILES-1:0] tile_req_o,
+    input  logic            [NUM_TILES-1:0] tile_gnt_i,
+    input  fb_tile_rsp_t    [NUM_TILES-1:0] tile_rsp_i
+);
+
+  localparam int unsigned ARRAYS = 3;
+  localparam int unsigned INDEX_W = DATA_W + 1;
+  localparam int unsigned WORD_INDEX_W = DATA_W;
+  localparam int unsigned HALF_W = DATA_W / 2;
+  // a dense value index past these bounds lies outside every tile
+  localparam int unsigned DENSE_REF_BITS = 14;
+  localparam int unsigned DENSE_DIM_BITS = 18;
+
+  typedef enum logic [2:0] {
+    TASK_SCAN  = 3'd0,
+    TASK_RANGE = 3'd1,
+    TASK_EMPTY = 3'd2,
+    TASK_STOP  = 3'd3,
+    TASK_DONE  = 3'd4,
+    TASK_VALUE = 3'd5,
+    TASK_ZERO  = 3'd6
+  } task_kind_e;
+
+  typedef struct packed {
+    task_kind_e        kind;
+    logic [1:0]        level;
+    logic              outside;
+    logic [DATA_W-1:0] index;
+  } task_t;
+
+  typedef struct packed {
+    task_kind_e        kind;
+    logic [1:0]        level;
+    logic [DATA_W-1:0] start;
+    logic [DATA_W-1:0] count;
+  } desc_t;
+
+  typedef enum logic [1:0] {
+    ROOT_SCAN = 2'd0,
+    ROOT_END  = 2'd1,
+    ROOT_IDLE = 2'd2
+  } root_state_e;
+
+  // mode decode
+  logic mode_seg;
+  logic mode_dense;
+  logic mode_lookup;
+  logic mode_bad;
+  logic val_fiber;
+  logic run;
+  task_kind_e data_kind;
+
+  assign mode_seg = cfg_i.mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
+  assign mode_dense = cfg_i.mode inside {SCAN_DENSE, SCAN_DENSE_VAL};
+  assign mode_lookup = cfg_i.mode == SCAN_LOOKUP;
+  assign mode_bad = !(mode_seg || mode_dense || mode_lookup);
+  assign val_fiber = cfg_i.mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL};
+  assign data_kind = mode_seg ? TASK_SCAN : (mode_dense ? TASK_RANGE : TASK_VALUE);
+
+  fb_unit_err_t err_q;
+  fb_unit_err_t err_d;
+  assign run = cfg_i.enable && !err_q.valid;
+
+  // input
+  logic in_head_valid;
+  fb_token_t in_head;
+  logic in_pop;
+
+  fb_fifo #(
+      .WIDTH(TOKEN_W),
+      .DEPTH(IN_FIFO_DEPTH)
+  ) u_in_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (in_valid_i[0]),
+      .in_data_i  (in_token_i[0]),
+      .in_ready_o (in_ready_o[0]),
+      .out_valid_o(in_head_valid),
+      .out_data_o (in_head),
+      .out_ready_i(in_pop),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // fetchers, index fb_array_e
+  logic [ARRAYS-1:0] cmd_valid;
+  logic [ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_first;
+  logic [ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_last;
+  logic [ARRAYS-1:0] cmd_ready;
+  logic [ARRAYS-1:0] word_valid;
+  logic [ARRAYS-1:0][WORD_W-1:0] word_data;
+  logic [ARRAYS-1:0] word_pop;
+  fb_array_loc_t [ARRAYS-1:0] loc;
+  logic mem_err;
+
+  assign loc[ARRAY_SEG] = cfg_i.seg;
+  assign loc[ARRAY_CRD] = cfg_i.crd;
+  assign loc[ARRAY_VAL] = cfg_i.val;
+
+  // decode
+  root_state_e root_state_q;
+  root_state_e root_state_d;
+  logic input_done_q;
+  logic input_done_d;
+  logic decode_valid;
+  task_t decode_task;
+  fb_stream_err_e decode_err;
+  logic decode_fire;
+
+  always_comb begin
+    logic [1:0] level;
+    level = fb_stop_level(in_head.ctl);
+    decode_valid = 1'b0;
+    decode_err = SERR_NONE;
+    decode_task = '0;
+    decode_task.kind = data_kind;
+
+    if (cfg_i.root == ROOT_ONCE) begin
+      decode_valid = run && !mode_bad && (root_state_q != ROOT_IDLE);
+      if (root_state_q == ROOT_END) begin
+        decode_task.kind = TASK_DONE;
+      end
+    end else if (run && !mode_bad && in_head_valid && !input_done_q) begin
+      decode_valid = 1'b1;
+      unique case (in_head.ctl)
+        CTL_DATA, CTL_EMPTY: begin
+          if (cfg_i.root == ROOT_PER_TOKEN) begin
+            decode_task.index = '0;
+          end else begin
+            decode_task.index = in_head.data;
+            if (in_head.ctl == CTL_EMPTY) begin
+              decode_task.kind = mode_lookup ? TASK_ZERO : TASK_EMPTY;
+            end
+          end
+        end
+        CTL_DONE: decode_task.kind = TASK_DONE;
+        CTL_RSVD: begin
+          decode_valid = 1'b0;
+          decode_err   = SERR_RESERVED;
+        end
+        default: begin
+          decode_task.kind = TASK_STOP;
+          if (mode_lookup) begin
+            decode_task.level = level;
+          end else if (level == 2'd3) begin
+            decode_valid = 1'b0;
+            decode_err   = SERR_STOP;
+          end else begin
+            decode_task.level = level + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // segment pair words go to the fetcher as the ref is decoded
+  assign cmd_valid[ARRAY_SEG] = decode_fire && (decode_task.kind == TASK_SCAN);
+  assign cmd_first[ARRAY_SEG] = {1'b0, decode_task.index[DATA_W-1:1]};
+  assign cmd_last[ARRAY_SEG]  = {1'b0, decode_task.index[DATA_W-1:1]} + decode_task.index[0];
+
+  // decoded task register, then the dense multiply in two stages
+  logic mul_advance;
+  logic mul0_valid_q;
+  task_t mul0_task_q;
+  logic mul1_valid_q;
+  task_t mul1_task_q;
+  logic [DATA_W-1:0] mul1_low_q;
+  logic [HALF_W-1:0] mul1_cross_a_q;
+  logic [HALF_W-1:0] mul1_cross_b_q;
+  logic mul2_valid_q;
+  task_t mul2_task_q;
+  logic task_in_ready;
+
+  assign mul_advance = run && (!mul2_valid_q || task_in_ready);
+  assign decode_fire = decode_valid && mul_advance
+      && (decode_task.kind != TASK_SCAN || cmd_ready[ARRAY_SEG]);
+  assign in_pop = decode_fire && (cfg_i.root != ROOT_ONCE);
+
+  always_comb begin
+    root_state_d = root_state_q;
+    input_done_d = input_done_q;
+    if (decode_fire && cfg_i.root == ROOT_ONCE) begin
+      root_state_d = (root_state_q == ROOT_SCAN) ? ROOT_END : ROOT_IDLE;
+    end
+    if (in_pop && decode_task.kind == TASK_DONE) begin
+      input_done_d = 1'b1;
+    end
+    if (flush_i) begin
+      root_state_d = ROOT_SCAN;
+      input_done_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_state_q <= ROOT_SCAN;
+      input_done_q <= 1'b0;
+      mul0_valid_q <= 1'b0;
+      mul1_valid_q <= 1'b0;
+      mul2_valid_q <= 1'b0;
+    end else begin
+      root_state_q <= root_state_d;
+      input_done_q <= input_done_d;
+      if (flush_i) begin
+        mul0_valid_q <= 1'b0;
+        mul1_valid_q <= 1'b0;
+        mul2_valid_q <= 1'b0;
+      end else if (mul_advance) begin
+        mul0_valid_q <= decode_fire;
+        mul1_valid_q <= mul0_valid_q;
+        mul2_valid_q <= mul1_valid_q;
+      end
+    end
+  end
+
+  // The ref times dim product keeps its low 32 bits. A dense value index
+  // beyond a tile is flagged here, since the high product bits are dropped.
+  always_ff @(posedge clk_i) begin
+    if (mul_advance) begin
+      mul0_task_q <= decode_task;
+      mul0_task_q.outside <= (|decode_task.index[DATA_W-1:DENSE_REF_BITS] && |cfg_i.dim)
+          || (|cfg_i.dim[DATA_W-1:DENSE_DIM_BITS] && |decode_task.index);
+      mul1_task_q <= mul0_task_q;
+      mul1_low_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[HALF_W-1:0];
+      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[DATA_W-1:HALF_W]);
+      mul1_cross_b_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * cfg_i.dim[HALF_W-1:0]);
+      mul2_task_q <= mul1_task_q;
+      if (mul1_task_q.kind == TASK_RANGE) begin
+        mul2_task_q.index <= mul1_low_q + {mul1_cross_a_q + mul1_cross_b_q, HALF_W'(0)};
+      end
+    end
+  end
+
+  // task queue
+  logic  task_valid;
+  task_t task_head;
+  logic  task_pop;
+
+  fb_fifo #(
+      .WIDTH($bits(task_t)),
+      .DEPTH(TASK_DEPTH)
+  ) u_task_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (mul2_valid_q && run),
+      .in_data_i  (mul2_task_q),
+      .in_ready_o (task_in_ready),
+      .out_valid_o(task_valid),
+      .out_data_o (task_head),
+      .out_ready_i(task_pop),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // segment pair
+  logic seg_held_valid_q;
+  logic [WORD_INDEX_W-1:0] seg_held_addr_q;
+  logic [WORD_INDEX_W-1:0] seg_held_prev_q;
+  logic [WORD_W-1:0] seg_held_data_q;
+  logic [INDEX_W-1:0] seg_e0;
+  logic [WORD_INDEX_W-1:0] seg_w0;
+  logic seg_e0_held;
+  logic seg_e1_held;
+  logic seg_resolve;
+  logic seg_load;
+  logic [DATA_W-1:0] seg_start;
+  logic [DATA_W-1:0] seg_end;
+
+  logic fiber_valid_q;
+  task_kind_e fiber_kind_q;
+  logic [1:0] fiber_level_q;
+  logic fiber_outside_q;
+  logic [DATA_W-1:0] fiber_start_q;
+  logic [INDEX_W-1:0] fiber_end_q;
+  logic fiber_accept;
+  logic push_fire;
+  logic seg_step;
+
+  // An odd ref has its end entry in the next word. The held address minus
+  // one is kept beside it, so no adder sits ahead of the compare.
+  assign seg_e0 = {1'b0, task_head.index};
+  assign seg_w0 = seg_e0[INDEX_W-1:1];
+  assign seg_e0_held = seg_held_valid_q && (seg_held_addr_q == seg_w0);
+  assign seg_e1_held = seg_e0[0] ? (seg_held_valid_q && (seg_held_prev_q == seg_w0)) : seg_e0_held;
+
+  assign fiber_accept = !fiber_valid_q || push_fire;
+  assign seg_step = run && task_valid && fiber_accept;
+
+  // Both entries resolve in one cycle unless they span two words that are
+  // not held yet; then the first word moves to the held register first.
+  always_comb begin
+    seg_resolve = 1'b0;
+    seg_load = 1'b0;
+    if (seg_step && task_head.kind == TASK_SCAN) begin
+      if (seg_e0_held) begin
+        seg_resolve = seg_e1_held || word_valid[ARRAY_SEG];
+        seg_load = !seg_e1_held && word_valid[ARRAY_SEG];
+      end else begin
+        seg_load = word_valid[ARRAY_SEG];
+        seg_resolve = word_valid[ARRAY_SEG] && !seg_e0[0];
+      end
+    end
+  end
+
+  assign word_pop[ARRAY_SEG] = seg_load;
+  assign task_pop = seg_step && (task_head.kind != TASK_SCAN || seg_resolve);
+
+  always_comb begin
+    logic [WORD_W-1:0] e0_word;
+    logic [WORD_W-1:0] e1_word;
+    e0_word   = seg_e0_held ? seg_held_data_q : word_data[ARRAY_SEG];
+    e1_word   = seg_e1_held ? seg_held_data_q : word_data[ARRAY_SEG];
+    seg_start = seg_e0[0] ? e0_word[WORD_W-1:DATA_W] : e0_word[DATA_W-1:0];
+    seg_end   = seg_e0[0] ? e1_word[DATA_W-1:0] : e1_word[WORD_W-1:DATA_W];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_held_valid_q <= 1'b0;
+      seg_held_addr_q <= '0;
+      seg_held_prev_q <= '0;
+      fiber_valid_q <= 1'b0;
+      fiber_kind_q <= TASK_RANGE;
+      fiber_level_q <= '0;
+      fiber_outside_q <= 1'b0;
+      fiber_start_q <= '0;
+      fiber_end_q <= '0;
+    end else if (flush_i) begin
+      seg_held_valid_q <= 1'b0;
+      seg_held_addr_q <= '0;
+      fiber_valid_q <= 1'b0;
+    end else begin
+      if (seg_load) begin
+        seg_held_valid_q <= 1'b1;
+        seg_held_addr_q  <= seg_e0_held ? seg_w0 + 1'b1 : seg_w0;
+        seg_held_prev_q  <= seg_e0_held ? seg_w0 : seg_w0 - 1'b1;
+      end
+      if (fiber_accept) begin
+        fiber_valid_q <= task_pop;
+      end
+      if (task_pop) begin
+        fiber_kind_q <= task_head.kind;
+        fiber_level_q <= task_head.level;
+        fiber_outside_q <= task_head.outside && (cfg_i.mode == SCAN_DENSE_VAL);
+        unique case (task_head.kind)
+          TASK_SCAN: begin
+            fiber_kind_q  <= TASK_RANGE;
+            fiber_start_q <= seg_start;
+            fiber_end_q   <= {1'b0, seg_end};
+          end
+          TASK_RANGE: begin
+            fiber_start_q <= task_head.index;
+            fiber_end_q   <= {1'b0, task_head.index} + {1'b0, cfg_i.dim};
+          end
+          TASK_EMPTY: begin
+            fiber_kind_q  <= TASK_RANGE;
+            fiber_start_q <= '0;
+            fiber_end_q   <= '0;
+          end
+          default: begin
+            fiber_start_q <= task_head.index;
+            fiber_end_q   <= {1'b0, task_head.index} + 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_load) begin
+      seg_held_data_q <= word_data[ARRAY_SEG];
+    end
+  end
+
+  // descriptor push, with the coordinate and value word ranges
+  logic fiber_nonempty;
+  logic [DATA_W-1:0] fiber_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 0 selects within a word
+  logic [INDEX_W-1:0] fiber_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic need_crd;
+  logic need_val;
+  logic emit_in_ready;
+  desc_t push_desc;
+  logic outside_err;
+
+  assign fiber_nonempty = fiber_end_q > {1'b0, fiber_start_q};
+  assign fiber_count = DATA_W'(fiber_end_q - {1'b0, fiber_start_q});
+  assign fiber_last = fiber_end_q - 1'b1;
+  assign need_crd = fiber_kind_q == TASK_RANGE && fiber_nonempty && mode_seg;
+  assign need_val = (fiber_kind_q == TASK_RANGE && fiber_nonempty && val_fiber)
+      || fiber_kind_q == TASK_VALUE;
+  assign outside_err = fiber_valid_q && fiber_outside_q && run;
+  assign push_fire = fiber_valid_q && run && !fiber_outside_q && emit_in_ready
+      && (!need_crd || cmd_ready[ARRAY_CRD]) && (!need_val || cmd_ready[ARRAY_VAL]);
+
+  always_comb begin
+    push_desc.kind  = fiber_kind_q;
+    push_desc.level = fiber_level_q;
+    push_desc.start = fiber_start_q;
+    push_desc.count = fiber_nonempty ? fiber_count : '0;
+  end
+
+  assign cmd_valid[ARRAY_CRD] = push_fire && need_crd;
+  assign cmd_first[ARRAY_CRD] = {1'b0, fiber_start_q[DATA_W-1:1]};
+  assign cmd_last[ARRAY_CRD] = fiber_last[INDEX_W-1:1];
+  assign cmd_valid[ARRAY_VAL] = push_fire && need_val;
+  assign cmd_first[ARRAY_VAL] = cfg_i.val_wide ? {1'b0, fiber_start_q[DATA_W-1:1]}
+      : {2'b00, fiber_start_q[DATA_W-1:2]};
+  assign cmd_last[ARRAY_VAL] = cfg_i.val_wide ? fiber_last[INDEX_W-1:1]
+      : {1'b0, fiber_last[INDEX_W-1:2]};
+
+  logic  emit_valid;
+  desc_t emit_head;
+  logic  emit_pop;
+
+  fb_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(EMIT_DEPTH)
+  ) u_emit_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (push_fire),
+      .in_data_i  (push_desc),
+      .in_ready_o (emit_in_ready),
+      .out_valid_o(emit_valid),
+      .out_data_o (emit_head),
+      .out_ready_i(emit_pop),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  fb_scanner_mem #(
+      .ARRAYS       (ARRAYS),
+      .WORD_INDEX_W (WORD_INDEX_W),
+      .SEG_BUF_DEPTH(SEG_BUF_DEPTH),
+      .CRD_BUF_DEPTH(CRD_BUF_DEPTH),
+      .VAL_BUF_DEPTH(VAL_BUF_DEPTH)
+  ) u_mem (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .loc_i       (loc),
+      .cmd_valid_i (cmd_valid),
+      .cmd_first_i (cmd_first),
+      .cmd_last_i  (cmd_last),
+      .cmd_ready_o (cmd_ready),
+      .word_valid_o(word_valid),
+      .word_data_o (word_data),
+      .word_pop_i  (word_pop),
+      .err_o       (mem_err),
+      .tile_req_o  (tile_req_o),
+      .tile_gnt_i  (tile_gnt_i),
+      .tile_rsp_i  (tile_rsp_i)
+  );
+
+  // emitter
+  logic cur_valid_q;
+  task_kind_e cur_kind_q;
+  logic [1:0] cur_level_q;
+  logic [DATA_W-1:0] pos_q;
+  logic [DATA_W-1:0] idx_q;
+  logic [DATA_W-1:0] left_q;
+  logic emit_done_q;
+
+  logic crd_held_valid_q;
+  logic [WORD_INDEX_W-1:0] crd_held_addr_q;
+  logic [WORD_W-1:0] crd_held_data_q;
+  logic val_held_valid_q;
+  logic [WORD_INDEX_W-1:0] val_held_addr_q;
+  logic [WORD_W-1:0] val_held_data_q;
+
+  logic [N_OUT-1:0] out_en;
+  logic [N_OUT-1:0] skid_ready;
+  logic [N_OUT-1:0] skid_push;
+  fb_token_t [N_OUT-1:0] emit_token;
+  logic out_room;
+  logic data_phase;
+  logic crd_need;
+  logic val_need;
+  logic [WORD_INDEX_W-1:0] crd_word;
+  logic [WORD_INDEX_W-1:0] val_word;
+  logic crd_hit;
+  logic val_hit;
+  logic crd_ok;
+  logic val_ok;
+  logic fire;
+  logic finish;
+  logic cur_load;
+  logic [WORD_W-1:0] crd_line;
+  logic [WORD_W-1:0] val_line;
+  logic [DATA_W-1:0] crd_value;
+  logic [DATA_W-1:0] val_value;
+
+  // out0 carries nothing in lookup mode
+  assign out_en[0] = cfg_i.out0_en && !mode_lookup;
+  assign out_en[1] = cfg_i.out1_en;
+  assign out_room = (!out_en[0] || skid_ready[0]) && (!out_en[1] || skid_ready[1]);
+
+  assign data_phase = cur_kind_q == TASK_RANGE && left_q != '0;
+  assign crd_need = data_phase && mode_seg;
+  assign val_need = (data_phase && val_fiber) || cur_kind_q == TASK_VALUE;
+  assign crd_word = {1'b0, pos_q[DATA_W-1:1]};
+  assign val_word = cfg_i.val_wide ? {1'b0, pos_q[DATA_W-1:1]} : {2'b00, pos_q[DATA_W-1:2]};
+  assign crd_hit = crd_held_valid_q && (crd_held_addr_q == crd_word);
+  assign val_hit = val_held_valid_q && (val_held_addr_q == val_word);
+  assign crd_ok = !crd_need || crd_hit || word_valid[ARRAY_CRD];
+  assign val_ok = !val_need || val_hit || word_valid[ARRAY_VAL];
+
+  assign fire = cur_valid_q && run && out_room && crd_ok && val_ok;
+  assign finish = fire && !data_phase;
+  assign cur_load = run && (!cur_valid_q || finish);
+  assign emit_pop = cur_load && emit_valid;
+
+  assign word_pop[ARRAY_CRD] = fire && crd_need && !crd_hit;
+  assign word_pop[ARRAY_VAL] = fire && val_need && !val_hit;
+
+  assign crd_line = crd_hit ? crd_held_data_q : word_data[ARRAY_CRD];
+  assign val_line = val_hit ? val_held_data_q : word_data[ARRAY_VAL];
+  assign crd_value = pos_q[0] ? crd_line[WORD_W-1:DATA_W] : crd_line[DATA_W-1:0];
+
+  always_comb begin
+    val_value = '0;
+    if (cfg_i.val_wide) begin
+      val_value = pos_q[0] ? val_line[WORD_W-1:DATA_W] : val_line[DATA_W-1:0];
+    end else begin
+      unique case (pos_q[1:0])
+        2'd0: val_value[HALF_W-1:0] = val_line[HALF_W-1:0];
+        2'd1: val_value[HALF_W-1:0] = val_line[2*HALF_W-1:HALF_W];
+        2'd2: val_value[HALF_W-1:0] = val_line[3*HALF_W-1:2*HALF_W];
+        default: val_value[HALF_W-1:0] = val_line[4*HALF_W-1:3*HALF_W];
+      endcase
+    end
+  end
+
+  // tokens of the current descriptor
+  always_comb begin
+    emit_token[0].ctl = CTL_DATA;
+    emit_token[0].data = mode_seg ? crd_value : idx_q;
+    emit_token[1].ctl = CTL_DATA;
+    emit_token[1].data = val_fiber ? val_value : pos_q;
+    skid_push = {N_OUT{fire}} & out_en;
+    unique case (cur_kind_q)
+      TASK_RANGE: begin
+        if (!data_phase) begin
+          emit_token[0] = '{ctl: CTL_S0, data: '0};
+          emit_token[1] = '{ctl: CTL_S0, data: '0};
+        end
+      end
+      TASK_STOP: begin
+        emit_token[0] = '{ctl: fb_stop(cur_level_q), data: '0};
+        emit_token[1] = '{ctl: fb_stop(cur_level_q), data: '0};
+      end
+      TASK_DONE: begin
+        emit_token[0] = '{ctl: CTL_DONE, data: '0};
+        emit_token[1] = '{ctl: CTL_DONE, data: '0};
+      end
+      TASK_VALUE: emit_token[1].data = val_value;
+      default: emit_token[1].data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_kind_q <= TASK_RANGE;
+      cur_level_q <= '0;
+      pos_q <= '0;
+      idx_q <= '0;
+      left_q <= '0;
+      emit_done_q <= 1'b0;
+      crd_held_valid_q <= 1'b0;
+      crd_held_addr_q <= '0;
+      val_held_valid_q <= 1'b0;
+      val_held_addr_q <= '0;
+    end else if (flush_i) begin
+      cur_valid_q <= 1'b0;
+      emit_done_q <= 1'b0;
+      crd_held_valid_q <= 1'b0;
+      val_held_valid_q <= 1'b0;
+    end else begin
+      if (cur_load) begin
+        cur_valid_q <= emit_valid;
+        cur_kind_q <= emit_head.kind;
+        cur_level_q <= emit_head.level;
+        pos_q <= emit_head.start;
+        idx_q <= '0;
+        left_q <= emit_head.count;
+      end else if (fire && data_phase) begin
+        pos_q  <= pos_q + 1'b1;
+        idx_q  <= idx_q + 1'b1;
+        left_q <= left_q - 1'b1;
+      end
+      if (finish && cur_kind_q == TASK_DONE) begin
+        emit_done_q <= 1'b1;
+      end
+      if (word_pop[ARRAY_CRD]) begin
+        crd_held_valid_q <= 1'b1;
+        crd_held_addr_q  <= crd_word;
+      end
+      if (word_pop[ARRAY_VAL]) begin
+        val_held_valid_q <= 1'b1;
+        val_held_addr_q  <= val_word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_pop[ARRAY_CRD]) begin
+      crd_held_data_q <= word_data[ARRAY_CRD];
+    end
+    if (word_pop[ARRAY_VAL]) begin
+      val_held_data_q <= word_data[ARRAY_VAL];
+    end
+  end
+
+  // output registers
+  fb_scanner_out #(
+      .N_OUT(N_OUT)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .crd_stream_i(!mode_lookup),
+      .push_i      (skid_push),
+      .token_i     (emit_token),
+      .ready_o     (skid_ready),
+      .out_valid_o (out_valid_o),
+      .out_token_o (out_token_o),
+      .out_ready_i (out_ready_i)
+  );
+
+  // errors, the first one is kept
+  always_comb begin
+    err_d = err_q;
+    if (!err_q.valid && cfg_i.enable) begin
+      if (mode_bad) begin
+        err_d = '{valid: 1'b1, code: SERR_TYPE};
+      end else if (decode_err != SERR_NONE) begin
+        err_d = '{valid: 1'b1, code: decode_err};
+      end else if (mem_err || outside_err) begin
+        err_d = '{valid: 1'b1, code: SERR_REGION};
+      end
+    end
+    if (flush_i) begin
+      err_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // assertions
+  `FB_ASSERT(emit_after_done, !(cur_valid_q && emit_done_q))
+  `FB_ASSERT(decode_clean, decode_fire |-> decode_err == SERR_NONE)
+
+endmodule

@@ -1,0 +1,118 @@
+`include "fb_assert.svh"
+
+module fb_writer_pack
+  import fb_pkg::*;
+#(
+    parameter int unsigned WORD_DEPTH = 2
+) (
+    input  logic              clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
+    input  logic              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic              flush_i,
+    input  logic              wide_i,
+    input  logic [DATA_W-1:0] cap_i,
+    input  logic              entry_valid_i,
+    input  logic [DATA_W-1:0] entry_data_i,
+    output logic              entry_ready_o,
+    output logic              at_cap_o,
+    input  logic              close_i,
+    output logic              drained_o,
+    output logic [DATA_W-1:0] count_o,
+    output logic              word_valid_o,
+    output logic [WORD_W-1:0] word_data_o,
+    input  logic              word_pop_i
+);
+
+  localparam int unsigned HALF_W = DATA_W / 2;
+
+  logic [WORD_W-1:0] word_q;
+  logic [WORD_W-1:0] word_d;
+  logic [1:0] slot_q;
+  logic [1:0] slot_d;
+  logic [DATA_W-1:0] count_q;
+  logic [DATA_W-1:0] count_d;
+  logic last_slot;
+  logic queue_ready;
+  logic queue_push;
+  logic [WORD_W-1:0] queue_data;
+  logic accept;
+  logic partial_push;
+
+  assign last_slot = wide_i ? (slot_q == 2'd1) : (slot_q == 2'd3);
+  assign entry_ready_o = !last_slot || queue_ready;
+  assign accept = entry_valid_i && entry_ready_o;
+  assign partial_push = close_i && (slot_q != '0) && queue_ready;
+  assign at_cap_o = count_q == cap_i;
+
+  // place the entry, push the word once it is full
+  always_comb begin
+    word_d = word_q;
+    slot_d = slot_q;
+    count_d = count_q;
+    queue_push = 1'b0;
+    if (accept) begin
+      if (wide_i) begin
+        word_d[slot_q[0]*DATA_W+:DATA_W] = entry_data_i;
+      end else begin
+        word_d[slot_q*HALF_W+:HALF_W] = entry_data_i[HALF_W-1:0];
+      end
+      count_d = count_q + 1'b1;
+      slot_d  = slot_q + 1'b1;
+      if (last_slot) begin
+        queue_push = 1'b1;
+        slot_d = '0;
+      end
+    end else if (partial_push) begin
+      queue_push = 1'b1;
+      slot_d = '0;
+    end
+    queue_data = word_d;
+    if (queue_push) begin
+      word_d = '0;
+    end
+    if (flush_i) begin
+      word_d  = '0;
+      slot_d  = '0;
+      count_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q  <= '0;
+      slot_q  <= '0;
+      count_q <= '0;
+    end else begin
+      word_q  <= word_d;
+      slot_q  <= slot_d;
+      count_q <= count_d;
+    end
+  end
+
+  fb_fifo #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORD_DEPTH)
+  ) u_word_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (queue_push),
+      .in_data_i  (queue_data),
+      .in_ready_o (queue_ready),
+      .out_valid_o(word_valid_o),
+      .out_data_o (word_data_o),
+      .out_ready_i(word_pop_i),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign drained_o = (slot_q == '0) && !word_valid_o;
+  assign count_o   = count_q;
+
+  `FB_ASSERT(push_has_room, queue_push |-> queue_ready)
+  `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
+  `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
+
+endmodule
