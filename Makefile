@@ -66,10 +66,17 @@ $(BUILD)/test/unit-%.f: FORCE
 	@mkdir -p $(BUILD)/test
 	@dv/tests/flatten.sh dv/unit/$*/test.f > $@
 
-$(BUILD)/test/sim-top-%.result: FORCE
+$(BUILD)/test/top.f: FORCE
+	@mkdir -p $(BUILD)/test
+	@cat $(SIM_F) dv/tb/tb.f > $(BUILD)/test/top-raw.f
+	@dv/tests/flatten.sh $(BUILD)/test/top-raw.f > $@
+
+$(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*
-	@dv/tests/run_top.sh $* $(BUILD)/test/sim-top-$* $(SEED) > $(BUILD)/test/sim-top-$*.log 2>&1; \
-	  echo $$? > $(BUILD)/test/sim-top-$*.rc; true
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/sim-top-$*) && \
+	  cd $(BUILD)/test/sim-top-$* && \
+	  timeout 600 $(call sim_run,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args) ) \
+	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
 
 FORCE:
