@@ -11,6 +11,8 @@ rtl/common/fb_fp32_minmax.sv
 rtl/cluster/fb_lb_tile.sv
 rtl/cluster/fb_scanner_port.sv
 rtl/cluster/fb_scanner_fetch.sv
+rtl/cluster/fb_scanner_mem.sv
+rtl/cluster/fb_scanner_out.sv
 rtl/cluster/fb_scanner.sv
 rtl/cluster/fb_writer_pack.sv
 rtl/cluster/fb_writer_port.sv
