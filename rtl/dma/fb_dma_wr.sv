@@ -552,7 +552,7 @@ module fb_dma_wr
   fb_dma_err_t wr_err_q;
 
   // a response waits while an earlier write error has not left yet
-  assign b_ready_o = !wr_err_q.valid || wr_err_taken_i;
+  assign b_ready_o = rst_ni && (!wr_err_q.valid || wr_err_taken_i);
   assign b_fire = b_valid_i && b_ready_o;
   assign b_cls = fb_class_e'(b_id_i[0]);
   assign b_done = b_head[b_cls];
