@@ -27,9 +27,12 @@ OPERATORS = [
     (r"&(?!&)", "|"),
 ]
 
+# a line is control when it decides a handshake, a state or a flag; datapath when it computes a value
 CONTROL_WORDS = re.compile(
-    r"valid|ready|state|\bif\b|case|gnt|grant|stall|full|empty|done|stop|start|flush|err|last|busy|take|pop|push")
-SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|import|module|input|output|localparam|parameter|typedef|logic\b|end\b|\)|\.)")
+    r"valid|ready|state|\bif\b|gnt|grant|stall|full|empty|done|stop|start|flush|err|last|busy|take|pop|push|"
+    r"_en\b|enable|issued|active|alloc|fire|held")
+DATA_WORDS = re.compile(r"data|addr|crd|coord|count|credit|exp|frac|mant|key|sum|prod|offset|base|size|ptr|len|beats|tail|head|word|value|\bacc")
+SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|import|module|input|output|localparam|parameter|typedef|logic\b|end\b|\)|\.|for\b)")
 
 
 def candidate_lines(files):
@@ -48,7 +51,12 @@ def candidate_lines(files):
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, code):
                     new = re.sub(pattern, replacement, code, count=1)
-                    kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+                    if CONTROL_WORDS.search(code):
+                        kind = "control"
+                    elif DATA_WORDS.search(code):
+                        kind = "datapath"
+                    else:
+                        break
                     yield f"{path}\t{number}\t{kind}\t{code.strip()}\t{new.strip()}"
                     break
 
