@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Inputs and SciPy results of the top-level inner-product tests, as hex files."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+import scipy.sparse as sp
+from ml_dtypes import bfloat16
+
+ARRAYS = ["b_i_seg", "b_i_crd", "b_k_seg", "b_k_crd", "b_val",
+          "c_j_seg", "c_j_crd", "c_k_seg", "c_k_crd", "c_val"]
+META_WORDS = 16
+VT_BF16 = 0
+VT_INT16 = 1
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+
+class Job:
+    def __init__(self, vtype, b, c, keep_rows=False, keep_cols=False,
+                 map_i=None, map_j=None, map_k=None):
+        self.vtype = vtype
+        self.b = b.tocsr()
+        self.c = c.tocsc()
+        self.keep_rows = keep_rows
+        self.keep_cols = keep_cols
+        self.map_i = map_i
+        self.map_j = map_j
+        self.map_k = map_k
+
+
+def draw_values(rng, n, vtype, wide_int=False):
+    if vtype == VT_BF16:
+        scale = 2.0 ** rng.integers(-6, 7)
+        v = (rng.standard_normal(n) * scale).astype(bfloat16)
+        zero = v.astype(np.float32) == 0
+        v[zero] = bfloat16(1.0)
+        return v.astype(np.float64)
+    lim = 32767 if wide_int else 300
+    v = rng.integers(-lim, lim + 1, n)
+    v[v == 0] = 1
+    return v.astype(np.float64)
+
+
+def draw_matrix(rng, rows, cols, density, vtype, skew=False, wide_int=False):
+    target = density * rows * cols
+    if skew:
+        weights = rng.pareto(1.2, rows) + 0.05
+    else:
+        weights = rng.random(rows) + 0.5
+    counts = np.minimum(np.round(weights / weights.sum() * target).astype(int), cols)
+    if counts.sum() == 0 and target > 0.3:
+        counts[rng.integers(rows)] = 1
+    indptr = np.zeros(rows + 1, dtype=np.int64)
+    indptr[1:] = np.cumsum(counts)
+    indices = np.concatenate([np.sort(rng.choice(cols, k, replace=False)) for k in counts] or
+                             [np.zeros(0, dtype=np.int64)]).astype(np.int64)
+    data = draw_values(rng, len(indices), vtype, wide_int)
+    return sp.csr_matrix((data, indices, indptr), shape=(rows, cols))
+
+
+def coord_map(rng, n, top=False):
+    """Strictly increasing map of 0..n-1 onto 32-bit coordinates, ending at 0xFFFFFFFF when top."""
+    gaps = rng.integers(1, 1 << 20, n).astype(np.int64)
+    m = np.cumsum(gaps) - gaps[0]
+    if top:
+        m = m + (0xFFFFFFFF - m[-1])
+    return m
+
+
+def levels(mat, keep, outer_map, inner_map):
+    """Two compressed levels of a CSR matrix (outer rows, inner columns)."""
+    mat = mat.tocsr()
+    mat.sort_indices()
+    lengths = np.diff(mat.indptr)
+    rows = np.arange(mat.shape[0]) if keep else np.nonzero(lengths)[0]
+    crd_o = rows if outer_map is None else outer_map[rows]
+    seg_i = np.concatenate([[0], np.cumsum(lengths[rows])]).astype(np.int64)
+    inner = np.concatenate([mat.indices[mat.indptr[r]:mat.indptr[r + 1]] for r in rows] or
+                           [np.zeros(0, dtype=np.int64)]).astype(np.int64)
+    vals = np.concatenate([mat.data[mat.indptr[r]:mat.indptr[r + 1]] for r in rows] or
+                          [np.zeros(0)])
+    crd_i = inner if inner_map is None else inner_map[inner]
+    seg_o = np.array([0, len(rows)], dtype=np.int64)
+    return seg_o, crd_o, seg_i, crd_i, vals
+
+
+def value_bits(vals, vtype):
+    if vtype == VT_BF16:
+        return vals.astype(np.float32).astype(bfloat16).view(np.uint16).astype(np.int64)
+    return vals.astype(np.int64) & 0xFFFF
+
+
+def write_words(path, words, digits):
+    with open(path, "w") as f:
+        for w in words:
+            f.write("%0*x\n" % (digits, int(w) & ((1 << (4 * digits)) - 1)))
+
+
+def write_job(out, index, job):
+    b_lv = levels(job.b, job.keep_rows, job.map_i, job.map_k)
+    c_lv = levels(job.c.T.tocsr(), job.keep_cols, job.map_j, job.map_k)
+    arrays = {
+        "b_i_seg": b_lv[0], "b_i_crd": b_lv[1], "b_k_seg": b_lv[2], "b_k_crd": b_lv[3],
+        "b_val": value_bits(b_lv[4], job.vtype),
+        "c_j_seg": c_lv[0], "c_j_crd": c_lv[1], "c_k_seg": c_lv[2], "c_k_crd": c_lv[3],
+        "c_val": value_bits(c_lv[4], job.vtype),
+    }
+    prefix = os.path.join(out, "j%d_" % index)
+    for name in ARRAYS:
+        write_words(prefix + name + ".hex", arrays[name], 4 if name.endswith("val") else 8)
+
+    # scipy's product, the magnitude bound and the product count per output element
+    b = job.b.tocsr()
+    c = job.c.tocsr()
+    if job.vtype == VT_BF16:
+        x = (b @ c).tocsr()
+    else:
+        x = (sp.csr_matrix(b, dtype=np.int64) @ sp.csr_matrix(c, dtype=np.int64)).tocsr()
+    mag = (abs(b) @ abs(c)).tocsr()
+    ones_b = sp.csr_matrix((np.ones(b.nnz, dtype=np.int64), b.indices, b.indptr), shape=b.shape)
+    ones_c = sp.csr_matrix((np.ones(c.nnz, dtype=np.int64), c.indices, c.indptr), shape=c.shape)
+    cnt = (ones_b @ ones_c).tocsr()
+    cnt.sort_indices()
+    words = []
+    rows_i = job.map_i
+    cols_j = job.map_j
+    for i in range(cnt.shape[0]):
+        for p in range(cnt.indptr[i], cnt.indptr[i + 1]):
+            j = cnt.indices[p]
+            v = x[i, j]
+            if job.vtype == VT_BF16:
+                vbits = np.array([v], dtype=np.float64).view(np.int64)[0]
+            else:
+                vbits = int(v)
+            mbits = np.array([mag[i, j]], dtype=np.float64).view(np.int64)[0]
+            words += [i if rows_i is None else rows_i[i], j if cols_j is None else cols_j[j],
+                      vbits, mbits, cnt.data[p]]
+    write_words(prefix + "ref.hex", words, 16)
+    meta = [job.vtype] + [len(arrays[n]) for n in ARRAYS] + [len(words) // 5,
+                                                             b.shape[0], b.shape[1], c.shape[1], 0]
+    return meta
+
+
+def parse_case_file(path):
+    vtype = VT_BF16
+    keep_rows = keep_cols = False
+    mats = {}
+    cur = None
+    with open(path) as f:
+        for line in f:
+            line = line.split("#")[0].split()
+            if not line:
+                continue
+            if line[0] == "vtype":
+                vtype = VT_BF16 if line[1] == "bf16" else VT_INT16
+            elif line[0] == "keep_rows":
+                keep_rows = line[1] == "1"
+            elif line[0] == "keep_cols":
+                keep_cols = line[1] == "1"
+            elif line[0] in ("B", "C"):
+                cur = line[0]
+                mats[cur] = [int(line[1]), int(line[2]), [], [], []]
+            else:
+                mats[cur][2].append(int(line[0]))
+                mats[cur][3].append(int(line[1]))
+                mats[cur][4].append(float(line[2]))
+    built = {}
+    for name, (r, c, ri, ci, v) in mats.items():
+        v = np.array(v, dtype=np.float64)
+        if vtype == VT_BF16:
+            v = v.astype(bfloat16).astype(np.float64)
+        built[name] = sp.csr_matrix((v, (ri, ci)), shape=(r, c))
+    return [Job(vtype, built["B"], built["C"], keep_rows, keep_cols)]
+
+
+def random_job(rng, vtype=None, size=None, density=None, skew=None, keep=None, wide_int=False):
+    vtype = rng.integers(2) if vtype is None else vtype
+    m, k, n = size if size is not None else (int(rng.integers(1, 48)), int(rng.integers(1, 160)),
+                                             int(rng.integers(1, 48)))
+    if density is None:
+        density = 10.0 ** rng.uniform(-4, np.log10(0.4))
+    db, dc = (density, density) if np.isscalar(density) else density
+    skew = bool(rng.integers(2)) if skew is None else skew
+    keep = bool(rng.integers(2)) if keep is None else keep
+    b = draw_matrix(rng, m, k, db, vtype, skew, wide_int)
+    c = draw_matrix(rng, n, k, dc, vtype, skew, wide_int).T
+    return Job(vtype, b, c, keep, keep)
+
+
+def build_case(name, rng):
+    path = os.path.join(CASE_DIR, name + ".txt")
+    if os.path.exists(path):
+        return parse_case_file(path)
+    if name == "random":
+        jobs = [random_job(rng, vtype=0, size=(16, 64, 16), density=0.2)]
+        jobs += [random_job(rng, vtype=1, size=(24, 96, 20), density=0.1, wide_int=True)]
+        jobs += [random_job(rng, density=d) for d in (0.0001, 0.001, 0.01, 0.05, 0.3)]
+        jobs += [random_job(rng) for _ in range(3)]
+        jobs += [random_job(rng, size=(64, 256, 48), density=0.02, skew=True)]
+        return jobs
+    if name == "single":
+        return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
+    if name == "pair":
+        return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15),
+                random_job(rng, vtype=1, size=(18, 70, 22), density=0.12)]
+    if name == "multi":
+        return [random_job(rng, size=(int(rng.integers(8, 40)), int(rng.integers(32, 200)),
+                                      int(rng.integers(8, 40))), density=0.08) for _ in range(6)]
+    if name == "zero":
+        z = random_job(rng, vtype=0, size=(12, 40, 10), density=0.2, keep=True)
+        jobs = [Job(0, sp.csr_matrix((12, 40)), z.c, True, True),
+                Job(0, z.b, sp.csr_matrix((40, 10)), True, True),
+                Job(1, sp.csr_matrix((12, 40)), sp.csr_matrix((40, 10)), False, False),
+                Job(0, sp.csr_matrix((12, 40)), z.c, False, False)]
+        return jobs
+    if name == "empty_fibers":
+        jobs = []
+        for vt in (0, 1):
+            j = random_job(rng, vtype=vt, size=(40, 60, 40), density=0.01, keep=True)
+            jobs.append(j)
+        return jobs
+    if name == "max_coord":
+        jobs = []
+        for vt in (0, 1):
+            j = random_job(rng, vtype=vt, size=(10, 50, 12), density=0.3, keep=True)
+            j.map_i = coord_map(rng, 10, True)
+            j.map_j = coord_map(rng, 12, True)
+            j.map_k = coord_map(rng, 50, True)
+            jobs.append(j)
+        return jobs
+    if name == "region_edge":
+        # every level's coordinate array fills whole 32-byte lines (8 entries)
+        jobs = []
+        for vt in (0, 1):
+            m, k, n = 8, 64, 8
+            b = sp.csr_matrix((draw_values(rng, 64, vt), (np.repeat(np.arange(8), 8),
+                               np.tile(np.arange(0, 64, 8), 8) + np.repeat(np.arange(8), 8) % 8)),
+                              shape=(m, k))
+            c = sp.csr_matrix((draw_values(rng, 128, vt), (np.tile(np.arange(0, 64, 4), 8),
+                               np.repeat(np.arange(8), 16))), shape=(k, n))
+            jobs.append(Job(vt, b, c, True, True))
+        return jobs
+    if name == "urgent":
+        # long fills and short compute keep the read engine busy, then one small urgent job
+        return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)
+                for _ in range(3)] + [random_job(rng, vtype=0, size=(8, 32, 8), density=0.3)]
+    raise SystemExit("unknown case %s" % name)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--out", required=True)
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--case", required=True)
+    args = ap.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    jobs = build_case(args.case, rng)
+    meta = [len(jobs)] + [0] * (META_WORDS - 1)
+    for idx, job in enumerate(jobs):
+        m = write_job(args.out, idx, job)
+        meta += m + [0] * (META_WORDS - len(m))
+    write_words(os.path.join(args.out, "meta.hex"), meta, 8)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

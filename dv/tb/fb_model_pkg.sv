@@ -1,0 +1,1175 @@
+`timescale 1ns / 1ps
+
+package fb_model_pkg;
+  import fb_pkg::*;
+  import fb_mem_pkg::fb_sparse_mem;
+
+  import "DPI-C" function int fb_dpi_fp32_add(input int a, input int b);
+  import "DPI-C" function int fb_dpi_fp32_mul(input int a, input int b);
+  import "DPI-C" function int fb_dpi_fp32_max(input int a, input int b);
+  import "DPI-C" function int fb_dpi_fp32_min(input int a, input int b);
+  import "DPI-C" function real fb_dpi_fp32_to_double(input int a);
+
+  typedef fb_token_t fb_tokq_t[$];
+
+  function automatic fb_token_t fb_tok(fb_ctl_e ctl, logic [31:0] data = '0);
+    fb_token_t t;
+    t.ctl = ctl;
+    t.data = data;
+    return t;
+  endfunction
+
+  function automatic bit fb_is_value(fb_token_t t);
+    return t.ctl == CTL_DATA || t.ctl == CTL_EMPTY;
+  endfunction
+
+  function automatic string fb_tok_str(fb_token_t t);
+    case (t.ctl)
+      CTL_DATA: return $sformatf("%0h", t.data);
+      CTL_EMPTY: return "E";
+      CTL_DONE: return "D";
+      CTL_RSVD: return "R";
+      default: return $sformatf("S%0d", fb_stop_level(t.ctl));
+    endcase
+  endfunction
+
+  function automatic string fb_tokq_str(const ref fb_tokq_t q, input int max_tokens = 64);
+    string s = "";
+    foreach (q[i]) begin
+      if (i == max_tokens) begin
+        s = {s, " ..."};
+        break;
+      end
+      s = {s, (i == 0) ? "" : " ", fb_tok_str(q[i])};
+    end
+    return s;
+  endfunction
+
+  // arithmetic
+
+  function automatic logic [31:0] fb_widen(fb_vtype_e vt, logic [31:0] data);
+    case (vt)
+      VT_BF16: return {data[15:0], 16'h0000};
+      VT_INT16: return {{16{data[15]}}, data[15:0]};
+      default: return data;
+    endcase
+  endfunction
+
+  function automatic bit fb_vtype_is_int(fb_vtype_e vt);
+    return vt == VT_INT16 || vt == VT_INT32;
+  endfunction
+
+  function automatic logic [31:0] fb_alu(fb_alu_op_e op, bit is_int, logic [31:0] a,
+                                         logic [31:0] b);
+    if (is_int) begin
+      case (op)
+        OP_MUL: return 32'(signed'(a) * signed'(b));
+        OP_ADD: return a + b;
+        OP_MAX: return (signed'(a) > signed'(b)) ? a : b;
+        default: return (signed'(a) < signed'(b)) ? a : b;
+      endcase
+    end
+    case (op)
+      OP_MUL: return fb_dpi_fp32_mul(a, b);
+      OP_ADD: return fb_dpi_fp32_add(a, b);
+      OP_MAX: return fb_dpi_fp32_max(a, b);
+      default: return fb_dpi_fp32_min(a, b);
+    endcase
+  endfunction
+
+  // outcome of a model run
+
+  class fb_model_result;
+    bit           err;
+    fb_status_e   status = STATUS_OK;
+    int           unit = -1;
+    string        why = "";
+    bit           hang;
+    string        hang_why = "";
+
+    function void fail(fb_status_e st, int u, string w);
+      if (!err) begin
+        err = 1;
+        status = st;
+        unit = u;
+        why = w;
+      end
+    endfunction
+
+    function void stall(string w);
+      if (!hang) begin
+        hang = 1;
+        hang_why = w;
+      end
+    endfunction
+  endclass
+
+  // one cluster's level-buffer contents as the fill streams leave them
+
+  class fb_model_tiles;
+    fb_region_cfg_t region[NUM_TILES][NUM_REGIONS];
+    logic [63:0]    words[NUM_TILES][NUM_REGIONS][$];
+
+    function void clear();
+      foreach (region[t, r]) begin
+        region[t][r] = '0;
+        words[t][r].delete();
+      end
+    endfunction
+
+    // returns 0 and records the error or the stall when the read cannot complete
+    function bit read_entry(fb_array_loc_t loc, longint unsigned index, int bytes,
+                            fb_model_result res, int unit, output logic [31:0] value);
+      int per_word = 8 / bytes;
+      longint unsigned offset = index / per_word;
+      int lane = int'(index % per_word);
+      logic [63:0] w;
+      value = '0;
+      if (offset >= longint'(region[loc.tile][loc.region].size) * LINE_WORDS) begin
+        res.fail(STATUS_STREAM, unit, $sformatf("read past region t%0d r%0d offset %0d",
+                                                loc.tile, loc.region, offset));
+        return 0;
+      end
+      if (offset >= words[loc.tile][loc.region].size()) begin
+        res.stall($sformatf("read past fill t%0d r%0d offset %0d", loc.tile, loc.region,
+                            offset));
+        return 0;
+      end
+      w = words[loc.tile][loc.region][offset];
+      value = (bytes == 2) ? 32'(w[lane*16+:16]) : w[lane*32+:32];
+      return 1;
+    endfunction
+  endclass
+
+  // token cursor over an input queue: running out before done means the unit waits forever
+
+  class fb_cursor;
+    fb_tokq_t q;
+    int       pos;
+
+    function new(fb_tokq_t src);
+      q = src;
+      pos = 0;
+    endfunction
+
+    function bit more();
+      return pos < q.size();
+    endfunction
+
+    function fb_token_t peek();
+      return q[pos];
+    endfunction
+
+    function fb_token_t take();
+      return q[pos++];
+    endfunction
+  endclass
+
+  // coordinates of every fiber strictly increase
+  function automatic bit in_order(const ref fb_tokq_t q);
+    bit have = 0;
+    logic [31:0] last;
+    foreach (q[i]) begin
+      if (q[i].ctl == CTL_DATA) begin
+        if (have && q[i].data <= last) return 0;
+        have = 1;
+        last = q[i].data;
+      end else if (fb_is_stop(q[i].ctl)) begin
+        have = 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // primitives
+
+  class fb_model_scanner;
+    fb_scanner_cfg_t cfg;
+    int              unit;
+
+    function void emit_fiber(fb_model_tiles tiles, fb_model_result res, logic [31:0] ref_value,
+                             ref fb_tokq_t out0, ref fb_tokq_t out1, output bit ok);
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [31:0] crd;
+      logic [31:0] val;
+      int vbytes = cfg.val_wide ? 4 : 2;
+      ok = 1;
+      case (cfg.mode)
+        SCAN_COMPRESSED, SCAN_CMP_VALUE: begin
+          if (!tiles.read_entry(cfg.seg, ref_value, 4, res, unit, lo)) begin
+            ok = 0;
+            return;
+          end
+          if (!tiles.read_entry(cfg.seg, longint'(ref_value) + 1, 4, res, unit, hi)) begin
+            ok = 0;
+            return;
+          end
+          for (longint unsigned p = lo; p < hi; p++) begin
+            if (!tiles.read_entry(cfg.crd, p, 4, res, unit, crd)) begin
+              ok = 0;
+              return;
+            end
+            out0.push_back(fb_tok(CTL_DATA, crd));
+            if (cfg.mode == SCAN_CMP_VALUE) begin
+              if (!tiles.read_entry(cfg.val, p, vbytes, res, unit, val)) begin
+                ok = 0;
+                return;
+              end
+              out1.push_back(fb_tok(CTL_DATA, val));
+            end else begin
+              out1.push_back(fb_tok(CTL_DATA, 32'(p)));
+            end
+          end
+        end
+        SCAN_DENSE, SCAN_DENSE_VAL: begin
+          for (longint unsigned i = 0; i < cfg.dim; i++) begin
+            logic [31:0] r = 32'(longint'(ref_value) * cfg.dim + i);
+            out0.push_back(fb_tok(CTL_DATA, 32'(i)));
+            if (cfg.mode == SCAN_DENSE_VAL) begin
+              if (!tiles.read_entry(cfg.val, r, vbytes, res, unit, val)) begin
+                ok = 0;
+                return;
+              end
+              out1.push_back(fb_tok(CTL_DATA, val));
+            end else begin
+              out1.push_back(fb_tok(CTL_DATA, r));
+            end
+          end
+        end
+        default: begin
+          res.fail(STATUS_STREAM, unit, "scanner mode not modelled");
+          ok = 0;
+          return;
+        end
+      endcase
+      out0.push_back(fb_tok(CTL_S0));
+      out1.push_back(fb_tok(CTL_S0));
+    endfunction
+
+    function void run(fb_model_tiles tiles, fb_model_result res, fb_tokq_t in_q,
+                      output fb_tokq_t out0, output fb_tokq_t out1);
+      fb_cursor in;
+      bit ok;
+      out0 = {};
+      out1 = {};
+      if (cfg.root == ROOT_ONCE) in_q = '{fb_tok(CTL_DATA, 0), fb_tok(CTL_DONE)};
+      in = new(in_q);
+      while (1) begin
+        fb_token_t t;
+        if (!in.more()) begin
+          res.stall($sformatf("scanner %0d input never ends", unit));
+          return;
+        end
+        t = in.take();
+        if (cfg.mode == SCAN_LOOKUP) begin
+          logic [31:0] val;
+          if (t.ctl == CTL_DATA) begin
+            if (!tiles.read_entry(cfg.val, t.data, cfg.val_wide ? 4 : 2, res, unit, val)) return;
+            out1.push_back(fb_tok(CTL_DATA, val));
+          end else if (t.ctl == CTL_EMPTY) begin
+            out1.push_back(fb_tok(CTL_DATA, 0));
+          end else if (t.ctl == CTL_RSVD) begin
+            res.fail(STATUS_STREAM, unit, "reserved token");
+            return;
+          end else begin
+            out1.push_back(t);
+          end
+        end else if (t.ctl == CTL_DATA || (t.ctl == CTL_EMPTY && cfg.root == ROOT_PER_TOKEN)) begin
+          emit_fiber(tiles, res, (cfg.root == ROOT_PER_TOKEN) ? 32'd0 : t.data, out0, out1, ok);
+          if (!ok) return;
+        end else if (t.ctl == CTL_EMPTY) begin
+          out0.push_back(fb_tok(CTL_S0));
+          out1.push_back(fb_tok(CTL_S0));
+        end else if (fb_is_stop(t.ctl)) begin
+          if (fb_stop_level(t.ctl) == 2'd3) begin
+            res.fail(STATUS_STREAM, unit, "stop above S3");
+            return;
+          end
+          out0.push_back(fb_tok(fb_stop(fb_stop_level(t.ctl) + 2'd1)));
+          out1.push_back(fb_tok(fb_stop(fb_stop_level(t.ctl) + 2'd1)));
+        end else if (t.ctl == CTL_DONE) begin
+          out0.push_back(t);
+          out1.push_back(t);
+          return;
+        end else begin
+          res.fail(STATUS_STREAM, unit, "reserved token");
+          return;
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_repeat;
+    int unit;
+
+    function void run(fb_model_result res, fb_tokq_t ref_q, fb_tokq_t sig_q, output fb_tokq_t out);
+      fb_cursor r = new(ref_q);
+      fb_cursor s = new(sig_q);
+      out = {};
+      while (1) begin
+        fb_token_t t;
+        fb_token_t u;
+        if (!r.more()) begin
+          res.stall("repeat ref never ends");
+          return;
+        end
+        t = r.take();
+        if (fb_is_value(t)) begin
+          while (1) begin
+            if (!s.more()) begin
+              res.stall("repeat signal never ends");
+              return;
+            end
+            u = s.take();
+            if (fb_is_value(u)) begin
+              out.push_back(t);
+            end else if (u.ctl == CTL_S0) begin
+              out.push_back(u);
+              break;
+            end else begin
+              res.fail(STATUS_STREAM, unit, "repeat signal stop mismatch");
+              return;
+            end
+          end
+        end else begin
+          if (!s.more()) begin
+            res.stall("repeat signal never ends");
+            return;
+          end
+          u = s.take();
+          if (t.ctl == CTL_DONE && u.ctl == CTL_DONE) begin
+            out.push_back(u);
+            return;
+          end
+          if (fb_is_stop(t.ctl) && fb_is_stop(u.ctl) && fb_stop_level(t.ctl) != 2'd3 &&
+              fb_stop_level(u.ctl) == fb_stop_level(t.ctl) + 2'd1) begin
+            out.push_back(u);
+          end else begin
+            res.fail(STATUS_STREAM, unit, "repeat stop mismatch");
+            return;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_isect;
+    fb_isect_cfg_t cfg;
+    int            unit;
+
+    function void run(fb_model_result res, fb_tokq_t c0_q, fb_tokq_t r0_q, fb_tokq_t c1_q,
+                      fb_tokq_t r1_q, output fb_tokq_t crd, output fb_tokq_t ref0,
+                      output fb_tokq_t ref1);
+      fb_cursor c0 = new(c0_q);
+      fb_cursor r0 = new(r0_q);
+      fb_cursor c1 = new(c1_q);
+      fb_cursor r1 = new(r1_q);
+      if (!in_order(c0_q) || !in_order(c1_q)) begin
+        res.fail(STATUS_STREAM, unit, "isect input coordinates out of order");
+        return;
+      end
+      crd = {};
+      ref0 = {};
+      ref1 = {};
+      while (1) begin
+        fb_token_t a;
+        fb_token_t b;
+        fb_token_t ra;
+        fb_token_t rb;
+        if (!c0.more() || !c1.more() || !r0.more() || !r1.more()) begin
+          res.stall($sformatf("isect %0d input never ends", unit));
+          return;
+        end
+        a = c0.peek();
+        b = c1.peek();
+        ra = r0.peek();
+        rb = r1.peek();
+        if (a.ctl != ra.ctl || b.ctl != rb.ctl) begin
+          res.fail(STATUS_STREAM, unit, "isect crd and ref disagree");
+          return;
+        end
+        if (a.ctl == CTL_DATA && b.ctl == CTL_DATA) begin
+          if (a.data == b.data) begin
+            crd.push_back(a);
+            ref0.push_back(ra);
+            ref1.push_back(rb);
+            void'(c0.take());
+            void'(r0.take());
+            void'(c1.take());
+            void'(r1.take());
+          end else if (a.data < b.data) begin
+            if (cfg.union_mode) begin
+              crd.push_back(a);
+              ref0.push_back(ra);
+              ref1.push_back(fb_tok(CTL_EMPTY));
+            end
+            void'(c0.take());
+            void'(r0.take());
+          end else begin
+            if (cfg.union_mode) begin
+              crd.push_back(b);
+              ref0.push_back(fb_tok(CTL_EMPTY));
+              ref1.push_back(rb);
+            end
+            void'(c1.take());
+            void'(r1.take());
+          end
+        end else if (a.ctl == CTL_DATA) begin
+          if (cfg.union_mode) begin
+            crd.push_back(a);
+            ref0.push_back(ra);
+            ref1.push_back(fb_tok(CTL_EMPTY));
+          end
+          void'(c0.take());
+          void'(r0.take());
+        end else if (b.ctl == CTL_DATA) begin
+          if (cfg.union_mode) begin
+            crd.push_back(b);
+            ref0.push_back(fb_tok(CTL_EMPTY));
+            ref1.push_back(rb);
+          end
+          void'(c1.take());
+          void'(r1.take());
+        end else if (a.ctl == b.ctl && (fb_is_stop(a.ctl) || a.ctl == CTL_DONE)) begin
+          crd.push_back(a);
+          ref0.push_back(a);
+          ref1.push_back(a);
+          void'(c0.take());
+          void'(r0.take());
+          void'(c1.take());
+          void'(r1.take());
+          if (a.ctl == CTL_DONE) return;
+        end else begin
+          res.fail(STATUS_STREAM, unit, "isect stop mismatch");
+          return;
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_drop;
+    int unit = int'(UNIT_DROP);
+
+    function void run(fb_model_result res, fb_tokq_t outer_q, fb_tokq_t inner_q,
+                      output fb_tokq_t outer, output fb_tokq_t inner);
+      fb_cursor o = new(outer_q);
+      fb_cursor n = new(inner_q);
+      outer = {};
+      inner = {};
+      while (1) begin
+        fb_token_t t;
+        fb_token_t u;
+        if (!o.more()) begin
+          res.stall("drop outer never ends");
+          return;
+        end
+        t = o.take();
+        if (fb_is_value(t)) begin
+          fb_tokq_t fiber;
+          while (1) begin
+            if (!n.more()) begin
+              res.stall("drop inner never ends");
+              return;
+            end
+            u = n.take();
+            fiber.push_back(u);
+            if (u.ctl == CTL_S0) break;
+            if (!fb_is_value(u)) begin
+              res.fail(STATUS_STREAM, unit, "drop inner stop mismatch");
+              return;
+            end
+          end
+          if (fiber.size() > 1) begin
+            outer.push_back(t);
+            foreach (fiber[i]) inner.push_back(fiber[i]);
+          end
+        end else begin
+          if (!n.more()) begin
+            res.stall("drop inner never ends");
+            return;
+          end
+          u = n.take();
+          if (t.ctl == CTL_DONE && u.ctl == CTL_DONE) begin
+            outer.push_back(t);
+            inner.push_back(u);
+            return;
+          end
+          if (fb_is_stop(t.ctl) && fb_is_stop(u.ctl) && fb_stop_level(t.ctl) != 2'd3 &&
+              fb_stop_level(u.ctl) == fb_stop_level(t.ctl) + 2'd1) begin
+            outer.push_back(t);
+            inner.push_back(u);
+          end else begin
+            res.fail(STATUS_STREAM, unit, "drop stop mismatch");
+            return;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_value;
+    fb_value_cfg_t cfg;
+    int            unit;
+
+    function void run(fb_model_result res, fb_tokq_t a_q, fb_tokq_t b_q, output fb_tokq_t out);
+      fb_cursor a = new(a_q);
+      fb_cursor b = new(b_q);
+      bit a_int = fb_vtype_is_int(cfg.a_type);
+      bit b_int = fb_vtype_is_int(cfg.b_type);
+      out = {};
+      if (a_int != b_int) begin
+        res.fail(STATUS_STREAM, unit, "value type mix");
+        return;
+      end
+      while (1) begin
+        fb_token_t t;
+        fb_token_t u;
+        if (!a.more() || !b.more()) begin
+          res.stall("value input never ends");
+          return;
+        end
+        t = a.take();
+        u = b.take();
+        if (fb_is_value(t) && fb_is_value(u)) begin
+          logic [31:0] x = (t.ctl == CTL_EMPTY) ? 32'd0 : fb_widen(cfg.a_type, t.data);
+          logic [31:0] y = (u.ctl == CTL_EMPTY) ? 32'd0 : fb_widen(cfg.b_type, u.data);
+          out.push_back(fb_tok(CTL_DATA, fb_alu(cfg.op, a_int, x, y)));
+        end else if (t.ctl == u.ctl && (fb_is_stop(t.ctl) || t.ctl == CTL_DONE)) begin
+          out.push_back(t);
+          if (t.ctl == CTL_DONE) return;
+        end else begin
+          res.fail(STATUS_STREAM, unit, "value stop mismatch");
+          return;
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_reducer;
+    fb_reducer_cfg_t cfg;
+    int              unit;
+
+    // four accumulators in arrival order, then (acc0 + acc1) + (acc2 + acc3) over those used
+    function logic [31:0] reduce(const ref logic [31:0] elems[$]);
+      logic [31:0] acc[4];
+      int n = elems.size();
+      foreach (elems[i]) begin
+        if (i < 4) acc[i] = elems[i];
+        else acc[i%4] = fb_alu(cfg.op, cfg.int_mode, acc[i%4], elems[i]);
+      end
+      case (n)
+        1: return acc[0];
+        2: return fb_alu(cfg.op, cfg.int_mode, acc[0], acc[1]);
+        3: return fb_alu(cfg.op, cfg.int_mode, fb_alu(cfg.op, cfg.int_mode, acc[0], acc[1]),
+                         acc[2]);
+        default:
+        return fb_alu(cfg.op, cfg.int_mode, fb_alu(cfg.op, cfg.int_mode, acc[0], acc[1]),
+                      fb_alu(cfg.op, cfg.int_mode, acc[2], acc[3]));
+      endcase
+    endfunction
+
+    function void run(fb_model_result res, fb_tokq_t in_q, output fb_tokq_t out);
+      fb_cursor in = new(in_q);
+      logic [31:0] elems[$];
+      out = {};
+      while (1) begin
+        fb_token_t t;
+        if (!in.more()) begin
+          res.stall("reducer input never ends");
+          return;
+        end
+        t = in.take();
+        if (fb_is_value(t)) begin
+          elems.push_back((t.ctl == CTL_EMPTY) ? 32'd0 : t.data);
+        end else if (t.ctl == CTL_S0) begin
+          if (elems.size() > 0) out.push_back(fb_tok(CTL_DATA, reduce(elems)));
+          else if (cfg.empty_zero) out.push_back(fb_tok(CTL_DATA, 0));
+          elems.delete();
+        end else if (fb_is_stop(t.ctl)) begin
+          out.push_back(fb_tok(fb_stop(fb_stop_level(t.ctl) - 2'd1)));
+        end else if (t.ctl == CTL_DONE) begin
+          out.push_back(t);
+          return;
+        end else begin
+          res.fail(STATUS_STREAM, unit, "reserved token");
+          return;
+        end
+      end
+    endfunction
+  endclass
+
+  class fb_model_writer;
+    fb_writer_cfg_t cfg;
+    int             unit;
+    logic [31:0]    arr[3][$];
+    bit             done;
+
+    function bit put(fb_model_result res, fb_array_e a, logic [31:0] v);
+      logic [31:0] cap = (a == ARRAY_SEG) ? cfg.seg_cap : (a == ARRAY_CRD) ? cfg.crd_cap : cfg.val_cap;
+      if (arr[a].size() >= cap) begin
+        res.fail(STATUS_OVERFLOW, unit, $sformatf("writer %0d array %0d past cap %0d", unit, a, cap));
+        return 0;
+      end
+      arr[a].push_back(v);
+      return 1;
+    endfunction
+
+    function int elem_bytes(fb_array_e a);
+      return (a == ARRAY_VAL && !cfg.val_wide) ? 2 : 4;
+    endfunction
+
+    function void run(fb_model_result res, fb_tokq_t crd_q, fb_tokq_t val_q);
+      fb_cursor c = new(crd_q);
+      fb_cursor v = new(val_q);
+      foreach (arr[i]) arr[i].delete();
+      done = 0;
+      if (cfg.mode == WRITE_DENSE) begin
+        while (1) begin
+          fb_token_t t;
+          if (!v.more()) begin
+            res.stall("writer val never ends");
+            return;
+          end
+          t = v.take();
+          if (fb_is_value(t)) begin
+            if (!put(res, ARRAY_VAL, (t.ctl == CTL_EMPTY) ? 32'd0 : t.data)) return;
+          end else if (t.ctl == CTL_DONE) begin
+            done = 1;
+            return;
+          end
+        end
+      end
+      if (!put(res, ARRAY_SEG, 0)) return;
+      if (!in_order(crd_q)) begin
+        res.fail(STATUS_STREAM, unit, "writer coordinates out of order");
+        return;
+      end
+      while (1) begin
+        fb_token_t t;
+        fb_token_t u;
+        if (!c.more()) begin
+          res.stall($sformatf("writer %0d crd never ends", unit));
+          return;
+        end
+        t = c.take();
+        if (cfg.mode == WRITE_CRD_VAL) begin
+          if (!v.more()) begin
+            res.stall($sformatf("writer %0d val never ends", unit));
+            return;
+          end
+          u = v.take();
+          if (fb_is_value(t) != fb_is_value(u) || (!fb_is_value(t) && t.ctl != u.ctl)) begin
+            res.fail(STATUS_STREAM, unit, "writer crd and val disagree");
+            return;
+          end
+        end
+        if (t.ctl == CTL_DATA) begin
+          if (!put(res, ARRAY_CRD, t.data)) return;
+          if (cfg.mode == WRITE_CRD_VAL) begin
+            logic [31:0] x = (u.ctl == CTL_EMPTY) ? 32'd0 : u.data;
+            if (!cfg.val_wide) x = 32'(x[15:0]);
+            if (!put(res, ARRAY_VAL, x)) return;
+          end
+        end else if (t.ctl == CTL_S0) begin
+          if (!put(res, ARRAY_SEG, 32'(arr[ARRAY_CRD].size()))) return;
+        end else if (t.ctl == CTL_DONE) begin
+          done = 1;
+          return;
+        end else if (t.ctl == CTL_RSVD || t.ctl == CTL_EMPTY) begin
+          res.fail(STATUS_STREAM, unit, "writer crd token");
+          return;
+        end
+      end
+    endfunction
+  endclass
+
+  // configuration image of one cluster, decoded from configuration writes
+
+  class fb_model_config;
+    fb_scanner_cfg_t   scanner[NUM_SCANNERS];
+    fb_writer_cfg_t    writer[NUM_WRITERS];
+    fb_isect_cfg_t     isect[NUM_ISECTS];
+    fb_repeat_cfg_t    rep[NUM_REPEATS];
+    fb_drop_cfg_t      drop;
+    fb_value_cfg_t     value[NUM_VALUES];
+    fb_reducer_cfg_t   reducer[NUM_REDUCERS];
+    fb_merge_cfg_t     merge;
+    logic [XBAR_SEL_W-1:0] sel[XBAR_DSTS];
+    fb_region_cfg_t    region[NUM_TILES][NUM_REGIONS];
+    fb_rd_stream_cfg_t rd[RD_STREAMS];
+    fb_wr_stream_cfg_t wr[WR_STREAMS];
+    fb_cluster_cfg_t   cluster;
+    bit                bad_addr;
+    bit                ring_written;
+    bit                reducer_mul;
+    int                bad_unit;
+    logic [15:0]       bad_cfg_addr;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (scanner[i]) scanner[i] = '0;
+      foreach (writer[i]) writer[i] = '0;
+      foreach (isect[i]) isect[i] = '0;
+      foreach (rep[i]) rep[i] = '0;
+      drop = '0;
+      foreach (value[i]) value[i] = '0;
+      foreach (reducer[i]) reducer[i] = '0;
+      merge = '0;
+      foreach (sel[i]) sel[i] = XBAR_NONE;
+      foreach (region[t, r]) region[t][r] = '0;
+      foreach (rd[i]) rd[i] = '0;
+      foreach (wr[i]) wr[i] = '0;
+      cluster = '0;
+      bad_addr = 0;
+      ring_written = 0;
+      reducer_mul = 0;
+      bad_unit = -1;
+    endfunction
+
+    function void flag_bad(logic [15:0] addr);
+      if (!bad_addr) begin
+        bad_addr = 1;
+        bad_cfg_addr = addr;
+        bad_unit = int'(addr[15:10]);
+      end
+    endfunction
+
+    function void write(logic [15:0] addr, logic [31:0] data);
+      int unsigned unit = addr[15:10];
+      int unsigned r = addr[9:0];
+      fb_array_loc_t loc = fb_array_loc_t'(data[4:0]);
+      if (unit < 4) begin
+        case (r)
+          0: begin
+            scanner[unit].enable = data[0];
+            scanner[unit].mode = fb_scan_mode_e'(data[3:1]);
+            scanner[unit].root = fb_root_mode_e'(data[5:4]);
+            scanner[unit].out0_en = data[6];
+            scanner[unit].out1_en = data[7];
+            scanner[unit].val_wide = data[8];
+          end
+          1: scanner[unit].seg = loc;
+          2: scanner[unit].crd = loc;
+          3: scanner[unit].val = loc;
+          4: scanner[unit].dim = data;
+          default: flag_bad(addr);
+        endcase
+      end else if (unit < 6) begin
+        int w = unit - 4;
+        case (r)
+          0: begin
+            writer[w].enable = data[0];
+            writer[w].mode = fb_write_mode_e'(data[2:1]);
+            writer[w].val_wide = data[3];
+          end
+          1: writer[w].seg = loc;
+          2: writer[w].crd = loc;
+          3: writer[w].val = loc;
+          4: writer[w].seg_cap = data;
+          5: writer[w].crd_cap = data;
+          6: writer[w].val_cap = data;
+          default: flag_bad(addr);
+        endcase
+      end else if (unit < 8) begin
+        if (r != 0) flag_bad(addr);
+        else isect[unit-6] = fb_isect_cfg_t'({data[0], data[1], data[2], data[3], data[4]});
+      end else if (unit < 10) begin
+        if (r != 0) flag_bad(addr);
+        else rep[unit-8].enable = data[0];
+      end else if (unit == 10) begin
+        if (r != 0) flag_bad(addr);
+        else drop = fb_drop_cfg_t'({data[0], data[1], data[2]});
+      end else if (unit < 13) begin
+        if (r != 0) flag_bad(addr);
+        else begin
+          value[unit-11].enable = data[0];
+          value[unit-11].op = fb_alu_op_e'(data[2:1]);
+          value[unit-11].a_type = fb_vtype_e'(data[4:3]);
+          value[unit-11].b_type = fb_vtype_e'(data[6:5]);
+        end
+      end else if (unit < 15) begin
+        if (r != 0) flag_bad(addr);
+        else begin
+          reducer[unit-13].enable = data[0];
+          reducer[unit-13].op = fb_alu_op_e'(data[2:1]);
+          reducer[unit-13].int_mode = data[3];
+          reducer[unit-13].empty_zero = data[4];
+        end
+      end else if (unit == 15) begin
+        if (r == 0) begin
+          merge.enable = data[0];
+          merge.mode = fb_merge_mode_e'(data[1]);
+          merge.int_mode = data[2];
+          merge.columns = data[13:3];
+        end else if (r == 1) merge.spill = loc;
+        else flag_bad(addr);
+      end else if (unit == 16) begin
+        if (r < XBAR_DSTS) sel[r] = data[5:0];
+        else flag_bad(addr);
+      end else if (unit >= 17 && unit < 21) begin
+        int t = unit - 17;
+        if (r >= NUM_REGIONS * 2) flag_bad(addr);
+        else if (r % 2 == 0) region[t][r/2].base = data[9:0];
+        else begin
+          region[t][r/2].kind = fb_region_kind_e'(data[18:16]);
+          region[t][r/2].size = data[10:0];
+        end
+      end else if (unit == 21) begin
+        int s = r / 8;
+        if (s >= RD_STREAMS) flag_bad(addr);
+        else begin
+          case (r % 8)
+            0: rd[s].addr[31:0] = data;
+            1: rd[s].addr[47:32] = data[15:0];
+            2: rd[s].len = data;
+            3: begin
+              rd[s].kind = fb_rd_kind_e'(data[1:0]);
+              rd[s].dst.tile = data[3:2];
+              rd[s].dst.region = data[6:4];
+            end
+            4: rd[s].gather_src = data[7:0];
+            5: rd[s].row_bytes = data[15:0];
+            6: rd[s].stride = data;
+            default: ;
+          endcase
+        end
+      end else if (unit == 22) begin
+        int s = r / 4;
+        if (s >= WR_STREAMS) flag_bad(addr);
+        else begin
+          case (r % 4)
+            0: wr[s].addr[31:0] = data;
+            1: wr[s].addr[47:32] = data[15:0];
+            2: begin
+              wr[s].enable = data[0];
+              wr[s].writer = {1'b0, data[1]};
+              wr[s].array = fb_array_e'(data[3:2]);
+              wr[s].src.tile = data[5:4];
+              wr[s].src.region = data[8:6];
+            end
+            default: ;
+          endcase
+        end
+      end else if (unit == 23) begin
+        ring_written = 1;
+        flag_bad(addr);
+      end else if (unit == 24) begin
+        if (r != 0) flag_bad(addr);
+        else begin
+          cluster.writer_sink = data[1:0];
+          cluster.gather_sink = data[2];
+        end
+      end else begin
+        flag_bad(addr);
+      end
+    endfunction
+
+    // input destinations a unit consumes, and output sources it drives
+    function void unit_ports(int u, output int ins[$], output int outs[$], output bit en);
+      ins = {};
+      outs = {};
+      en = 0;
+      if (u < 4) begin
+        en = scanner[u].enable;
+        if (scanner[u].root != ROOT_ONCE) ins.push_back(DST_SCANNER + u);
+        if (scanner[u].out0_en) outs.push_back(SRC_SCANNER + 2 * u);
+        if (scanner[u].out1_en) outs.push_back(SRC_SCANNER + 2 * u + 1);
+      end else if (u < 6) begin
+        int w = u - 4;
+        en = writer[w].enable;
+        if (writer[w].mode != WRITE_DENSE) ins.push_back(DST_WRITER + 2 * w);
+        if (writer[w].mode != WRITE_CRD) ins.push_back(DST_WRITER + 2 * w + 1);
+      end else if (u < 8) begin
+        int i = u - 6;
+        en = isect[i].enable;
+        for (int k = 0; k < 4; k++) ins.push_back(DST_ISECT + 4 * i + k);
+        if (isect[i].crd_en) outs.push_back(SRC_ISECT + 3 * i);
+        if (isect[i].ref0_en) outs.push_back(SRC_ISECT + 3 * i + 1);
+        if (isect[i].ref1_en) outs.push_back(SRC_ISECT + 3 * i + 2);
+      end else if (u < 10) begin
+        en = rep[u-8].enable;
+        ins.push_back(DST_REPEAT + 2 * (u - 8));
+        ins.push_back(DST_REPEAT + 2 * (u - 8) + 1);
+        outs.push_back(SRC_REPEAT + u - 8);
+      end else if (u == 10) begin
+        en = drop.enable;
+        ins.push_back(DST_DROP);
+        ins.push_back(DST_DROP + 1);
+        if (drop.outer_en) outs.push_back(SRC_DROP);
+        if (drop.inner_en) outs.push_back(SRC_DROP + 1);
+      end else if (u < 13) begin
+        en = value[u-11].enable;
+        ins.push_back(DST_VALUE + 2 * (u - 11));
+        ins.push_back(DST_VALUE + 2 * (u - 11) + 1);
+        outs.push_back(SRC_VALUE + u - 11);
+      end else if (u < 15) begin
+        en = reducer[u-13].enable;
+        ins.push_back(DST_REDUCER + u - 13);
+        outs.push_back(SRC_REDUCER + u - 13);
+      end
+    endfunction
+
+    // the load checks; returns 1 and the offending unit when the load must be rejected
+    function bit check(output int unit, output string why);
+      unit = -1;
+      why = "";
+      if (bad_addr) begin
+        unit = bad_unit;
+        why = $sformatf("unknown configuration address %04h", bad_cfg_addr);
+        return 1;
+      end
+      if (merge.enable) begin
+        unit = UNIT_MERGE;
+        why = "merge enabled";
+        return 1;
+      end
+      foreach (reducer[i]) begin
+        if (reducer[i].enable && reducer[i].op == OP_MUL) begin
+          unit = UNIT_REDUCER + i;
+          why = "reducer MUL";
+          return 1;
+        end
+      end
+      for (int u = 0; u < 15; u++) begin
+        int ins[$];
+        int outs[$];
+        bit en;
+        unit_ports(u, ins, outs, en);
+        if (!en) continue;
+        foreach (ins[k]) begin
+          if (sel[ins[k]] == XBAR_NONE) begin
+            unit = u;
+            why = $sformatf("unit %0d input at destination %0d unrouted", u, ins[k]);
+            return 1;
+          end
+        end
+        foreach (outs[k]) begin
+          bit used = 0;
+          foreach (sel[d]) if (sel[d] == outs[k]) used = 1;
+          if (!used) begin
+            unit = u;
+            why = $sformatf("unit %0d output source %0d unrouted", u, outs[k]);
+            return 1;
+          end
+        end
+      end
+      foreach (region[t]) begin
+        foreach (region[t][r]) begin
+          if (region[t][r].kind == REGION_OFF) continue;
+          if (int'(region[t][r].base) + int'(region[t][r].size) > 1024) begin
+            unit = UNIT_TILE + t;
+            why = "region past tile";
+            return 1;
+          end
+          for (int q = r + 1; q < NUM_REGIONS; q++) begin
+            int a0 = region[t][r].base;
+            int a1 = a0 + region[t][r].size;
+            int b0 = region[t][q].base;
+            int b1 = b0 + region[t][q].size;
+            if (region[t][q].kind == REGION_OFF) continue;
+            if (a0 < b1 && b0 < a1) begin
+              unit = UNIT_TILE + t;
+              why = "regions overlap";
+              return 1;
+            end
+          end
+        end
+      end
+      foreach (rd[s]) begin
+        fb_region_cfg_t rc = region[rd[s].dst.tile][rd[s].dst.region];
+        if (rd[s].kind != RD_FILL) continue;
+        if (rc.kind != REGION_INPUT || rd[s].len > longint'(rc.size) * 32) begin
+          unit = UNIT_RDSTREAM;
+          why = "fill stream does not fit its region";
+          return 1;
+        end
+      end
+      foreach (wr[s]) begin
+        if (wr[s].enable && region[wr[s].src.tile][wr[s].src.region].kind != REGION_OUTPUT) begin
+          unit = UNIT_WRSTREAM;
+          why = "write stream region not an output";
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // one cluster of one job, evaluated along its routes
+
+  class fb_model_cluster;
+    fb_model_config  cfg;
+    fb_model_tiles   tiles;
+    fb_model_result  res;
+    fb_tokq_t        src_q[XBAR_SRCS];
+    bit              src_ready[XBAR_SRCS];
+    fb_model_writer  writer[NUM_WRITERS];
+    int unsigned     tokens;
+
+    function new();
+      tiles = new();
+      res = new();
+      foreach (writer[i]) writer[i] = new();
+    endfunction
+
+    function fb_tokq_t in_q(int dst);
+      if (cfg.sel[dst] == XBAR_NONE || cfg.sel[dst] >= XBAR_SRCS) return {};
+      return src_q[cfg.sel[dst]];
+    endfunction
+
+    function bit in_ready(int dst);
+      if (cfg.sel[dst] == XBAR_NONE || cfg.sel[dst] >= XBAR_SRCS) return 1;
+      return src_ready[cfg.sel[dst]];
+    endfunction
+
+    function void fill(fb_sparse_mem mem);
+      tiles.clear();
+      foreach (cfg.region[t, r]) tiles.region[t][r] = cfg.region[t][r];
+      foreach (cfg.rd[s]) begin
+        longint unsigned beats;
+        if (cfg.rd[s].kind != RD_FILL) continue;
+        beats = (longint'(cfg.rd[s].len) + 31) / 32;
+        for (longint unsigned w = 0; w < beats * 4; w++) begin
+          logic [63:0] word;
+          for (int b = 0; b < 8; b++) word[b*8+:8] = mem.rd8(cfg.rd[s].addr + w * 8 + b);
+          tiles.words[cfg.rd[s].dst.tile][cfg.rd[s].dst.region].push_back(word);
+        end
+      end
+    endfunction
+
+    function void run(fb_sparse_mem mem);
+      bit done_unit[15];
+      bit progress = 1;
+      fill(mem);
+      foreach (src_q[i]) begin
+        src_q[i].delete();
+        src_ready[i] = 0;
+      end
+      foreach (done_unit[u]) done_unit[u] = 0;
+      while (progress && !res.err) begin
+        progress = 0;
+        for (int u = 0; u < 15; u++) begin
+          int ins[$];
+          int outs[$];
+          bit en;
+          bit ready = 1;
+          if (done_unit[u]) continue;
+          cfg.unit_ports(u, ins, outs, en);
+          if (!en) begin
+            done_unit[u] = 1;
+            continue;
+          end
+          foreach (ins[k]) if (!in_ready(ins[k])) ready = 0;
+          if (!ready) continue;
+          eval_unit(u);
+          done_unit[u] = 1;
+          progress = 1;
+        end
+      end
+      foreach (done_unit[u]) begin
+        int ins[$];
+        int outs[$];
+        bit en;
+        cfg.unit_ports(u, ins, outs, en);
+        if (en && !done_unit[u]) res.stall($sformatf("unit %0d never gets a whole input", u));
+      end
+      for (int w = 0; w < NUM_WRITERS; w++) begin
+        if (cfg.writer[w].enable && cfg.cluster.writer_sink[w] && !writer[w].done) begin
+          res.stall($sformatf("sink writer %0d never done", w));
+        end
+      end
+      tokens = 0;
+      foreach (src_q[i]) tokens += src_q[i].size();
+    endfunction
+
+    function void eval_unit(int u);
+      if (u < 4) begin
+        fb_model_scanner s = new();
+        fb_tokq_t o0;
+        fb_tokq_t o1;
+        s.cfg = cfg.scanner[u];
+        s.unit = u;
+        s.run(tiles, res, in_q(DST_SCANNER + u), o0, o1);
+        set_src(SRC_SCANNER + 2 * u, o0);
+        set_src(SRC_SCANNER + 2 * u + 1, o1);
+      end else if (u < 6) begin
+        int w = u - 4;
+        writer[w].cfg = cfg.writer[w];
+        writer[w].unit = u;
+        writer[w].run(res, in_q(DST_WRITER + 2 * w), in_q(DST_WRITER + 2 * w + 1));
+      end else if (u < 8) begin
+        fb_model_isect m = new();
+        fb_tokq_t c;
+        fb_tokq_t r0;
+        fb_tokq_t r1;
+        int i = u - 6;
+        m.cfg = cfg.isect[i];
+        m.unit = u;
+        m.run(res, in_q(DST_ISECT + 4 * i), in_q(DST_ISECT + 4 * i + 1), in_q(DST_ISECT + 4 * i + 2),
+              in_q(DST_ISECT + 4 * i + 3), c, r0, r1);
+        set_src(SRC_ISECT + 3 * i, c);
+        set_src(SRC_ISECT + 3 * i + 1, r0);
+        set_src(SRC_ISECT + 3 * i + 2, r1);
+      end else if (u < 10) begin
+        fb_model_repeat m = new();
+        fb_tokq_t o;
+        m.unit = u;
+        m.run(res, in_q(DST_REPEAT + 2 * (u - 8)), in_q(DST_REPEAT + 2 * (u - 8) + 1), o);
+        set_src(SRC_REPEAT + u - 8, o);
+      end else if (u == 10) begin
+        fb_model_drop m = new();
+        fb_tokq_t o;
+        fb_tokq_t n;
+        m.run(res, in_q(DST_DROP), in_q(DST_DROP + 1), o, n);
+        set_src(SRC_DROP, o);
+        set_src(SRC_DROP + 1, n);
+      end else if (u < 13) begin
+        fb_model_value m = new();
+        fb_tokq_t o;
+        m.cfg = cfg.value[u-11];
+        m.unit = u;
+        m.run(res, in_q(DST_VALUE + 2 * (u - 11)), in_q(DST_VALUE + 2 * (u - 11) + 1), o);
+        set_src(SRC_VALUE + u - 11, o);
+      end else begin
+        fb_model_reducer m = new();
+        fb_tokq_t o;
+        m.cfg = cfg.reducer[u-13];
+        m.unit = u;
+        m.run(res, in_q(DST_REDUCER + u - 13), o);
+        set_src(SRC_REDUCER + u - 13, o);
+      end
+    endfunction
+
+    // a stream that stops short of done leaves its consumers waiting
+    function void set_src(int s, fb_tokq_t q);
+      src_q[s] = q;
+      src_ready[s] = 1;
+    endfunction
+
+    function int unsigned count(int w, fb_array_e a);
+      if (!cfg.writer[w].enable) return 0;
+      return writer[w].arr[a].size();
+    endfunction
+
+    // bytes the write streams leave in memory
+    function void write_back(fb_sparse_mem mem);
+      foreach (cfg.wr[s]) begin
+        int w;
+        fb_array_e a;
+        int eb;
+        if (!cfg.wr[s].enable) continue;
+        w = cfg.wr[s].writer;
+        a = cfg.wr[s].array;
+        eb = writer[w].elem_bytes(a);
+        foreach (writer[w].arr[a][i]) begin
+          for (int b = 0; b < eb; b++) mem.wr8(cfg.wr[s].addr + i * eb + b, writer[w].arr[a][i][b*8+:8]);
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

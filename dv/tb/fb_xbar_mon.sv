@@ -1,0 +1,114 @@
+`timescale 1ns / 1ps
+
+`include "fb_assert.svh"
+
+module fb_xbar_mon
+  import fb_pkg::*;
+(
+  input logic                                  clk_i,
+  input logic                                  rst_ni,
+  input logic                                  flush_i,
+  input logic [XBAR_DSTS-1:0][XBAR_SEL_W-1:0]  sel_i,
+  input logic [XBAR_SRCS-1:0]                  src_valid_i,
+  input fb_token_t [XBAR_SRCS-1:0]             src_token_i,
+  input logic [XBAR_SRCS-1:0]                  src_ready_o,
+  input logic [XBAR_DSTS-1:0]                  dst_valid_o,
+  input fb_token_t [XBAR_DSTS-1:0]             dst_token_o,
+  input logic [XBAR_DSTS-1:0]                  dst_ready_i
+);
+
+  // sources whose first output carries coordinates
+  function automatic logic is_coord_src(int unsigned s);
+    return s inside {SRC_SCANNER + 0, SRC_SCANNER + 2, SRC_SCANNER + 4, SRC_SCANNER + 6,
+                     SRC_ISECT + 0, SRC_ISECT + 3, SRC_DROP + 0, SRC_DROP + 1};
+  endfunction
+
+  logic [XBAR_SRCS-1:0] src_coord;
+  logic [XBAR_DSTS-1:0] dst_coord;
+
+  always_comb begin
+    for (int s = 0; s < XBAR_SRCS; s++) src_coord[s] = is_coord_src(s);
+    for (int d = 0; d < XBAR_DSTS; d++) begin
+      dst_coord[d] = (sel_i[d] < XBAR_SRCS) ? is_coord_src(sel_i[d]) : 1'b0;
+    end
+  end
+
+  for (genvar s = 0; s < XBAR_SRCS; s++) begin : g_src
+    fb_stream_mon u_mon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .coord_i(src_coord[s]),
+      .valid_i(src_valid_i[s]),
+      .ready_i(src_ready_o[s]),
+      .token_i(src_token_i[s])
+    );
+  end
+
+  for (genvar d = 0; d < XBAR_DSTS; d++) begin : g_dst
+    fb_stream_mon u_mon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .coord_i(dst_coord[d]),
+      .valid_i(dst_valid_o[d]),
+      .ready_i(dst_ready_i[d]),
+      .token_i(dst_token_o[d])
+    );
+  end
+
+  // every token offered by a source reaches each of its destinations once and in order
+  fb_token_t   expect_q[XBAR_DSTS][$];
+  logic [XBAR_SRCS-1:0] offered_q;
+  logic        lost_or_extra;
+  bit          trace = $test$plusargs("xbar_trace");
+  int unsigned moved;
+  int unsigned left_at_flush;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (expect_q[d]) expect_q[d].delete();
+      offered_q <= '0;
+      lost_or_extra <= 1'b0;
+    end else if (flush_i) begin
+      foreach (expect_q[d]) begin
+        left_at_flush += expect_q[d].size();
+        expect_q[d].delete();
+      end
+      offered_q <= '0;
+      lost_or_extra <= 1'b0;
+    end else begin
+      automatic logic bad = 1'b0;
+      for (int s = 0; s < XBAR_SRCS; s++) begin
+        if (src_valid_i[s] && !offered_q[s]) begin
+          for (int d = 0; d < XBAR_DSTS; d++) begin
+            if (sel_i[d] == s) expect_q[d].push_back(src_token_i[s]);
+          end
+        end
+        offered_q[s] <= src_valid_i[s] && !src_ready_o[s];
+        if (trace && src_valid_i[s] && src_ready_o[s]) begin
+          $display("%m: %0t src %0d ctl %0d data %h", $time, s, src_token_i[s].ctl, src_token_i[s].data);
+        end
+      end
+      for (int d = 0; d < XBAR_DSTS; d++) begin
+        if (dst_valid_o[d] && dst_ready_i[d]) begin
+          moved++;
+          if (expect_q[d].size() == 0) begin
+            bad = 1'b1;
+            $error("%m: destination %0d delivered %h with nothing offered", d, dst_token_o[d]);
+          end else begin
+            automatic fb_token_t t = expect_q[d].pop_front();
+            if (t != dst_token_o[d]) begin
+              bad = 1'b1;
+              $error("%m: destination %0d delivered %h, expected %h", d, dst_token_o[d], t);
+            end
+          end
+        end
+      end
+      lost_or_extra <= bad;
+    end
+  end
+
+  `FB_ASSERT(xbar_no_token_lost_or_duplicated, !lost_or_extra)
+
+endmodule

@@ -1,0 +1,865 @@
+`timescale 1ns / 1ps
+
+// the interface document names the ports without direction suffixes
+`ifdef FB_TOP_PLAIN_PORTS
+`define FB_PI(name) name
+`define FB_PO(name) name
+`else
+`define FB_PI(name) name``_i
+`define FB_PO(name) name``_o
+`endif
+
+module tb_top;
+  import fb_pkg::*;
+  import fb_mem_pkg::*;
+  import fb_model_pkg::*;
+  import fb_tb_pkg::*;
+
+  localparam time CLK_PERIOD = 2ns;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  // AXI4 between the block and the memory model
+  logic [AXI_ID_W-1:0]   awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0]            awlen;
+  logic [2:0]            awsize;
+  logic [1:0]            awburst;
+  logic                  awlock;
+  logic [3:0]            awcache;
+  logic [2:0]            awprot;
+  logic [3:0]            awqos;
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  wready;
+  logic [AXI_ID_W-1:0]   bid;
+  logic [1:0]            bresp;
+  logic                  bvalid;
+  logic                  bready;
+  logic [AXI_ID_W-1:0]   arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0]            arlen;
+  logic [2:0]            arsize;
+  logic [1:0]            arburst;
+  logic                  arlock;
+  logic [3:0]            arcache;
+  logic [2:0]            arprot;
+  logic [3:0]            arqos;
+  logic                  arvalid;
+  logic                  arready;
+  logic [AXI_ID_W-1:0]   rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0]            rresp;
+  logic                  rlast;
+  logic                  rvalid;
+  logic                  rready;
+
+  fb_axil_if axil (.clk(clk));
+
+  assign axil.rst_n = rst_n;
+
+  fb_top u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .`FB_PI(s_axil_awaddr)    (axil.awaddr),
+    .`FB_PI(s_axil_awprot)    (axil.awprot),
+    .`FB_PI(s_axil_awvalid)   (axil.awvalid),
+    .`FB_PO(s_axil_awready)   (axil.awready),
+    .`FB_PI(s_axil_wdata)     (axil.wdata),
+    .`FB_PI(s_axil_wstrb)     (axil.wstrb),
+    .`FB_PI(s_axil_wvalid)    (axil.wvalid),
+    .`FB_PO(s_axil_wready)    (axil.wready),
+    .`FB_PO(s_axil_bresp)     (axil.bresp),
+    .`FB_PO(s_axil_bvalid)    (axil.bvalid),
+    .`FB_PI(s_axil_bready)    (axil.bready),
+    .`FB_PI(s_axil_araddr)    (axil.araddr),
+    .`FB_PI(s_axil_arprot)    (axil.arprot),
+    .`FB_PI(s_axil_arvalid)   (axil.arvalid),
+    .`FB_PO(s_axil_arready)   (axil.arready),
+    .`FB_PO(s_axil_rdata)     (axil.rdata),
+    .`FB_PO(s_axil_rresp)     (axil.rresp),
+    .`FB_PO(s_axil_rvalid)    (axil.rvalid),
+    .`FB_PI(s_axil_rready)    (axil.rready),
+    .`FB_PO(m_axi_awid)       (awid),
+    .`FB_PO(m_axi_awaddr)     (awaddr),
+    .`FB_PO(m_axi_awlen)      (awlen),
+    .`FB_PO(m_axi_awsize)     (awsize),
+    .`FB_PO(m_axi_awburst)    (awburst),
+    .`FB_PO(m_axi_awlock)     (awlock),
+    .`FB_PO(m_axi_awcache)    (awcache),
+    .`FB_PO(m_axi_awprot)     (awprot),
+    .`FB_PO(m_axi_awqos)      (awqos),
+    .`FB_PO(m_axi_awvalid)    (awvalid),
+    .`FB_PI(m_axi_awready)    (awready),
+    .`FB_PO(m_axi_wdata)      (wdata),
+    .`FB_PO(m_axi_wstrb)      (wstrb),
+    .`FB_PO(m_axi_wlast)      (wlast),
+    .`FB_PO(m_axi_wvalid)     (wvalid),
+    .`FB_PI(m_axi_wready)     (wready),
+    .`FB_PI(m_axi_bid)        (bid),
+    .`FB_PI(m_axi_bresp)      (bresp),
+    .`FB_PI(m_axi_bvalid)     (bvalid),
+    .`FB_PO(m_axi_bready)     (bready),
+    .`FB_PO(m_axi_arid)       (arid),
+    .`FB_PO(m_axi_araddr)     (araddr),
+    .`FB_PO(m_axi_arlen)      (arlen),
+    .`FB_PO(m_axi_arsize)     (arsize),
+    .`FB_PO(m_axi_arburst)    (arburst),
+    .`FB_PO(m_axi_arlock)     (arlock),
+    .`FB_PO(m_axi_arcache)    (arcache),
+    .`FB_PO(m_axi_arprot)     (arprot),
+    .`FB_PO(m_axi_arqos)      (arqos),
+    .`FB_PO(m_axi_arvalid)    (arvalid),
+    .`FB_PI(m_axi_arready)    (arready),
+    .`FB_PI(m_axi_rid)        (rid),
+    .`FB_PI(m_axi_rdata)      (rdata),
+    .`FB_PI(m_axi_rresp)      (rresp),
+    .`FB_PI(m_axi_rlast)      (rlast),
+    .`FB_PI(m_axi_rvalid)     (rvalid),
+    .`FB_PO(m_axi_rready)     (rready),
+    .irq_o            (axil.irq)
+  );
+
+  fb_axi_mem u_mem (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .awid_i    (awid),
+    .awaddr_i  (awaddr),
+    .awlen_i   (awlen),
+    .awsize_i  (awsize),
+    .awburst_i (awburst),
+    .awlock_i  (awlock),
+    .awcache_i (awcache),
+    .awprot_i  (awprot),
+    .awqos_i   (awqos),
+    .awvalid_i (awvalid),
+    .awready_o (awready),
+    .wdata_i   (wdata),
+    .wstrb_i   (wstrb),
+    .wlast_i   (wlast),
+    .wvalid_i  (wvalid),
+    .wready_o  (wready),
+    .bid_o     (bid),
+    .bresp_o   (bresp),
+    .bvalid_o  (bvalid),
+    .bready_i  (bready),
+    .arid_i    (arid),
+    .araddr_i  (araddr),
+    .arlen_i   (arlen),
+    .arsize_i  (arsize),
+    .arburst_i (arburst),
+    .arlock_i  (arlock),
+    .arcache_i (arcache),
+    .arprot_i  (arprot),
+    .arqos_i   (arqos),
+    .arvalid_i (arvalid),
+    .arready_o (arready),
+    .rid_o     (rid),
+    .rdata_o   (rdata),
+    .rresp_o   (rresp),
+    .rlast_o   (rlast),
+    .rvalid_o  (rvalid),
+    .rready_i  (rready)
+  );
+
+  // cycle count, reset checks and the watchdog
+
+  longint unsigned cycle;
+  longint unsigned max_cycles = 400000;
+  int unsigned     reset_violations;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) $fatal(1, "tb_top: watchdog at cycle %0d", cycle);
+  end
+
+  // nothing is accepted or offered while the block is in reset
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0 ||
+          axil.bvalid !== 1'b0 || axil.rvalid !== 1'b0 || arvalid !== 1'b0 || awvalid !== 1'b0 ||
+          wvalid !== 1'b0 || rready !== 1'b0 || bready !== 1'b0 || axil.irq !== 1'b0) begin
+        reset_violations++;
+        if (reset_violations <= 5) begin
+          $error("tb_top: %0t handshake signal high in reset: axil aw%b w%b ar%b b%b r%b axi ar%b aw%b w%b r%b b%b irq%b",
+                 $time, axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, arvalid, awvalid,
+                 wvalid, rready, bready, axil.irq);
+        end
+      end
+    end
+  end
+
+  // RREADY and BREADY stay high from the third cycle after release
+  int unsigned since_release;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_release <= 0;
+    end else begin
+      if (since_release < 1000) since_release <= since_release + 1;
+      if (since_release >= 2 && (rready !== 1'b1 || bready !== 1'b1)) begin
+        reset_violations++;
+        if (reset_violations <= 5) $error("tb_top: rready %b bready %b after reset", rready, bready);
+      end
+    end
+  end
+
+  // doorbell and AR timing for the urgent-latency figure
+  longint unsigned uq_doorbell_cycle;
+  longint unsigned nq_doorbell_cycle;
+  logic [47:0]     watch_addr;
+  longint unsigned watch_ar_cycle;
+  bit              watch_armed;
+
+  always @(posedge clk) begin
+    if (rst_n && axil.wvalid && axil.wready) begin
+      if (axil.awaddr == REG_UQ_TAIL) uq_doorbell_cycle <= cycle;
+      if (axil.awaddr == REG_NQ_TAIL) nq_doorbell_cycle <= cycle;
+    end
+    if (rst_n && arvalid && watch_armed && araddr <= watch_addr && watch_addr < araddr + 32 * (arlen + 1)) begin
+      watch_ar_cycle <= cycle;
+      watch_armed <= 1'b0;
+    end
+  end
+
+  // environment
+
+  fb_axil_driver  drv;
+  fb_irq_monitor  irq_mon;
+  fb_scoreboard   sb;
+  string          test_name;
+  string          case_dir;
+  logic [31:0]    meta[$];
+  int unsigned    nq_log2;
+  int unsigned    uq_log2;
+  int unsigned    cq_log2;
+  int unsigned    nq_tail;
+  int unsigned    uq_tail;
+  int unsigned    cq_head;
+  fb_job          pending[$];
+  int unsigned    unknown_records;
+  int unsigned    irq_errors;
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // reset is asserted after time 0, so the asynchronous reset sees an edge
+  task automatic do_reset(int unsigned cycles = 20);
+    drv.idle();
+    #(CLK_PERIOD / 8);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void load_meta();
+    logic [31:0] tmp[int];
+    int unsigned n;
+    int fd = $fopen({case_dir, "/meta.hex"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: no %s/meta.hex (run the generator first)", case_dir);
+    $fclose(fd);
+    $readmemh({case_dir, "/meta.hex"}, tmp);
+    n = tmp[0];
+    meta.delete();
+    for (int i = 0; i < 16 * (n + 1); i++) meta.push_back(tmp.exists(i) ? tmp[i] : 32'd0);
+  endfunction
+
+  function automatic int num_case_jobs();
+    return meta[0];
+  endfunction
+
+  function automatic fb_job_data case_job(int index);
+    fb_job_data d = new();
+    void'(d.load(case_dir, index, meta));
+    return d;
+  endfunction
+
+  task automatic setup(int unsigned nq = 4, int unsigned uq = 2, int unsigned cq = 4,
+                       logic [31:0] wdog = 20000, logic [3:0] urgent = 4'b1000);
+    nq_log2 = nq;
+    uq_log2 = uq;
+    cq_log2 = cq;
+    nq_tail = 0;
+    uq_tail = 0;
+    cq_head = 0;
+    drv.wr(REG_CONTROL, 0);
+    drv.wr(REG_URGENT_CLUSTERS, 32'(urgent));
+    drv.wr(REG_WDOG_LIMIT, wdog);
+    drv.wr(REG_NQ_BASE_LO, NQ_BASE[31:0]);
+    drv.wr(REG_NQ_BASE_HI, 32'(NQ_BASE[47:32]));
+    drv.wr(REG_NQ_SIZE, nq);
+    drv.wr(REG_UQ_BASE_LO, UQ_BASE[31:0]);
+    drv.wr(REG_UQ_BASE_HI, 32'(UQ_BASE[47:32]));
+    drv.wr(REG_UQ_SIZE, uq);
+    drv.wr(REG_CQ_BASE_LO, CQ_BASE[31:0]);
+    drv.wr(REG_CQ_BASE_HI, 32'(CQ_BASE[47:32]));
+    drv.wr(REG_CQ_SIZE, cq);
+    drv.wr(REG_INT_ENABLE, 32'hF);
+    drv.wr(REG_INT_STATUS, 32'hF);
+    drv.wr(REG_CONTROL, 1);
+  endtask
+
+  function automatic fb_job new_job(string name, int slot, fb_job_data d);
+    fb_job j = new(name, slot, d);
+    return j;
+  endfunction
+
+  // ring entry, then the doorbell
+  task automatic submit(fb_job j, bit do_predict = 1);
+    logic [47:0] at;
+    j.store(store);
+    if (do_predict) j.predict(store);
+    if (j.cls == CLASS_URGENT) at = UQ_BASE + 32 * uq_tail;
+    else at = NQ_BASE + 32 * nq_tail;
+    store.wr32(at + 0, j.desc_addr[31:0]);
+    store.wr32(at + 4, 32'(j.desc_addr[47:32]));
+    store.wr32(at + 8, j.desc.ring_len());
+    store.wr32(at + 12, j.tag);
+    store.wr32(at + 16, 32'hC0DE_0000 | j.slot);
+    for (int k = 5; k < 8; k++) store.wr32(at + 4 * k, 0);
+    j.submit_cycle = cycle;
+    pending.push_back(j);
+    if (j.cls == CLASS_URGENT) begin
+      uq_tail = (uq_tail + 1) % (1 << uq_log2);
+      drv.wr(REG_UQ_TAIL, uq_tail);
+    end else begin
+      nq_tail = (nq_tail + 1) % (1 << nq_log2);
+      drv.wr(REG_NQ_TAIL, nq_tail);
+    end
+  endtask
+
+  function automatic logic [47:0] next_entry_addr(fb_class_e cls);
+    return (cls == CLASS_URGENT) ? UQ_BASE + 32 * uq_tail : NQ_BASE + 32 * nq_tail;
+  endfunction
+
+  // completion records in ring order; jobs may finish in any order
+  task automatic collect(int unsigned budget = 150000, bit advance = 1);
+    longint unsigned start = cycle;
+    while (pending.size() > 0) begin
+      logic [31:0] tail;
+      bit saw[INT_BITS];
+      foreach (saw[b]) saw[b] = 0;
+      drv.rd(REG_CQ_TAIL, tail);
+      if (cq_head != tail) begin
+        check_irq_pending();
+      end
+      while (cq_head != tail) begin
+        fb_record rec = new();
+        int hit = -1;
+        rec.load(store, CQ_BASE + 32 * cq_head);
+        foreach (pending[i]) if (pending[i].tag == rec.tag) hit = i;
+        if (hit < 0) begin
+          foreach (pending[i]) if (pending[i].exp_status == STATUS_FETCH && pending[i].exp_any_error) hit = i;
+        end
+        if (hit < 0) begin
+          unknown_records++;
+          $error("tb_top: record with unknown tag: %s", rec.str());
+        end else begin
+          fb_job j = pending[hit];
+          pending.delete(hit);
+          j.record = rec;
+          j.done = 1;
+          if (rec.tag == 0 && !(j.exp_status == STATUS_FETCH && j.exp_any_error)) begin
+            sb.fail(j, "record tag zero");
+          end
+          if (j.exp_status == STATUS_FETCH && j.exp_any_error && rec.tag != 0) begin
+            sb.fail(j, $sformatf("record of a failed entry read has tag %h, expected 0", rec.tag));
+          end
+          j.done_cycle = cycle;
+          $display("tb_top: %0d job %s done after %0d cycles: %s", cycle, j.name,
+                   cycle - j.submit_cycle, rec.str());
+          if (j.exp_status == STATUS_FETCH && j.exp_any_error) begin
+            if (rec.status != STATUS_FETCH) sb.fail(j, $sformatf("status %s, expected STATUS_FETCH",
+                                                                 rec.status.name()));
+          end else begin
+            sb.check_record(j);
+          end
+          sb.check_outputs(j, store);
+          sb.check_scipy(j);
+        end
+        cq_head = (cq_head + 1) % (1 << cq_log2);
+        if (advance) drv.wr(REG_CQ_HEAD, cq_head);
+      end
+      if (cycle - start > budget) begin
+        foreach (pending[i]) $error("tb_top: job %s not completed after %0d cycles", pending[i].name, budget);
+        pending.delete();
+        break;
+      end
+      wait_cycles(100);
+    end
+  endtask
+
+  // a published record sets INT_STATUS, and irq_o follows INT_STATUS & INT_ENABLE
+  task automatic check_irq_pending();
+    logic [31:0] st;
+    logic [31:0] again;
+    drv.rd(REG_INT_STATUS, st);
+    if (st[INT_NORMAL_DONE] == 0 && st[INT_URGENT_DONE] == 0) begin
+      $error("tb_top: a record was published but INT_STATUS is %h", st);
+      irq_errors++;
+    end
+    if (st != 0 && axil.irq !== 1'b1) begin
+      $error("tb_top: INT_STATUS %h with INT_ENABLE 0xF but irq_o %b", st, axil.irq);
+      irq_errors++;
+    end
+    drv.wr(REG_INT_STATUS, st);
+    drv.rd(REG_INT_STATUS, again);
+    if ((again & st) == st && st != 0) begin
+      $error("tb_top: INT_STATUS %h not cleared by a write of ones", again);
+      irq_errors++;
+    end
+    if (again == 0 && axil.irq !== 1'b0) begin
+      $error("tb_top: irq_o %b with INT_STATUS clear", axil.irq);
+      irq_errors++;
+    end
+  endtask
+
+  task automatic finish();
+    logic [31:0] v;
+    wait_cycles(10);
+    if (u_mem.protocol_errors != 0) $error("tb_top: %0d AXI protocol errors", u_mem.protocol_errors);
+    $display("MEASURE %s_rd_outstanding_max=%0d", test_name, u_mem.rd_outstanding_max);
+    $display("tb_top: %s: %0d jobs checked, %0d elements against SciPy, worst error/bound %0.3f, %0d irq rises",
+             test_name, sb.checked_jobs, sb.checked_elems, sb.worst_ratio, irq_mon.rises);
+    if (sb.errors != 0 || unknown_records != 0 || reset_violations != 0 || irq_errors != 0) begin
+      $fatal(1, "FAIL tb_top %s: %0d scoreboard errors", test_name, sb.errors);
+    end
+    $display("PASS tb_top %s", test_name);
+    $finish;
+  endtask
+
+  // tests
+
+  task automatic test_model();
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_job j = new_job($sformatf("model%0d", i), i, case_job(i));
+      fb_sparse_mem m = new();
+      j.build();
+      j.store(m);
+      j.predict(m);
+      if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
+                                                          j.model.res.why));
+      sb.check_scipy(j);
+      $display("tb_top: model job %0d: %0d x %0d x %0d, %0d outputs, %0d tokens", i, j.data.rows,
+               j.data.inner, j.data.cols, j.data.ref_count, j.model.tokens);
+    end
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] v;
+    logic [1:0] resp;
+    drv.rd(REG_ID, v);
+    if (v != ID_VALUE) $error("ID %h", v);
+    drv.rd(REG_CAPABILITY, v);
+    if (v[3:0] != NUM_CLUSTERS || v[7:4] != NUM_TILES || v[15:8] != NUM_TAGS || v[31:16] != 0) begin
+      $error("CAPABILITY %h", v);
+    end
+    drv.rd(REG_URGENT_CLUSTERS, v);
+    if (v != 32'(URGENT_CLUSTERS_RESET)) $error("URGENT_CLUSTERS reset %h", v);
+    drv.rd(REG_WDOG_LIMIT, v);
+    if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT reset %0d", v);
+    drv.rd(REG_STATUS, v);
+    if (v != 0) $error("STATUS after reset %h", v);
+    drv.rd(REG_INT_STATUS, v);
+    if (v != 0) $error("INT_STATUS after reset %h", v);
+    drv.read(16'h0FF0, v, resp);
+    if (resp != AXI_SLVERR) $error("unmapped read resp %0d", resp);
+    drv.write(16'h0FF0, 32'h1234, resp);
+    if (resp != AXI_SLVERR) $error("unmapped write resp %0d", resp);
+    drv.wr(REG_NQ_BASE_LO, 32'h1234_5660);
+    drv.rd(REG_NQ_BASE_LO, v);
+    if (v != 32'h1234_5660) $error("NQ_BASE_LO %h", v);
+    drv.rd(REG_CYCLES, v);
+    begin
+      logic [31:0] w;
+      wait_cycles(50);
+      drv.rd(REG_CYCLES, w);
+      if (w - v < 50) $error("CYCLES does not count: %0d then %0d", v, w);
+    end
+    if (axil.irq !== 1'b0) $error("irq_o high with nothing pending");
+  endtask
+
+  task automatic run_case(int first_slot = 0, bit exact = 0, bit shuffle = 0);
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_job j = new_job($sformatf("%s%0d", test_name, i), first_slot + i, case_job(i));
+      j.place.exact = exact;
+      j.place.shuffle = shuffle;
+      j.build();
+      submit(j);
+    end
+    collect();
+  endtask
+
+  task automatic test_multi();
+    int max_busy = 0;
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_job j = new_job($sformatf("multi%0d", i), i, case_job(i));
+      j.place.shuffle = (i % 2 == 1);
+      j.build();
+      submit(j);
+    end
+    for (int k = 0; k < 200 && pending.size() > 0; k++) begin
+      int busy = 0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        logic [31:0] v;
+        drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
+        busy += v[0];
+      end
+      if (busy > max_busy) max_busy = busy;
+      wait_cycles(50);
+    end
+    $display("MEASURE multi_max_busy_clusters=%0d", max_busy);
+    if (max_busy < 2) $error("no two normal jobs ran at once (max busy clusters %0d)", max_busy);
+    collect();
+  endtask
+
+  // error fields of a rejected descriptor
+  function automatic void check_desc_fields(fb_job j, string kind);
+    logic [15:0] unit = j.record.err_unit;
+    logic [31:0] info = j.record.err_info;
+    int exp_info = -1;
+    case (kind)
+      "magic": exp_info = 3;
+      "length", "entries": exp_info = 1;
+      "clusters0", "clusters4": exp_info = 4;
+      "logical": exp_info = 6;
+      default: ;
+    endcase
+    // a desc_len that disagrees with entries may be reported as length (1) or entry count (5)
+    if (kind inside {"length", "entries"} && info == 5) exp_info = 5;
+    if (exp_info >= 0) begin
+      if (unit[15:8] != 8'hF0 || unit[7:0] != 0 || info != exp_info) begin
+        sb.fail(j, $sformatf("front-end error fields unit %h info %0d, expected F000 and %0d", unit, info,
+                             exp_info));
+      end
+    end else if (kind == "address") begin
+      if (info[31:24] != 1) sb.fail(j, $sformatf("check code %0d, expected 1", info[31:24]));
+    end else if (kind == "unrouted") begin
+      if (info[31:24] != 4 || unit[5:0] != UNIT_REPEAT || unit[15:10] != 0) begin
+        sb.fail(j, $sformatf("unit %h check code %0d, expected repeater 0 and code 4", unit, info[31:24]));
+      end
+    end
+  endfunction
+
+  task automatic test_desc_err();
+    int slot = 0;
+    string kinds[8] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
+                        "logical", "entries"};
+    foreach (kinds[k]) begin
+      fb_job j = new_job($sformatf("desc_%s", kinds[k]), slot++, case_job(0));
+      j.build();
+      case (kinds[k])
+        "magic": j.desc.magic = 16'hFB5B;
+        "length": j.desc.len_override = j.desc.bytes() + 8;
+        "clusters0": j.desc.clusters = 0;
+        "clusters4": j.desc.clusters = 4;
+        "address": j.desc.add(0, 30, 0, 1);
+        "unrouted": j.route(DST_REPEAT + 1, XBAR_NONE);
+        "logical": j.desc.add(1, UNIT_REPEAT, 0, 1);
+        "entries": j.desc.entries_override = j.desc.entries() + 1;
+        default: ;
+      endcase
+      submit(j);
+      j.exp_status = STATUS_DESCRIPTOR;
+      j.check_outputs = 0;
+      collect();
+      if (j.record != null) check_desc_fields(j, kinds[k]);
+    end
+    begin
+      fb_job j = new_job("desc_good", slot++, case_job(0));
+      j.build();
+      submit(j);
+      collect();
+    end
+  endtask
+
+  task automatic test_axi_err();
+    int slot = 0;
+    string kinds[5] = '{"entry", "descriptor", "fill", "writeback", "summary"};
+    foreach (kinds[k]) begin
+      fb_job j = new_job($sformatf("axi_%s", kinds[k]), slot++, case_job(0));
+      logic [47:0] lo;
+      j.build();
+      case (kinds[k])
+        "entry": begin
+          lo = next_entry_addr(CLASS_NORMAL);
+          u_mem.add_err_range(lo, lo + 31, AXI_SLVERR, 1, 0);
+        end
+        "descriptor": u_mem.add_err_range(j.desc_addr + 32, j.desc_addr + 63, AXI_DECERR, 1, 0);
+        "fill": u_mem.add_err_range(j.addr[A_C_K_CRD], j.addr[A_C_K_CRD] + 31, AXI_SLVERR, 1, 0);
+        "writeback": u_mem.add_err_range(j.addr[A_X_J_CRD], j.addr[A_X_J_CRD] + 31, AXI_SLVERR, 0, 1);
+        "summary": u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, AXI_DECERR, 0, 1);
+        default: ;
+      endcase
+      submit(j);
+      j.check_outputs = 0;
+      case (kinds[k])
+        "entry": begin
+          j.exp_status = STATUS_FETCH;
+          j.exp_any_error = 1;
+        end
+        "descriptor": j.exp_status = STATUS_FETCH;
+        "fill": j.exp_status = STATUS_READ;
+        "writeback": j.exp_status = STATUS_WRITE;
+        "summary": j.exp_status = STATUS_WRITE;
+        default: ;
+      endcase
+      collect();
+      u_mem.clear_ranges();
+      if (j.record != null && kinds[k] inside {"fill", "writeback"} && j.record.status != STATUS_OK) begin
+        logic [47:0] a = (kinds[k] == "fill") ? j.addr[A_C_K_CRD] : j.addr[A_X_J_CRD];
+        if (j.record.err_addr < (a & ~48'hFF) || j.record.err_addr > a + 255) begin
+          sb.fail(j, $sformatf("error address %h, expected near %h", j.record.err_addr, a));
+        end
+      end
+    end
+    begin
+      fb_job j = new_job("axi_good", slot++, case_job(0));
+      j.build();
+      submit(j);
+      collect();
+    end
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] v;
+    logic [1:0] resp;
+    fb_job j = new_job("reset_victim", 0, case_job(0));
+    j.build();
+    submit(j);
+    pending.delete();
+    wait_cycles(1500 + $urandom_range(500));
+
+    // asynchronous assertion away from the clock edge
+    #(CLK_PERIOD / 4);
+    drv.idle();
+    rst_n = 1'b0;
+    wait_cycles(15);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // a read and a write offered in the first cycle after release
+    axil.araddr = REG_ID;
+    axil.arvalid = 1;
+    axil.rready = 1;
+    fork
+      begin
+        int n = 0;
+        while (1) begin
+          #1;
+          if (axil.arready) begin
+            $display("MEASURE reset_release_to_arready=%0d", n);
+            if (n != 2) $error("first arready %0d cycles after release, expected in the cycle after the second edge", n);
+            @(negedge clk);
+            axil.arvalid = 0;
+            break;
+          end
+          @(negedge clk);
+          n++;
+        end
+        while (1) begin
+          #1;
+          if (axil.rvalid) begin
+            if (axil.rdata != ID_VALUE || axil.rresp != AXI_OKAY) begin
+              $error("first read after reset: %h resp %0d", axil.rdata, axil.rresp);
+            end
+            @(negedge clk);
+            axil.rready = 0;
+            break;
+          end
+          @(negedge clk);
+        end
+      end
+    join
+    drv.rd(REG_WDOG_LIMIT, v);
+    if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT after reset %0d", v);
+    drv.rd(REG_NQ_HEAD, v);
+    if (v != 0) $error("NQ_HEAD after reset %0d", v);
+
+    // the block runs a job from scratch
+    setup();
+    begin
+      fb_job k = new_job("after_reset", 1, case_job(0));
+      k.build();
+      submit(k);
+      collect();
+    end
+  endtask
+
+  // a writer whose value input comes from a value unit fed only by itself
+  function automatic fb_job hang_job(string name, int slot, fb_job_data d);
+    fb_job j = new_job(name, slot, d);
+    j.build();
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(j.loc(A_X_VAL)));
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 32'd1024);
+    j.desc.add(0, UNIT_VALUE + 1, 0, 32'h1 | (OP_ADD << 1) | (VT_FP32 << 3) | (VT_FP32 << 5));
+    j.route(DST_VALUE + 2, SRC_VALUE + 1);
+    j.route(DST_VALUE + 3, SRC_VALUE + 1);
+    j.route(DST_WRITER + 1, SRC_VALUE + 1);
+    return j;
+  endfunction
+
+  task automatic test_wdog();
+    fb_job a;
+    fb_job b;
+    setup(.wdog(3000), .urgent(4'b1110));
+    a = hang_job("hang", 0, case_job(0));
+    b = new_job("after_abort", 1, case_job(0));
+    b.build();
+    submit(a);
+    if (a.exp_status != STATUS_TIMEOUT) $error("model does not predict a hang: %s", a.exp_status.name());
+    submit(b);
+    collect();
+  endtask
+
+  task automatic test_cq_full();
+    logic [31:0] v;
+    setup(.cq(1), .wdog(2000));
+    for (int i = 0; i < 3; i++) begin
+      fb_job j = new_job($sformatf("held%0d", i), i, case_job(i % num_case_jobs()));
+      j.build();
+      submit(j);
+    end
+    wait_cycles(30000);
+    drv.rd(REG_CQ_TAIL, v);
+    if (v != 1) $error("CQ_TAIL %0d with a ring of two entries and none consumed", v);
+    collect();
+  endtask
+
+  task automatic test_fork_stall();
+    fb_job a;
+    fb_job b;
+    setup(.wdog(40000));
+    a = new_job("out_stall", 0, case_job(0));
+    a.place.out_lines = 2;
+    a.build();
+    submit(a);
+    wait_cycles(200);
+    u_mem.stall_writes(8000);
+    collect();
+    b = new_job("in_stall", 1, case_job(0));
+    b.build();
+    u_mem.add_slow_range(b.addr[A_C_VAL], b.addr[A_C_VAL] + 31, 6000);
+    submit(b);
+    collect();
+    u_mem.clear_ranges();
+  endtask
+
+  task automatic test_fill_in_flight();
+    fb_job a;
+    fb_job b;
+    int t;
+    int r;
+    logic [47:0] junk = JOB_AREA + JOB_SLOT * 15;
+    setup(.urgent(4'b1110));
+    b = new_job("after_fill", 1, case_job(0));
+    b.place.region_start[3] = 3;
+    b.build();
+    a = new_job("slow_fill", 0, case_job(0));
+    a.build();
+    t = 3;
+    r = a.place.used_regions[t];
+    if (r != b.place.region[A_C_K_SEG] || b.place.tile[A_C_K_SEG] != t) begin
+      $error("fill_in_flight: regions do not line up (%0d vs %0d)", r, b.place.region[A_C_K_SEG]);
+    end
+    a.desc.add(0, UNIT_TILE + t, 2 * r, 32'(a.place.used_lines[t]));
+    a.desc.add(0, UNIT_TILE + t, 2 * r + 1, (32'(REGION_INPUT) << 16) | 32'd64);
+    a.add_fill(15, junk, 2048, fb_array_loc_t'({2'(t), 3'(r)}));
+    store.fill(junk, 2048, 8'h5C);
+    u_mem.add_slow_range(junk, junk + 2047, 5000);
+    submit(a);
+    submit(b);
+    collect();
+    u_mem.clear_ranges();
+  endtask
+
+  task automatic test_urgent();
+    fb_job u;
+    int n = num_case_jobs();
+    for (int i = 0; i < n - 1; i++) begin
+      fb_job j = new_job($sformatf("load%0d", i), i, case_job(i));
+      j.build();
+      submit(j);
+    end
+    u = new_job("urgent", n - 1, case_job(n - 1));
+    u.cls = CLASS_URGENT;
+    u.build();
+    for (int k = 0; k < 2000 && u_mem.rd_outstanding < 40; k++) wait_cycles(5);
+    $display("MEASURE urgent_background_rd_outstanding=%0d", u_mem.rd_outstanding);
+    watch_addr = next_entry_addr(CLASS_URGENT);
+    watch_armed = 1;
+    submit(u);
+    for (int k = 0; k < 4000 && watch_armed; k++) wait_cycles(1);
+    if (watch_armed) begin
+      $display("MEASURE urgent_doorbell_to_ar=none");
+      $error("no AXI read of the urgent ring entry within 4000 cycles of the doorbell");
+    end else begin
+      $display("MEASURE urgent_doorbell_to_ar=%0d", watch_ar_cycle - uq_doorbell_cycle);
+      if (watch_ar_cycle - uq_doorbell_cycle > 40) begin
+        $error("urgent doorbell to first AR took %0d cycles, target 40", watch_ar_cycle - uq_doorbell_cycle);
+      end
+    end
+    collect();
+  endtask
+
+  initial begin
+    automatic int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = "build/verif/case";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    drv = new(axil);
+    irq_mon = new(axil);
+    sb = new();
+    drv.idle();
+    fork
+      irq_mon.run();
+    join_none
+    if (test_name != "regs") load_meta();
+
+    // the model test runs before the first clock edge and needs no block
+    if (test_name == "model") begin
+      test_model();
+      if (sb.errors != 0) $fatal(1, "FAIL tb_top model: %0d errors", sb.errors);
+      $display("tb_top: model: %0d elements against SciPy, worst error/bound %0.3f", sb.checked_elems,
+               sb.worst_ratio);
+      $display("PASS tb_top model");
+      $finish;
+    end
+    do_reset();
+    wait_cycles(5);
+    if (test_name == "regs") begin
+      test_regs();
+      finish();
+    end
+    setup();
+    case (test_name)
+      "smoke", "random", "zero", "empty_fibers", "max_coord": run_case();
+      "region_edge": run_case(0, 1, 0);
+      "shuffle": run_case(0, 0, 1);
+      "multi": test_multi();
+      "desc_err": test_desc_err();
+      "axi_err": test_axi_err();
+      "reset": test_reset();
+      "wdog": test_wdog();
+      "cq_full": test_cq_full();
+      "fork_stall": test_fork_stall();
+      "fill_in_flight": test_fill_in_flight();
+      "urgent": test_urgent();
+      default: $fatal(1, "tb_top: unknown test %s", test_name);
+    endcase
+    finish();
+  end
+
+endmodule
