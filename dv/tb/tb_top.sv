@@ -774,7 +774,7 @@ module tb_top;
     end
     a.desc.add(0, UNIT_TILE + t, 2 * r, 32'(a.place.used_lines[t]));
     a.desc.add(0, UNIT_TILE + t, 2 * r + 1, (32'(REGION_INPUT) << 16) | 32'd64);
-    a.add_fill(15, junk, 2048, fb_array_loc_t'({2'(t), 3'(r)}));
+    a.add_fill(15, junk, 2048, fb_array_loc_t'({3'(r), 2'(t)}));
     store.fill(junk, 2048, 8'h5C);
     u_mem.add_slow_range(junk, junk + 2047, 5000);
     submit(a);

@@ -110,9 +110,10 @@ package fb_pkg;
     logic [LINE_SIZE_W-1:0] size;
   } fb_region_cfg_t;
 
+  // packed as in the location registers: tile in [1:0], region in [4:2]
   typedef struct packed {
-    logic [TILE_SEL_W-1:0] tile;
     logic [REGION_W-1:0]   region;
+    logic [TILE_SEL_W-1:0] tile;
   } fb_array_loc_t;
 
   // values
