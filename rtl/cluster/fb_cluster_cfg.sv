@@ -307,6 +307,7 @@ module fb_cluster_cfg
     .region_i      (shadow_q.region),
     .rd_stream_i   (shadow_q.rd_stream),
     .wr_stream_i   (shadow_q.wr_stream),
+    .gather_sink_i (shadow_q.cluster.gather_sink),
     .err_o         (check_err)
   );
 

@@ -15,11 +15,17 @@ module fb_cluster_cfg_check
   input  fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_i,
   input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
   input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
+  input  logic                                                  gather_sink_i,
   output fb_cluster_err_t                                       err_o
 );
 
   localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
   localparam int unsigned LINE_BYTES_LOG2 = 5;
+  // a write burst is staged whole, so an array that can outgrow its region needs one
+  localparam int unsigned OUTPUT_MIN_LINES = 8;
+  localparam int unsigned WRITER_ARRAYS = 3;
+  localparam int unsigned WIDE_PER_LINE_LOG2 = 3;
+  localparam int unsigned NARROW_PER_LINE_LOG2 = 4;
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned CODE_W = 8;
 
@@ -34,6 +40,7 @@ module fb_cluster_cfg_check
   localparam logic [CODE_W-1:0] CHECK_WRITE_REGION = 8'd9;
   localparam logic [CODE_W-1:0] CHECK_NOT_BUILT = 8'd10;
   localparam logic [CODE_W-1:0] CHECK_ENCODING = 8'd11;
+  localparam logic [CODE_W-1:0] CHECK_OUTPUT_REGION = 8'd12;
 
   // slot offsets, in priority order
   localparam int unsigned AT_PAST_TILE = 0;
@@ -45,13 +52,20 @@ module fb_cluster_cfg_check
   localparam int unsigned AT_FILL_REGION = AT_FILL_LENGTH + RD_STREAMS;
   localparam int unsigned AT_WRITE_REGION = AT_FILL_REGION + RD_STREAMS;
   localparam int unsigned AT_NOT_BUILT = AT_WRITE_REGION + WR_STREAMS;
-  localparam int unsigned AT_ENC_SCANNER = AT_NOT_BUILT + 1;
+  localparam int unsigned AT_GATHER_SCANNER = AT_NOT_BUILT + 1;
+  localparam int unsigned AT_GATHER_REGION = AT_GATHER_SCANNER + NUM_SCANNERS;
+  localparam int unsigned AT_GATHER_RD = AT_GATHER_REGION + NUM_TILES * NUM_REGIONS;
+  localparam int unsigned AT_GATHER_SINK = AT_GATHER_RD + RD_STREAMS;
+  localparam int unsigned AT_GATHER_ROUTE = AT_GATHER_SINK + 1;
+  localparam int unsigned AT_ENC_SCANNER = AT_GATHER_ROUTE + NUM_GATHERS;
   localparam int unsigned AT_ENC_WRITER = AT_ENC_SCANNER + NUM_SCANNERS;
   localparam int unsigned AT_ENC_REDUCER = AT_ENC_WRITER + NUM_WRITERS;
   localparam int unsigned AT_ENC_REGION = AT_ENC_REDUCER + NUM_REDUCERS;
   localparam int unsigned AT_ENC_RD = AT_ENC_REGION + NUM_TILES * NUM_REGIONS;
   localparam int unsigned AT_ENC_WR = AT_ENC_RD + RD_STREAMS;
-  localparam int unsigned SLOTS_USED = AT_ENC_WR + WR_STREAMS;
+  localparam int unsigned AT_OUT_REGION = AT_ENC_WR + WR_STREAMS;
+  localparam int unsigned AT_OUT_WRITER = AT_OUT_REGION + NUM_TILES * NUM_REGIONS;
+  localparam int unsigned SLOTS_USED = AT_OUT_WRITER + NUM_WRITERS * WRITER_ARRAYS;
   localparam int unsigned LEVELS = $clog2(SLOTS_USED);
   localparam int unsigned SLOTS = 1 << LEVELS;
 
@@ -273,11 +287,47 @@ module fb_cluster_cfg_check
       );
     end
 
+    // merge and gather functions land later
     slot[AT_NOT_BUILT] = finding(merge_enable_i, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      slot[AT_GATHER_SCANNER+u] = finding(
+        scanner_i[u].enable && scanner_i[u].mode == SCAN_GATHER,
+        UNIT_SCANNER + CFG_UNIT_W'(u),
+        CHECK_NOT_BUILT,
+        0,
+        0
+      );
+    end
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        slot[AT_GATHER_REGION+t*NUM_REGIONS+r] = finding(
+          region_i[t][r].kind inside {REGION_GATHER, REGION_SPILL},
+          UNIT_TILE + CFG_UNIT_W'(t),
+          CHECK_NOT_BUILT,
+          0,
+          r
+        );
+      end
+    end
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      slot[AT_GATHER_RD+s] =
+        finding(rd_stream_i[s].kind == RD_GATHER, UNIT_RDSTREAM, CHECK_NOT_BUILT, 0, s);
+    end
+    slot[AT_GATHER_SINK] = finding(gather_sink_i, UNIT_CLUSTER, CHECK_NOT_BUILT, 0, 0);
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      slot[AT_GATHER_ROUTE+g] = finding(
+        !dst_unrouted[DST_GATHER+g],
+        UNIT_XBAR,
+        CHECK_NOT_BUILT,
+        int'(sel_i[DST_GATHER+g]),
+        DST_GATHER + g
+      );
+    end
 
     for (int u = 0; u < NUM_SCANNERS; u++) begin
       slot[AT_ENC_SCANNER+u] = finding(
-        scanner_i[u].enable && (scanner_i[u].mode > SCAN_GATHER || scanner_i[u].root > ROOT_PER_TOKEN),
+        scanner_i[u].enable && (scanner_i[u].mode > SCAN_GATHER || scanner_i[u].root > ROOT_PER_TOKEN
+                                || (scanner_i[u].mode == SCAN_LOOKUP && scanner_i[u].out0_en)),
         UNIT_SCANNER + CFG_UNIT_W'(u),
         CHECK_ENCODING,
         0,
@@ -306,6 +356,51 @@ module fb_cluster_cfg_check
       for (int r = 0; r < NUM_REGIONS; r++) begin
         slot[AT_ENC_REGION+t*NUM_REGIONS+r] = finding(
           region_i[t][r].kind > REGION_SPILL, UNIT_TILE + CFG_UNIT_W'(t), CHECK_ENCODING, 0, r);
+      end
+    end
+
+    // output regions: not empty, writer arrays only there, room for a whole write burst
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        slot[AT_OUT_REGION+t*NUM_REGIONS+r] = finding(
+          region_i[t][r].kind == REGION_OUTPUT && region_i[t][r].size == '0,
+          UNIT_TILE + CFG_UNIT_W'(t),
+          CHECK_OUTPUT_REGION,
+          0,
+          r
+        );
+      end
+    end
+    for (int u = 0; u < NUM_WRITERS; u++) begin
+      automatic fb_array_loc_t [WRITER_ARRAYS-1:0] array_loc = {
+        writer_i[u].val, writer_i[u].crd, writer_i[u].seg
+      };
+      automatic logic [WRITER_ARRAYS-1:0] array_used = {
+        writer_i[u].mode != WRITE_CRD,
+        writer_i[u].mode != WRITE_DENSE,
+        writer_i[u].mode != WRITE_DENSE
+      };
+      automatic logic [WRITER_ARRAYS-1:0][31:0] array_cap = {
+        writer_i[u].val_cap, writer_i[u].crd_cap, writer_i[u].seg_cap
+      };
+      automatic logic [WRITER_ARRAYS-1:0] array_narrow = {!writer_i[u].val_wide, 2'b00};
+      for (int a = 0; a < WRITER_ARRAYS; a++) begin
+        automatic fb_region_kind_e target_kind =
+            region_i[array_loc[a].tile][array_loc[a].region].kind;
+        automatic logic [LINE_SIZE_W-1:0] target_size =
+            region_i[array_loc[a].tile][array_loc[a].region].size;
+        automatic logic [31:0] held = array_narrow[a]
+            ? 32'(target_size) << NARROW_PER_LINE_LOG2 : 32'(target_size) << WIDE_PER_LINE_LOG2;
+        automatic logic too_small = target_size < LINE_SIZE_W'(OUTPUT_MIN_LINES)
+            && array_cap[a] > held;
+        slot[AT_OUT_WRITER+u*WRITER_ARRAYS+a] = finding(
+          writer_i[u].enable && array_used[a]
+              && (target_kind != REGION_OUTPUT || too_small),
+          UNIT_WRITER + CFG_UNIT_W'(u),
+          CHECK_OUTPUT_REGION,
+          a,
+          0
+        );
       end
     end
   end

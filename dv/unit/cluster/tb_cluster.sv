@@ -637,7 +637,7 @@ module tb_cluster;
     pulse(cfg_clear);
     cfg_write(UNIT_REDUCER + 1, 0, 1 | (OP_MUL << 1));
     route(DST_REDUCER + 1, SRC_VALUE + 1);
-    route(DST_GATHER, SRC_REDUCER + 1);
+    route(DST_WRITER + 3, SRC_REDUCER + 1);
     expect_shadow("reducer multiply", 1'b1, UNIT_REDUCER + 1, CHECK_ENCODING, 0, 0);
     route(DST_RING + 2, SRC_SCANNER + 0);
     expect_shadow("route to a ring lane", 1'b1, UNIT_XBAR, CHECK_ROUTE, SRC_SCANNER + 0,
