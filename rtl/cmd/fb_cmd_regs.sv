@@ -323,7 +323,7 @@ module fb_cmd_regs
     end else begin
       if (s_axil_arvalid_i && s_axil_arready_o) begin
         ar_held_q <= 1'b1;
-        ar_addr_q <= s_axil_araddr_i;
+        ar_addr_q <= {s_axil_araddr_i[REG_ADDR_W-1:2], 2'b00};
       end
       if (ar_held_q) begin
         ar_held_q <= 1'b0;
@@ -357,7 +357,8 @@ module fb_cmd_regs
 
   // protection, strobes and the byte offset carry no meaning here
   logic unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, s_axil_wstrb_i, aw_addr_q[1:0]};
+  assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, s_axil_wstrb_i, aw_addr_q[1:0],
+                          s_axil_araddr_i[1:0]};
 
   `FB_ASSERT_STABLE(b_stable, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `FB_ASSERT_STABLE(r_stable, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
