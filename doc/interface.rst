@@ -1022,7 +1022,8 @@ region.
      - ``root``: OFF 0, ONCE 1, PER_TOKEN 2, 3 a descriptor error if enabled
    * -
      - [6]
-     - ``out0_en``: coordinate output used
+     - ``out0_en``: coordinate output used (reserved in LOOKUP mode, which has
+       no coordinate output)
    * -
      - [7]
      - ``out1_en``: reference or value output used
@@ -1201,8 +1202,8 @@ to memory from its address onward, in bursts that end at 256-byte
 boundaries, as the writer fills it, and finishes when the writer's count of
 that array is final. An output region must hold at least 8 lines (256 bytes)
 when its array can outgrow it, because a burst is written only when it is
-whole, and a smaller region would hold its writer until the watchdog ends
-the job.
+whole. A smaller region that its array can outgrow would hold its writer for
+ever, so the configuration check rejects it (code 12).
 
 Crossbar numbering
 ------------------
@@ -1310,6 +1311,11 @@ lowest code is reported.
        land
    * - 11
      - A reserved value marked in the tables above
+   * - 12
+     - An OUTPUT region of size 0, an array of an enabled writer placed in a
+       region that is not an OUTPUT region, or such an array in an OUTPUT
+       region under 8 lines whose capacity times element size exceeds the
+       region
 
 Tokens
 ======
