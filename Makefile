@@ -26,7 +26,9 @@ KNOWN_FAIL := dv/tests/known_failures.txt
 
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
   $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
-TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result)
+RANDOM_START_TESTS := regs smoke
+TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
+  $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
 
 .PHONY: all lint test test-unit test-top elab synth mutants clean
 
@@ -78,6 +80,15 @@ $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	  timeout 600 $(call sim_run,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args) ) \
 	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
+
+# the same tests from a random two-state start of every register in the block
+$(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
+	@mkdir -p $(BUILD)/test/rand-top-$*
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/rand-top-$*) && \
+	  cd $(BUILD)/test/rand-top-$* && \
+	  timeout 600 $(call sim_run_random,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
+	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
+	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
 
 FORCE:
 
