@@ -30,6 +30,11 @@ for result in "$@"; do
   fi
 done
 
+echo "measured:"
+for result in "$@"; do
+  log=${result%.result}.log
+  [[ -f $log ]] && grep -ho 'MEASURE [a-z0-9_]*=[0-9.]*' "$log" | sed "s#^MEASURE #  $(basename "${result%.result}") #"
+done
 echo "known failures, not counted below: $known_failed"
 echo "$passed passed, $failed failed"
 exit $status
