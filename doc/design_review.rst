@@ -7,7 +7,9 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Each fault below was
 shown with a failing case and fixed in the architecture before the RTL was
 written. A second review of the updated plan found the cases R2-1 to R2-5.
-The specification carries the fixes.
+The specification carries the fixes. The last column names the test or run
+that exercises each case; whether it passes is recorded with the test results
+in the README, and a test that fails there is listed among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -17,7 +19,7 @@ The specification carries the fixes.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - DR1
      - With merged stops, an entirely zero operand and a single empty fiber
        give the same stream (``S2 D``), so a reducer or writer cannot count
