@@ -39,6 +39,7 @@ rtl/dma/fb_dma.sv
 rtl/cmd/fb_cmd_pkg.sv
 rtl/cmd/fb_cmd_regs.sv
 rtl/cmd/fb_cmd_ids.sv
+rtl/cmd/fb_cmd_desc_buf.sv
 rtl/cmd/fb_cmd_front.sv
 rtl/cmd/fb_cmd_wdog.sv
 rtl/cmd/fb_cmd_jobs.sv
@@ -47,4 +48,5 @@ rtl/cmd/fb_cmd_proc.sv
 rtl/models/fb_ram_tile.sv
 rtl/models/fb_ram_rob.sv
 rtl/models/fb_ram_merge.sv
+rtl/models/fb_ram_desc.sv
 rtl/top/fb_top.sv

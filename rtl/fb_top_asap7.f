@@ -39,6 +39,7 @@ rtl/dma/fb_dma.sv
 rtl/cmd/fb_cmd_pkg.sv
 rtl/cmd/fb_cmd_regs.sv
 rtl/cmd/fb_cmd_ids.sv
+rtl/cmd/fb_cmd_desc_buf.sv
 rtl/cmd/fb_cmd_front.sv
 rtl/cmd/fb_cmd_wdog.sv
 rtl/cmd/fb_cmd_jobs.sv
@@ -48,4 +49,5 @@ rtl/asap7/fb_ram_1r1w_regfile.sv
 rtl/asap7/fb_ram_tile.sv
 rtl/asap7/fb_ram_rob.sv
 rtl/asap7/fb_ram_merge.sv
+rtl/asap7/fb_ram_desc.sv
 rtl/top/fb_top.sv

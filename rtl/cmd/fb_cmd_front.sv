@@ -4,8 +4,7 @@ module fb_cmd_front
   import fb_pkg::*;
   import fb_cmd_pkg::*;
 #(
-    parameter fb_class_e CLASS = CLASS_NORMAL,
-    parameter int unsigned BUFFER_BEATS = 16
+    parameter fb_class_e CLASS = CLASS_NORMAL
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
@@ -55,8 +54,8 @@ module fb_cmd_front
     input  logic                           fail_ready_i
 );
 
-  localparam int unsigned ENTRY_BITS = $bits(fb_cmd_entry_t);
-  localparam int unsigned BUFFER_W = ENTRIES_PER_BEAT * ENTRY_BITS;
+  // beats held or in flight cover 400 cycles of read latency at one entry a cycle
+  localparam int unsigned BUFFER_BEATS = 128;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned DESC_BEATS_W = 11;
   localparam int unsigned OUT_W = BUFFER_COUNT_W + 1;
@@ -125,9 +124,8 @@ module fb_cmd_front
 
   // entry buffer
   logic buffer_push;
-  logic buffer_in_ready;
   logic buffer_valid;
-  logic [BUFFER_W-1:0] buffer_data;
+  logic [AXI_DATA_W-1:0] buffer_data;
   logic buffer_pop;
   logic buffer_flush;
   logic [BUFFER_COUNT_W-1:0] buffer_count;
@@ -142,11 +140,9 @@ module fb_cmd_front
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DESC_LEN_W-1:0] desc_len;
   logic [AXI_ADDR_W-1:0] desc_addr;
-  fb_cmd_entry_t entry;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved field
-  fb_desc_entry_t beat_entry;
+  fb_desc_entry_t entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BUFFER_W-1:0] beat_entries;
   logic shadow_bad;
   /* verilator lint_off UNUSEDSIGNAL */  // valid and status are implied
   fb_cluster_err_t shadow_first;
@@ -172,23 +168,13 @@ module fb_cmd_front
         (OUT_W + 2)'(burst) + (req_q.valid ? (OUT_W + 2)'(req_q.beats) : '0);
   end
 
-  // descriptor entries of one beat, repacked
-  always_comb begin
-    for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
-      beat_entry = fb_desc_entry_t'(rd_beat_i.data[64*k+:64]);
-      beat_entries[ENTRY_BITS*k+:ENTRY_BITS] = {
-        beat_entry.cluster, beat_entry.addr, beat_entry.data
-      };
-    end
-  end
-
   // header words by offset: w0 {magic, flags, vtype, clusters}, w1 entries, w2 and w3 summary
   assign header_clusters = header_q[2:0];
   assign header_magic = header_q[31:16];
   assign header_entries = header_q[63:32];
   assign header_summary = {header_q[96+:AXI_ADDR_W-32], header_q[95:69], 5'd0};
 
-  assign entry = fb_cmd_entry_t'(buffer_data[ENTRY_BITS*lane_q+:ENTRY_BITS]);
+  assign entry = fb_desc_entry_t'(buffer_data[64*lane_q+:64]);
 
   // first cluster of the job that reports a shadow error
   always_comb begin
@@ -461,16 +447,15 @@ module fb_cmd_front
     end
   end
 
-  fb_fifo #(
-      .WIDTH(BUFFER_W),
+  // descriptor beats, in RAM
+  fb_cmd_desc_buf #(
       .DEPTH(BUFFER_BEATS)
   ) u_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (buffer_flush),
       .in_valid_i (buffer_push),
-      .in_data_i  (beat_entries),
-      .in_ready_o (buffer_in_ready),
+      .in_data_i  (rd_beat_i.data),
       .out_valid_o(buffer_valid),
       .out_data_o (buffer_data),
       .out_ready_i(buffer_pop),
@@ -500,7 +485,7 @@ module fb_cmd_front
   assign fail_err_o = err_q;
 
   `FB_ASSERT_STABLE(rd_req_stable, req_q.valid, rd_ready_i, req_q)
-  `FB_ASSERT(buffer_room, buffer_push |-> buffer_in_ready)
+  `FB_ASSERT(buffer_room, buffer_push |-> 32'(buffer_count) < BUFFER_BEATS)
   `FB_ASSERT(beat_expected, beat_in |-> outstanding_q != '0)
   `FB_ASSERT(credit_bound, 32'(outstanding_q) + 32'(buffer_count) <= BUFFER_BEATS + 1)
   `FB_ASSERT(burst_in_block, req_q.valid |-> 32'(req_q.addr[7:5]) + 32'(req_q.beats) <= 8)

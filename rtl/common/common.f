@@ -9,3 +9,4 @@ rtl/common/fb_fp32_minmax.sv
 rtl/models/fb_ram_tile.sv
 rtl/models/fb_ram_rob.sv
 rtl/models/fb_ram_merge.sv
+rtl/models/fb_ram_desc.sv

@@ -4,6 +4,10 @@ module tb_cmd;
 
   localparam int unsigned MEM_BEATS = 16384;
   localparam int unsigned READ_LATENCY = 24;
+  localparam int unsigned LONG_READ_LATENCY = 400;
+  localparam int unsigned RATE_ENTRIES = 300;
+  localparam int unsigned RATE_SLACK = 40;
+  localparam int unsigned LOG_DEPTH = 512;
   localparam int unsigned WRITE_LATENCY = 12;
   localparam int unsigned QUEUE_DEPTH = 256;
   localparam int unsigned CYCLE_LIMIT = 400000;
@@ -156,6 +160,10 @@ module tb_cmd;
   int unsigned urgent_latency;
   logic urgent_waiting;
   logic rd_ready_random;
+  int unsigned read_latency;
+  logic [47:0] watch_addr;
+  logic watch_seen;
+  int unsigned watch_cycle;
 
   always @(negedge clk) begin
     rd_ready_random = ($urandom_range(0, 3) != 0);
@@ -172,9 +180,13 @@ module tb_cmd;
             int'(rd_req[k].addr[7:5]) + int'(rd_req[k].beats) > 8) begin
           fail("command read crosses a 256-byte block");
         end
+        if (k == 0 && !watch_seen && rd_req[k].addr == watch_addr) begin
+          watch_seen  = 1'b1;
+          watch_cycle = cycle;
+        end
         for (int b = 0; b < int'(rd_req[k].beats); b++) begin
           rd_addr_q[k][rd_tail[k]%QUEUE_DEPTH] = rd_req[k].addr + 48'(32 * b);
-          rd_due_q[k][rd_tail[k]%QUEUE_DEPTH]  = cycle + READ_LATENCY + 32'(k == 0 ? b : 0);
+          rd_due_q[k][rd_tail[k]%QUEUE_DEPTH]  = cycle + read_latency + 32'(k == 0 ? b : 0);
           rd_tail[k]++;
         end
       end
@@ -317,8 +329,8 @@ module tb_cmd;
   logic [NUM_CLUSTERS-1:0] running;
   logic [NUM_CLUSTERS-1:0] cleared;
   int unsigned countdown[NUM_CLUSTERS];
-  logic [CFG_ADDR_W-1:0] cfg_log_addr[NUM_CLUSTERS][64];
-  logic [31:0] cfg_log_data[NUM_CLUSTERS][64];
+  logic [CFG_ADDR_W-1:0] cfg_log_addr[NUM_CLUSTERS][LOG_DEPTH];
+  logic [31:0] cfg_log_data[NUM_CLUSTERS][LOG_DEPTH];
   int unsigned cfg_log_count[NUM_CLUSTERS];
   int unsigned starts_seen[NUM_CLUSTERS];
 
@@ -343,8 +355,8 @@ module tb_cmd;
           if (!cleared[c]) begin
             fail("configuration write before the shadow clear");
           end
-          cfg_log_addr[c][cfg_log_count[c]%64] <= cfg_wr[c].addr;
-          cfg_log_data[c][cfg_log_count[c]%64] <= cfg_wr[c].data;
+          cfg_log_addr[c][cfg_log_count[c]%LOG_DEPTH] <= cfg_wr[c].addr;
+          cfg_log_data[c][cfg_log_count[c]%LOG_DEPTH] <= cfg_wr[c].data;
           cfg_log_count[c] <= cfg_log_count[c] + 1;
           if (cfg_wr[c].addr[15:10] >= CFG_UNIT_W'(NUM_CFG_UNITS)) begin
             shadow_err[c].valid  <= 1'b1;
@@ -389,6 +401,21 @@ module tb_cmd;
         assign array_count[c][w][a].elements = {8'hA0 + 8'(c), 8'(cluster_job[c]), 8'(w), 8'(a)};
         assign array_count[c][w][a].elem_bytes = 3'd4;
       end
+    end
+  end
+
+  // configuration writes of the measured load
+  int unsigned load_writes;
+  int unsigned first_write_cycle;
+  int unsigned last_write_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_seen && cfg_wr != '0) begin
+      if (load_writes == 0) begin
+        first_write_cycle <= cycle;
+      end
+      last_write_cycle <= cycle;
+      load_writes <= load_writes + 1;
     end
   end
 
@@ -903,6 +930,8 @@ module tb_cmd;
     logic first_b;
     logic first_r;
     int unsigned busy_clusters;
+    real load_rate;
+    int unsigned load_cycles;
 
     errors = 0;
     cycle = 0;
@@ -920,6 +949,13 @@ module tb_cmd;
     w1c_araddr = '0;
     w1c_arvalid = 1'b0;
     run_cycles = 40;
+    read_latency = READ_LATENCY;
+    watch_addr = '1;
+    watch_seen = 1'b0;
+    watch_cycle = 0;
+    load_writes = 0;
+    first_write_cycle = 0;
+    last_write_cycle = 0;
     dma_error_at = 0;
     dma_error_job = '0;
     for (int i = 0; i < MEM_BEATS; i++) begin
@@ -1094,6 +1130,38 @@ module tb_cmd;
     check_load(desc, 0);
     check_load(descs[0], 3);
     reg_expect(REG_INT_STATUS, 32'h3);
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // descriptor load rate behind a long read latency
+    $display("tb_cmd: cycle %0d: descriptor load rate behind a long read latency", cycle);
+    clear_records();
+    read_latency = LONG_READ_LATENCY;
+    desc = desc_default(48'h2_8000, 2, RATE_ENTRIES);
+    write_desc(desc);
+    load_writes = 0;
+    watch_addr = desc.addr;
+    watch_seen = 1'b0;
+    ring_normal(desc, 32'h450);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    wait_tail((records + 1) % 8);
+    records += 1;
+    watch_addr = '1;
+    watch_seen = 1'b0;
+    read_latency = READ_LATENCY;
+    check_record(32'h450, STATUS_OK, CLASS_NORMAL);
+    check_load(desc, 0);
+    if (load_writes != RATE_ENTRIES) begin
+      fail($sformatf("measured load has %0d writes, expected %0d", load_writes, RATE_ENTRIES));
+    end else begin
+      load_rate = real'(load_writes) / real'(last_write_cycle - first_write_cycle + 1);
+      load_cycles = last_write_cycle - watch_cycle + 1;
+      $display("MEASURE desc_load_writes_per_cycle=%0.3f", load_rate);
+      $display("MEASURE desc_load_cycles=%0d", load_cycles);
+      if (load_cycles > RATE_ENTRIES + LONG_READ_LATENCY + RATE_SLACK) begin
+        fail($sformatf("descriptor of %0d entries loaded in %0d cycles, expected at most %0d",
+                       RATE_ENTRIES, load_cycles, RATE_ENTRIES + LONG_READ_LATENCY + RATE_SLACK));
+      end
+    end
     reg_write(REG_INT_STATUS, 32'hF);
 
     // watchdog, a stream error and a DMA error
