@@ -14,12 +14,16 @@ ARRAYS = ["b_i_seg", "b_i_crd", "b_k_seg", "b_k_crd", "b_val",
 META_WORDS = 16
 VT_BF16 = 0
 VT_INT16 = 1
+KERNEL_INNER = 0
+KERNEL_ADD = 1
+KERNEL_MUL = 2
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
 class Job:
     def __init__(self, vtype, b, c, keep_rows=False, keep_cols=False,
-                 map_i=None, map_j=None, map_k=None):
+                 map_i=None, map_j=None, map_k=None, kernel=KERNEL_INNER):
+        self.kernel = kernel
         self.vtype = vtype
         self.b = b.tocsr()
         self.c = c.tocsc()
@@ -143,6 +147,64 @@ def write_job(out, index, job):
     return meta
 
 
+def write_elementwise(out, index, job):
+    """X = B + C (union) or B o C (intersection), both stored as rows i then columns j."""
+    b = job.b.tocsr()
+    c = job.c.tocsr()
+    b.sort_indices()
+    c.sort_indices()
+    b_lv = levels(b, job.keep_rows, None, None)
+    c_lv = levels(c, job.keep_cols, None, None)
+    arrays = {
+        "b_i_seg": b_lv[0], "b_i_crd": b_lv[1], "b_k_seg": b_lv[2], "b_k_crd": b_lv[3],
+        "b_val": value_bits(b_lv[4], job.vtype),
+        "c_j_seg": c_lv[0], "c_j_crd": c_lv[1], "c_k_seg": c_lv[2], "c_k_crd": c_lv[3],
+        "c_val": value_bits(c_lv[4], job.vtype),
+    }
+    prefix = os.path.join(out, "j%d_" % index)
+    for name in ARRAYS:
+        write_words(prefix + name + ".hex", arrays[name], 4 if name.endswith("val") else 8)
+
+    # the pattern comes from the stored entries, so a sum that cancels to zero stays an element
+    ones_b = sp.csr_matrix((np.ones(b.nnz, dtype=np.int64), b.indices, b.indptr), shape=b.shape)
+    ones_c = sp.csr_matrix((np.ones(c.nnz, dtype=np.int64), c.indices, c.indptr), shape=c.shape)
+    pattern = (ones_b + ones_c) if job.kernel == KERNEL_ADD else ones_b.multiply(ones_c)
+    pattern = sp.csr_matrix(pattern)
+    pattern.sort_indices()
+    bd = b.toarray()
+    cd = c.toarray()
+    words = []
+    for i in range(pattern.shape[0]):
+        for p in range(pattern.indptr[i], pattern.indptr[i + 1]):
+            j = pattern.indices[p]
+            if job.kernel == KERNEL_ADD:
+                v = bd[i, j] + cd[i, j]
+                mag = abs(bd[i, j]) + abs(cd[i, j])
+                n = int(pattern.data[p])
+            else:
+                v = bd[i, j] * cd[i, j]
+                mag = abs(v)
+                n = 1
+            if job.vtype == VT_BF16:
+                vbits = np.array([v], dtype=np.float64).view(np.int64)[0]
+            else:
+                vbits = int(v)
+            mbits = np.array([mag], dtype=np.float64).view(np.int64)[0]
+            words += [i, j, vbits, mbits, n]
+    write_words(prefix + "ref.hex", words, 16)
+    meta = [job.vtype] + [len(arrays[n]) for n in ARRAYS] + [len(words) // 5,
+                                                             b.shape[0], b.shape[1], c.shape[1],
+                                                             job.kernel]
+    return meta
+
+
+def elementwise_job(rng, kernel, vtype, size, density, keep, wide_int=False):
+    m, n = size
+    b = draw_matrix(rng, m, n, density, vtype, bool(rng.integers(2)), wide_int)
+    c = draw_matrix(rng, m, n, density, vtype, bool(rng.integers(2)), wide_int)
+    return Job(vtype, b, c, keep, keep, kernel=kernel)
+
+
 def parse_case_file(path):
     vtype = VT_BF16
     keep_rows = keep_cols = False
@@ -242,6 +304,17 @@ def build_case(name, rng):
                                np.repeat(np.arange(8), 16))), shape=(k, n))
             jobs.append(Job(vt, b, c, True, True))
         return jobs
+    if name == "int_random":
+        jobs = [random_job(rng, vtype=VT_INT16, size=(20, 120, 24), density=0.1, wide_int=True)]
+        jobs += [random_job(rng, vtype=VT_INT16, density=d, wide_int=True) for d in (0.002, 0.05, 0.3)]
+        jobs += [random_job(rng, vtype=VT_INT16, size=(32, 64, 32), density=0.15, skew=True)]
+        return jobs
+    if name in ("ew_add", "ew_mul"):
+        kernel = KERNEL_ADD if name == "ew_add" else KERNEL_MUL
+        return [elementwise_job(rng, kernel, VT_BF16, (24, 40), 0.2, False),
+                elementwise_job(rng, kernel, VT_INT16, (30, 50), 0.15, True, wide_int=True),
+                elementwise_job(rng, kernel, VT_BF16, (16, 300), 0.05, True),
+                elementwise_job(rng, kernel, VT_INT16, (40, 20), 0.01, False)]
     if name == "urgent":
         # long fills and short compute keep the read engine busy, then one small urgent job
         return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)
@@ -260,7 +333,10 @@ def main():
     jobs = build_case(args.case, rng)
     meta = [len(jobs)] + [0] * (META_WORDS - 1)
     for idx, job in enumerate(jobs):
-        m = write_job(args.out, idx, job)
+        if job.kernel == KERNEL_INNER:
+            m = write_job(args.out, idx, job)
+        else:
+            m = write_elementwise(args.out, idx, job)
         meta += m + [0] * (META_WORDS - len(m))
     write_words(os.path.join(args.out, "meta.hex"), meta, 8)
     return 0

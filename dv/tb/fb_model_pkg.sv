@@ -701,6 +701,9 @@ package fb_model_pkg;
     fb_wr_stream_cfg_t wr[WR_STREAMS];
     fb_cluster_cfg_t   cluster;
     bit                bad_addr;
+    int                code;
+    int                fail_unit;
+    string             fail_why;
     bit                ring_written;
     bit                reducer_mul;
     int                bad_unit;
@@ -856,7 +859,6 @@ package fb_model_pkg;
         end
       end else if (unit == 23) begin
         ring_written = 1;
-        flag_bad(addr);
       end else if (unit == 24) begin
         if (r != 0) flag_bad(addr);
         else begin
@@ -913,27 +915,79 @@ package fb_model_pkg;
       end
     endfunction
 
-    // the load checks; returns 1 and the offending unit when the load must be rejected
+    // element bytes of a writer array
+    function int unsigned array_bytes(int w, fb_array_e a);
+      return (a == ARRAY_VAL && !writer[w].val_wide) ? 2 : 4;
+    endfunction
+
+    // arrays an enabled writer writes in its mode
+    function bit writer_uses(int w, fb_array_e a);
+      if (!writer[w].enable) return 0;
+      case (writer[w].mode)
+        WRITE_CRD: return a != ARRAY_VAL;
+        WRITE_CRD_VAL: return 1;
+        WRITE_DENSE: return a == ARRAY_VAL;
+        default: return 0;
+      endcase
+    endfunction
+
+    function fb_array_loc_t writer_loc(int w, fb_array_e a);
+      case (a)
+        ARRAY_SEG: return writer[w].seg;
+        ARRAY_CRD: return writer[w].crd;
+        default: return writer[w].val;
+      endcase
+    endfunction
+
+    function longint unsigned writer_cap(int w, fb_array_e a);
+      case (a)
+        ARRAY_SEG: return writer[w].seg_cap;
+        ARRAY_CRD: return writer[w].crd_cap;
+        default: return writer[w].val_cap;
+      endcase
+    endfunction
+
+    // returns 1 with the unit and the reason when the load must be rejected
     function bit check(output int unit, output string why);
-      unit = -1;
-      why = "";
-      if (bad_addr) begin
-        unit = bad_unit;
-        why = $sformatf("unknown configuration address %04h", bad_cfg_addr);
-        return 1;
-      end
-      if (merge.enable) begin
-        unit = UNIT_MERGE;
-        why = "merge enabled";
-        return 1;
-      end
-      foreach (reducer[i]) begin
-        if (reducer[i].enable && reducer[i].op == OP_MUL) begin
-          unit = UNIT_REDUCER + i;
-          why = "reducer MUL";
-          return 1;
+      bit bad = find_failure();
+      unit = fail_unit;
+      why = fail_why;
+      return bad;
+    endfunction
+
+    // the configuration checks in code order; the first failure sets code, fail_unit and fail_why
+    function bit find_failure();
+      code = 0;
+      fail_unit = -1;
+      fail_why = "";
+
+      // 1: unknown address
+      if (bad_addr) return flag(1, bad_unit, $sformatf("unknown configuration address %04h", bad_cfg_addr));
+
+      // 2 and 3: regions past their tile or overlapping
+      foreach (region[t, r]) begin
+        if (region[t][r].kind == REGION_OFF) continue;
+        if (int'(region[t][r].base) + int'(region[t][r].size) > 1024) begin
+          return flag(2, UNIT_TILE + t, $sformatf("region t%0d r%0d past its tile", t, r));
         end
       end
+      foreach (region[t]) begin
+        for (int r = 0; r < NUM_REGIONS; r++) begin
+          if (region[t][r].kind == REGION_OFF || region[t][r].size == 0) continue;
+          for (int q = r + 1; q < NUM_REGIONS; q++) begin
+            int a0 = region[t][r].base;
+            int a1 = a0 + region[t][r].size;
+            int b0 = region[t][q].base;
+            int b1 = b0 + region[t][q].size;
+            if (region[t][q].kind == REGION_OFF || region[t][q].size == 0) continue;
+            if (a0 < b1 && b0 < a1) begin
+              return flag(3, UNIT_TILE + t, $sformatf("regions t%0d r%0d and r%0d overlap", t, r, q));
+            end
+          end
+        end
+      end
+
+      // 4 and 5: enabled units with an unrouted input or an unused output
       for (int u = 0; u < 15; u++) begin
         int ins[$];
         int outs[$];
@@ -942,60 +996,102 @@ package fb_model_pkg;
         if (!en) continue;
         foreach (ins[k]) begin
           if (sel[ins[k]] == XBAR_NONE) begin
-            unit = u;
-            why = $sformatf("unit %0d input at destination %0d unrouted", u, ins[k]);
-            return 1;
-          end
-        end
-        foreach (outs[k]) begin
-          bit used = 0;
-          foreach (sel[d]) if (sel[d] == outs[k]) used = 1;
-          if (!used) begin
-            unit = u;
-            why = $sformatf("unit %0d output source %0d unrouted", u, outs[k]);
-            return 1;
+            return flag(4, u, $sformatf("unit %0d input at destination %0d unrouted", u, ins[k]));
           end
         end
       end
-      foreach (region[t]) begin
-        foreach (region[t][r]) begin
-          if (region[t][r].kind == REGION_OFF) continue;
-          if (int'(region[t][r].base) + int'(region[t][r].size) > 1024) begin
-            unit = UNIT_TILE + t;
-            why = "region past tile";
-            return 1;
-          end
-          for (int q = r + 1; q < NUM_REGIONS; q++) begin
-            int a0 = region[t][r].base;
-            int a1 = a0 + region[t][r].size;
-            int b0 = region[t][q].base;
-            int b1 = b0 + region[t][q].size;
-            if (region[t][q].kind == REGION_OFF) continue;
-            if (a0 < b1 && b0 < a1) begin
-              unit = UNIT_TILE + t;
-              why = "regions overlap";
-              return 1;
-            end
-          end
+      for (int u = 0; u < 15; u++) begin
+        int ins[$];
+        int outs[$];
+        bit en;
+        unit_ports(u, ins, outs, en);
+        if (!en) continue;
+        foreach (outs[k]) begin
+          bit used = 0;
+          foreach (sel[d]) if (sel[d] == outs[k]) used = 1;
+          if (!used) return flag(5, u, $sformatf("unit %0d output source %0d unrouted", u, outs[k]));
         end
+      end
+
+      // 6: routes from or to the merge-accumulator or a ring lane, or from above 31
+      foreach (sel[d]) begin
+        if (sel[d] == XBAR_NONE) continue;
+        if (sel[d] >= SRC_MERGE || (d >= DST_MERGE && d < DST_GATHER)) begin
+          return flag(6, UNIT_XBAR, $sformatf("route %0d from %0d", d, sel[d]));
+        end
+      end
+
+      // 7 and 8: fill streams
+      foreach (rd[s]) begin
+        fb_region_cfg_t rc = region[rd[s].dst.tile][rd[s].dst.region];
+        if (rd[s].kind != RD_FILL) continue;
+        if (rd[s].len > longint'(rc.size) * 32) return flag(7, UNIT_RDSTREAM, "fill stream longer than its region");
       end
       foreach (rd[s]) begin
         fb_region_cfg_t rc = region[rd[s].dst.tile][rd[s].dst.region];
         if (rd[s].kind != RD_FILL) continue;
-        if (rc.kind != REGION_INPUT || rd[s].len > longint'(rc.size) * 32) begin
-          unit = UNIT_RDSTREAM;
-          why = "fill stream does not fit its region";
-          return 1;
-        end
+        if (rc.kind != REGION_INPUT) return flag(8, UNIT_RDSTREAM, "fill stream region not an input");
       end
+
+      // 9: write streams
       foreach (wr[s]) begin
         if (wr[s].enable && region[wr[s].src.tile][wr[s].src.region].kind != REGION_OUTPUT) begin
-          unit = UNIT_WRSTREAM;
-          why = "write stream region not an output";
-          return 1;
+          return flag(9, UNIT_WRSTREAM, "write stream region not an output");
+        end
+      end
+
+      // 10: functions that have not landed
+      if (merge.enable) return flag(10, UNIT_MERGE, "merge enabled");
+      if (ring_written) return flag(10, UNIT_RING, "ring stop written");
+      foreach (scanner[u]) begin
+        if (scanner[u].enable && scanner[u].mode == SCAN_GATHER) return flag(10, u, "gather scanner");
+      end
+      foreach (region[t, r]) begin
+        if (region[t][r].kind inside {REGION_GATHER, REGION_SPILL}) return flag(10, UNIT_TILE + t, "gather or spill region");
+      end
+      foreach (rd[s]) if (rd[s].kind == RD_GATHER) return flag(10, UNIT_RDSTREAM, "gather read stream");
+      if (cluster.gather_sink) return flag(10, UNIT_CLUSTER, "gather sink");
+      if (sel[DST_GATHER] != XBAR_NONE || sel[DST_GATHER+1] != XBAR_NONE) return flag(10, UNIT_XBAR, "gather route");
+
+      // 11: reserved values
+      foreach (scanner[u]) begin
+        if (!scanner[u].enable) continue;
+        if (int'(scanner[u].mode) > 5 || int'(scanner[u].root) == 3) return flag(11, u, "reserved scanner mode");
+        if (scanner[u].mode == SCAN_LOOKUP && scanner[u].out0_en) return flag(11, u, "LOOKUP with out0");
+      end
+      foreach (writer[w]) if (writer[w].enable && int'(writer[w].mode) == 3) return flag(11, UNIT_WRITER + w, "reserved writer mode");
+      foreach (reducer[i]) if (reducer[i].enable && reducer[i].op == OP_MUL) return flag(11, UNIT_REDUCER + i, "reducer MUL");
+      foreach (region[t, r]) if (int'(region[t][r].kind) > 4) return flag(11, UNIT_TILE + t, "reserved region kind");
+      foreach (rd[s]) if (int'(rd[s].kind) == 3) return flag(11, UNIT_RDSTREAM, "reserved read stream kind");
+      foreach (wr[s]) if (wr[s].enable && int'(wr[s].array) == 3) return flag(11, UNIT_WRSTREAM, "reserved array");
+
+      // 12: output regions and the arrays of enabled writers
+      foreach (region[t, r]) begin
+        if (region[t][r].kind == REGION_OUTPUT && region[t][r].size == 0) begin
+          return flag(12, UNIT_TILE + t, $sformatf("output region t%0d r%0d of size 0", t, r));
+        end
+      end
+      foreach (writer[w]) begin
+        for (int a = 0; a < 3; a++) begin
+          fb_array_loc_t l;
+          fb_region_cfg_t rc;
+          if (!writer_uses(w, fb_array_e'(a))) continue;
+          l = writer_loc(w, fb_array_e'(a));
+          rc = region[l.tile][l.region];
+          if (rc.kind != REGION_OUTPUT) return flag(12, UNIT_WRITER + w, $sformatf("writer %0d array %0d not in an output region", w, a));
+          if (rc.size < 8 && writer_cap(w, fb_array_e'(a)) * array_bytes(w, fb_array_e'(a)) > longint'(rc.size) * 32) begin
+            return flag(12, UNIT_WRITER + w, $sformatf("writer %0d array %0d outgrows a region of %0d lines", w, a, rc.size));
+          end
         end
       end
       return 0;
+    endfunction
+
+    function bit flag(int c, int u, string w);
+      code = c;
+      fail_unit = u;
+      fail_why = w;
+      return 1;
     endfunction
   endclass
 

@@ -15,6 +15,17 @@ package fb_tb_pkg;
   localparam logic [47:0] JOB_AREA = 48'h00A5_0000_0000;
   localparam logic [47:0] JOB_SLOT = 48'h0000_0010_0000;
   localparam logic [7:0] GUARD = 8'hA5;
+  localparam int unsigned MIN_OUT_LINES = 8;
+
+  typedef enum int {
+    KERNEL_INNER,
+    KERNEL_ADD,
+    KERNEL_MUL
+  } fb_kernel_e;
+
+  // fork waits seen by the crossbar monitors
+  longint unsigned fork_wait_max;
+  longint unsigned fork_wait_drained;
 
   typedef enum int {
     A_B_I_SEG, A_B_I_CRD, A_B_K_SEG, A_B_K_CRD, A_B_VAL,
@@ -251,6 +262,7 @@ package fb_tb_pkg;
 
   class fb_job_data;
     fb_vtype_e   vtype;
+    fb_kernel_e  kernel;
     logic [31:0] arr[NUM_IN_ARRAYS][$];
     logic [63:0] ref_words[$];
     int unsigned ref_count;
@@ -273,6 +285,7 @@ package fb_tb_pkg;
       rows = meta[base+12];
       inner = meta[base+13];
       cols = meta[base+14];
+      kernel = fb_kernel_e'(meta[base+15]);
       ref_words.delete();
       if (ref_count > 0) begin
         logic [63:0] tmp[int];
@@ -297,6 +310,7 @@ package fb_tb_pkg;
     int          used_lines[NUM_TILES];
     int          used_regions[NUM_TILES];
     int          region_start[NUM_TILES];
+    int unsigned need_bytes[NUM_IP_ARRAYS];
     int unsigned out_lines = 16;
     bit          exact = 0;
     bit          shuffle = 0;
@@ -328,6 +342,11 @@ package fb_tb_pkg;
           if (!exact) lines += $urandom_range(1, 0);
         end else begin
           lines = shuffle ? $urandom_range(32, 2) : out_lines;
+
+          // a region under 8 lines must hold the array's whole capacity
+          if (lines < MIN_OUT_LINES && lines * 32 < need_bytes[a]) begin
+            lines = (need_bytes[a] < MIN_OUT_LINES * 32) ? (need_bytes[a] + 31) / 32 : MIN_OUT_LINES;
+          end
         end
         t = shuffle ? $urandom_range(NUM_TILES - 1) : default_tile[a];
         while (used_lines[t] + lines > 1024 || used_regions[t] == NUM_REGIONS) begin
@@ -387,12 +406,27 @@ package fb_tb_pkg;
       return place.loc(a);
     endfunction
 
-    // the inner-product mapping, one cluster
+    // capacities, placement, then the descriptor of the job's kernel
     function void build(int extra_lines = 0);
       logic [47:0] at = base + 48'h9000;
-      bit is_int = (data.vtype == VT_INT16);
-      fb_vtype_e vt = data.vtype;
       int out_elems[5];
+
+      // outputs: capacity from the largest possible sizes of the mapping
+      out_elems[0] = 2;
+      if (data.kernel == KERNEL_INNER) begin
+        out_elems[1] = data.arr[A_B_I_CRD].size();
+        out_elems[3] = data.arr[A_B_I_CRD].size() * data.arr[A_C_J_CRD].size();
+      end else begin
+        out_elems[1] = data.arr[A_B_I_CRD].size() + data.arr[A_C_J_CRD].size();
+        out_elems[3] = data.arr[A_B_K_CRD].size() + data.arr[A_C_K_CRD].size();
+      end
+      out_elems[2] = out_elems[1] + 1;
+      out_elems[4] = out_elems[3];
+      for (int o = 0; o < 5; o++) begin
+        int a = A_X_I_SEG + o;
+        cap[a] = out_elems[o] + cap_slack;
+        place.need_bytes[a] = cap[a] * 4;
+      end
       place.place(data);
 
       // inputs in memory
@@ -401,48 +435,17 @@ package fb_tb_pkg;
         alloc[a] = data.arr[a].size() * data.elem_bytes(a);
         at += ((alloc[a] + 31) / 32) * 32 + 32 * extra_lines + 32;
       end
-
-      // outputs: capacity from the largest possible sizes of this mapping
-      out_elems[0] = 2;
-      out_elems[1] = data.arr[A_B_I_CRD].size();
-      out_elems[2] = data.arr[A_B_I_CRD].size() + 1;
-      out_elems[3] = data.arr[A_B_I_CRD].size() * data.arr[A_C_J_CRD].size();
-      out_elems[4] = out_elems[3];
       for (int o = 0; o < 5; o++) begin
         int a = A_X_I_SEG + o;
-        cap[a] = out_elems[o] + cap_slack;
         addr[a] = at;
         alloc[a] = ((cap[a] * 4 + 31) / 32) * 32 + 64;
         at += alloc[a];
       end
 
-      desc.vtype = 2'(vt);
+      desc.vtype = 2'(data.vtype);
       desc.summary_addr = summary_addr;
-
-      // scanners
-      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) |
-               (1 << 6) | (1 << 7));
-      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_SEG, 32'(loc(A_B_I_SEG)));
-      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CRD, 32'(loc(A_B_I_CRD)));
-      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) |
-               (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
-      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_SEG, 32'(loc(A_C_J_SEG)));
-      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CRD, 32'(loc(A_C_J_CRD)));
-      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
-      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_SEG, 32'(loc(A_B_K_SEG)));
-      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CRD, 32'(loc(A_B_K_CRD)));
-      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_VAL, 32'(loc(A_B_VAL)));
-      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
-      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_SEG, 32'(loc(A_C_K_SEG)));
-      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CRD, 32'(loc(A_C_K_CRD)));
-      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_VAL, 32'(loc(A_C_VAL)));
-
-      // repeat, intersect, value, reducer, drop
-      desc.add(0, UNIT_REPEAT + 0, 0, 32'h1);
-      desc.add(0, UNIT_ISECT + 0, 0, 32'h1 | (1 << 2) | (1 << 3) | (1 << 4));
-      desc.add(0, UNIT_VALUE + 0, 0, 32'h1 | (OP_MUL << 1) | (32'(vt) << 3) | (32'(vt) << 5));
-      desc.add(0, UNIT_REDUCER + 0, 0, 32'h1 | (OP_ADD << 1) | (32'(is_int) << 3));
-      desc.add(0, UNIT_DROP, 0, 32'h1 | (1 << 1));
+      if (data.kernel == KERNEL_INNER) build_inner();
+      else build_elementwise(data.kernel == KERNEL_ADD);
 
       // writers
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD << 1));
@@ -457,25 +460,6 @@ package fb_tb_pkg;
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_SEG_CAP, cap[A_X_J_SEG]);
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_CRD_CAP, cap[A_X_J_CRD]);
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL_CAP, cap[A_X_VAL]);
-
-      // routes
-      route(DST_WRITER + 0, SRC_SCANNER + 0);
-      route(DST_SCANNER + 1, SRC_SCANNER + 1);
-      route(DST_REPEAT + 0, SRC_SCANNER + 1);
-      route(DST_REPEAT + 1, SRC_SCANNER + 2);
-      route(DST_DROP + 0, SRC_SCANNER + 2);
-      route(DST_SCANNER + 3, SRC_SCANNER + 3);
-      route(DST_SCANNER + 2, SRC_REPEAT + 0);
-      route(DST_ISECT + 0, SRC_SCANNER + 4);
-      route(DST_ISECT + 1, SRC_SCANNER + 5);
-      route(DST_ISECT + 2, SRC_SCANNER + 6);
-      route(DST_ISECT + 3, SRC_SCANNER + 7);
-      route(DST_DROP + 1, SRC_ISECT + 0);
-      route(DST_VALUE + 0, SRC_ISECT + 1);
-      route(DST_VALUE + 1, SRC_ISECT + 2);
-      route(DST_REDUCER + 0, SRC_VALUE + 0);
-      route(DST_WRITER + 3, SRC_REDUCER + 0);
-      route(DST_WRITER + 2, SRC_DROP + 0);
 
       // regions
       for (int a = 0; a < NUM_IP_ARRAYS; a++) begin
@@ -509,6 +493,104 @@ package fb_tb_pkg;
       desc.add(0, UNIT_CLUSTER, 0, 32'h3);
     endfunction
 
+    // inner-product SpMSpM, one cluster
+    function void build_inner();
+      bit is_int = (data.vtype == VT_INT16);
+      fb_vtype_e vt = data.vtype;
+
+      // scanners
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) |
+               (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_SEG, 32'(loc(A_B_I_SEG)));
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CRD, 32'(loc(A_B_I_CRD)));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) |
+               (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_SEG, 32'(loc(A_C_J_SEG)));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CRD, 32'(loc(A_C_J_CRD)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_SEG, 32'(loc(A_B_K_SEG)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CRD, 32'(loc(A_B_K_CRD)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_VAL, 32'(loc(A_B_VAL)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_SEG, 32'(loc(A_C_K_SEG)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CRD, 32'(loc(A_C_K_CRD)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_VAL, 32'(loc(A_C_VAL)));
+
+      // repeat, intersect, value, reducer, drop
+      desc.add(0, UNIT_REPEAT + 0, 0, 32'h1);
+      desc.add(0, UNIT_ISECT + 0, 0, 32'h1 | (1 << 2) | (1 << 3) | (1 << 4));
+      desc.add(0, UNIT_VALUE + 0, 0, 32'h1 | (OP_MUL << 1) | (32'(vt) << 3) | (32'(vt) << 5));
+      desc.add(0, UNIT_REDUCER + 0, 0, 32'h1 | (OP_ADD << 1) | (32'(is_int) << 3));
+      desc.add(0, UNIT_DROP, 0, 32'h1 | (1 << 1));
+
+      // routes
+      route(DST_WRITER + 0, SRC_SCANNER + 0);
+      route(DST_SCANNER + 1, SRC_SCANNER + 1);
+      route(DST_REPEAT + 0, SRC_SCANNER + 1);
+      route(DST_REPEAT + 1, SRC_SCANNER + 2);
+      route(DST_DROP + 0, SRC_SCANNER + 2);
+      route(DST_SCANNER + 3, SRC_SCANNER + 3);
+      route(DST_SCANNER + 2, SRC_REPEAT + 0);
+      route(DST_ISECT + 0, SRC_SCANNER + 4);
+      route(DST_ISECT + 1, SRC_SCANNER + 5);
+      route(DST_ISECT + 2, SRC_SCANNER + 6);
+      route(DST_ISECT + 3, SRC_SCANNER + 7);
+      route(DST_DROP + 1, SRC_ISECT + 0);
+      route(DST_VALUE + 0, SRC_ISECT + 1);
+      route(DST_VALUE + 1, SRC_ISECT + 2);
+      route(DST_REDUCER + 0, SRC_VALUE + 0);
+      route(DST_WRITER + 3, SRC_REDUCER + 0);
+      route(DST_WRITER + 2, SRC_DROP + 0);
+    endfunction
+
+    // element-wise add (union) or multiply (intersection); the C arrays of level i sit in the
+    // c_j slots and those of level j in the c_k slots
+    function void build_elementwise(bit add);
+      fb_vtype_e vt = data.vtype;
+      logic [31:0] isect_ctrl = 32'h1 | (32'(add) << 1) | (1 << 2) | (1 << 3) | (1 << 4);
+
+      // scanners
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) |
+               (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_SEG, 32'(loc(A_B_I_SEG)));
+      desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CRD, 32'(loc(A_B_I_CRD)));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) |
+               (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_SEG, 32'(loc(A_C_J_SEG)));
+      desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CRD, 32'(loc(A_C_J_CRD)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_SEG, 32'(loc(A_B_K_SEG)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CRD, 32'(loc(A_B_K_CRD)));
+      desc.add(0, UNIT_SCANNER + 2, SCAN_REG_VAL, 32'(loc(A_B_VAL)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_SEG, 32'(loc(A_C_K_SEG)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CRD, 32'(loc(A_C_K_CRD)));
+      desc.add(0, UNIT_SCANNER + 3, SCAN_REG_VAL, 32'(loc(A_C_VAL)));
+
+      // both intersect units and the value unit
+      desc.add(0, UNIT_ISECT + 0, 0, isect_ctrl);
+      desc.add(0, UNIT_ISECT + 1, 0, isect_ctrl);
+      desc.add(0, UNIT_VALUE + 0, 0, 32'h1 | (32'(add ? OP_ADD : OP_MUL) << 1) | (32'(vt) << 3) |
+               (32'(vt) << 5));
+
+      // routes
+      route(DST_ISECT + 0, SRC_SCANNER + 0);
+      route(DST_ISECT + 1, SRC_SCANNER + 1);
+      route(DST_ISECT + 2, SRC_SCANNER + 2);
+      route(DST_ISECT + 3, SRC_SCANNER + 3);
+      route(DST_WRITER + 0, SRC_ISECT + 0);
+      route(DST_SCANNER + 2, SRC_ISECT + 1);
+      route(DST_SCANNER + 3, SRC_ISECT + 2);
+      route(DST_ISECT + 4, SRC_SCANNER + 4);
+      route(DST_ISECT + 5, SRC_SCANNER + 5);
+      route(DST_ISECT + 6, SRC_SCANNER + 6);
+      route(DST_ISECT + 7, SRC_SCANNER + 7);
+      route(DST_WRITER + 2, SRC_ISECT + 3);
+      route(DST_VALUE + 0, SRC_ISECT + 4);
+      route(DST_VALUE + 1, SRC_ISECT + 5);
+      route(DST_WRITER + 3, SRC_VALUE + 0);
+    endfunction
+
     function void route(int dst, int src);
       desc.add(0, UNIT_XBAR, dst, 32'(src));
     endfunction
@@ -539,6 +621,13 @@ package fb_tb_pkg;
       string why;
       model_cfg = new();
       foreach (desc.addr[i]) if (desc.lc[i] == 0) model_cfg.write(desc.addr[i], desc.data[i]);
+      foreach (desc.lc[i]) begin
+        if (desc.lc[i] >= desc.clusters) begin
+          exp_status = STATUS_DESCRIPTOR;
+          check_outputs = 0;
+          return;
+        end
+      end
       if (desc.magic != DESC_MAGIC || desc.ring_len() != desc.bytes() ||
           desc.clusters == 0 || desc.clusters > 3 || (desc.entries_override >= 0 &&
           desc.entries_override != desc.entries())) begin

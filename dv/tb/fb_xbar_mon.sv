@@ -109,6 +109,43 @@ module fb_xbar_mon
     end
   end
 
+  // longest wait of a fork source, and the tokens its other branches delivered meanwhile
+  longint unsigned wait_run[XBAR_SRCS];
+  longint unsigned wait_moves[XBAR_SRCS];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni || flush_i) begin
+      foreach (wait_run[s]) begin
+        wait_run[s] = 0;
+        wait_moves[s] = 0;
+      end
+    end else begin
+      for (int s = 0; s < XBAR_SRCS; s++) begin
+        automatic int branches = 0;
+        automatic bit stalled = 1'b0;
+        automatic int moves = 0;
+        for (int d = 0; d < XBAR_DSTS; d++) begin
+          if (sel_i[d] == s) begin
+            branches++;
+            if (dst_valid_o[d] && !dst_ready_i[d]) stalled = 1'b1;
+            if (dst_valid_o[d] && dst_ready_i[d]) moves++;
+          end
+        end
+        if (branches >= 2 && src_valid_i[s] && !src_ready_o[s]) begin
+          wait_run[s]++;
+          if (stalled) wait_moves[s] += moves;
+          if (wait_run[s] > fb_tb_pkg::fork_wait_max) begin
+            fb_tb_pkg::fork_wait_max = wait_run[s];
+            fb_tb_pkg::fork_wait_drained = wait_moves[s];
+          end
+        end else begin
+          wait_run[s] = 0;
+          wait_moves[s] = 0;
+        end
+      end
+    end
+  end
+
   `FB_ASSERT(xbar_no_token_lost_or_duplicated, !lost_or_extra)
 
 endmodule
