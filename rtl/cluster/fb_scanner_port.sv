@@ -56,8 +56,8 @@ module fb_scanner_port
     if (free) begin
       req_d.valid = load;
       req_d.op = TILE_READ;
-      req_d.region = region_i[owner];
-      req_d.offset = offset_i[owner];
+      req_d.region = (32'(owner) < ARRAYS) ? region_i[owner] : '0;
+      req_d.offset = (32'(owner) < ARRAYS) ? offset_i[owner] : '0;
       req_d.wdata = '0;
       req_d.job = '0;
     end

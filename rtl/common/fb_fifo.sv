@@ -85,7 +85,7 @@ module fb_fifo #(
 
   assign in_ready_o = in_ready_q;
   assign out_valid_o = count_q != '0;
-  assign out_data_o = storage_q[read_ptr_q];
+  assign out_data_o = (32'(read_ptr_q) < DEPTH) ? storage_q[read_ptr_q] : '0;
   assign count_o = count_q;
 
   `FB_ASSERT_INIT(depth_positive, DEPTH >= 1)

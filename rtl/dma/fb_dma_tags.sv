@@ -93,6 +93,8 @@ module fb_dma_tags
   logic [NUM_TAGS-1:0] killed;
   logic append_skip;
   logic append_head;
+  logic append_empty;
+  logic [TAG_W-1:0] append_tail;
   logic retire_tail;
 
   // free tag for the next address
@@ -137,7 +139,8 @@ module fb_dma_tags
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
       req_o[t] = busy_q[t] && head_q[t] && !discard_q[t] && !done_q[t] &&
-          (received_q[t] > delivered_q[t]) && room_i[dest_q[t]] && !killed[t];
+          (received_q[t] > delivered_q[t]) &&
+          ((32'(dest_q[t]) < NUM_DESTS) && room_i[dest_q[t]]) && !killed[t];
       urgent_o[t] = cls_q[t] == CLASS_URGENT;
     end
   end
@@ -168,7 +171,9 @@ module fb_dma_tags
   // list append a cycle after the grant, unless the job is being discarded
   assign append_skip = discard_i && !append_command_q && (append_job_q == discard_job_i);
   assign retire_tail = retire_q.valid && !next_valid_q[retire_q.tag];
-  assign append_head = empty_q[append_stream_q] ||
+  assign append_empty = (32'(append_stream_q) < NUM_STREAMS) ? empty_q[append_stream_q] : 1'b1;
+  assign append_tail = (32'(append_stream_q) < NUM_STREAMS) ? tail_q[append_stream_q] : '0;
+  assign append_head = append_empty ||
       (retire_tail && (retire_q.stream == append_stream_q));
 
   always_comb begin
@@ -220,8 +225,8 @@ module fb_dma_tags
       if (append_head) begin
         head_d[append_tag_q] = 1'b1;
       end else begin
-        next_d[tail_q[append_stream_q]] = append_tag_q;
-        next_valid_d[tail_q[append_stream_q]] = 1'b1;
+        next_d[append_tail] = append_tag_q;
+        next_valid_d[append_tail] = 1'b1;
       end
       tail_d[append_stream_q]  = append_tag_q;
       empty_d[append_stream_q] = 1'b0;

@@ -104,7 +104,8 @@ module fb_dma_wr
       for (int s = 0; s < WR_ALL_STREAMS; s++) begin
         fb_array_count_t count;
         logic [33:0] bytes;
-        count = array_count_i[s/WR_STREAMS][writer_q[s]][array_q[s]];
+        count = (array_q[s] <= ARRAY_VAL) ?
+            array_count_i[s/WR_STREAMS][writer_q[s]][array_q[s]] : '0;
         unique case (count.elem_bytes)
           3'd1: bytes = {2'b00, count.elements};
           3'd2: bytes = {1'b0, count.elements, 1'b0};
