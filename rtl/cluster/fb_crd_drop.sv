@@ -194,49 +194,17 @@ module fb_crd_drop
   `FB_ASSERT(disabled_output_idle, (out_valid_o & ~out_en) == '0)
   `FB_ASSERT(pop_needs_valid, (pop & ~head_valid) == '0)
 
-`ifdef FB_ASSERTIONS_ON
   for (genvar k = 0; k < N_OUT; k++) begin : gen_out_check
-    fb_ctl_e                last_ctl_q;
-    logic      [DATA_W-1:0] last_data_q;
-    logic                   started_q;
-    logic                   fire;
-    fb_token_t              token;
-
-    assign fire  = out_valid_o[k] && out_ready_i[k];
-    assign token = out_token_o[k];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_ctl_q  <= CTL_DONE;
-        last_data_q <= '0;
-        started_q   <= 1'b0;
-      end else if (flush_i) begin
-        started_q <= 1'b0;
-      end else if (fire) begin
-        last_ctl_q  <= token.ctl;
-        last_data_q <= token.data;
-        started_q   <= 1'b1;
-      end
-    end
-
-    `FB_ASSERT_STABLE(out_stable, out_valid_o[k], out_ready_i[k] || flush_i, out_token_o[k])
-    `FB_ASSERT(out_after_done, fire |-> !started_q || last_ctl_q != CTL_DONE)
-    `FB_ASSERT(out_stop_nested,
-               fire && fb_is_stop(
-                   token.ctl
-               ) && token.ctl != CTL_S0 && started_q |-> fb_is_stop(
-                   last_ctl_q
-               ) && ({1'b0, fb_stop_level(
-                   last_ctl_q
-               )} + 3'd1 >= {1'b0, fb_stop_level(
-                   token.ctl
-               )}))
-    `FB_ASSERT(out_done_after_stop,
-               fire && token.ctl == CTL_DONE && started_q |-> fb_is_stop(last_ctl_q))
-    `FB_ASSERT(out_crd_increasing,
-               fire && token.ctl == CTL_DATA && started_q && last_ctl_q == CTL_DATA |->
-               token.data > last_data_q)
+    fb_stream_check #(
+        .CRD_STREAM(1'b1)
+    ) u_out_check (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush_i),
+        .valid_i(out_valid_o[k]),
+        .ready_i(out_ready_i[k]),
+        .token_i(out_token_o[k])
+    );
   end
-`endif
 
 endmodule

@@ -236,33 +236,15 @@ module fb_value_unit
   `FB_ASSERT(alu_in_step, out_push && !pass_q[ALU_LATENCY-1] |-> alu_valid_out)
   `FB_ASSERT(pending_bounded, pending_q <= CREDIT_W'(OUT_DEPTH))
 
-`ifdef FB_ASSERTIONS_ON
-  fb_ctl_e last_ctl_q;
-  logic    started_q;
-  logic    fire;
-  fb_ctl_e ctl;
-
-  assign fire = out_valid_o[0] && out_ready_i[0];
-  assign ctl  = out_token_o[0].ctl;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_ctl_q <= CTL_DONE;
-      started_q  <= 1'b0;
-    end else if (flush_i) begin
-      started_q <= 1'b0;
-    end else if (fire) begin
-      last_ctl_q <= ctl;
-      started_q  <= 1'b1;
-    end
-  end
-
-  `FB_ASSERT_STABLE(out_stable, out_valid_o[0], out_ready_i[0] || flush_i, out_token_o[0])
-  `FB_ASSERT(out_after_done, fire |-> !started_q || last_ctl_q != CTL_DONE)
-  `FB_ASSERT(out_stop_nested, fire && fb_is_stop(ctl) && ctl != CTL_S0 && started_q |-> fb_is_stop(
-                              last_ctl_q) && ({1'b0, fb_stop_level(last_ctl_q
-                              )} + 3'd1 >= {1'b0, fb_stop_level(ctl)}))
-  `FB_ASSERT(out_done_after_stop, fire && ctl == CTL_DONE && started_q |-> fb_is_stop(last_ctl_q))
-`endif
+  fb_stream_check #(
+      .CRD_STREAM(1'b0)
+  ) u_out_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .valid_i(out_valid_o[0]),
+      .ready_i(out_ready_i[0]),
+      .token_i(out_token_o[0])
+  );
 
 endmodule

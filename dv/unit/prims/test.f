@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/fb_pkg.sv
 rtl/common/fb_fifo.sv
+rtl/common/fb_stream_check.sv
 rtl/common/fb_compound_add.sv
 rtl/common/fb_fp32_add.sv
 rtl/common/fb_fp32_mul.sv

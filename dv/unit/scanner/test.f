@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/fb_pkg.sv
 rtl/common/fb_fifo.sv
+rtl/common/fb_stream_check.sv
 rtl/common/fb_skid.sv
 rtl/common/fb_rr_arb.sv
 rtl/models/fb_ram_tile.sv
