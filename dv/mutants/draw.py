@@ -38,7 +38,15 @@ SKIP = re.compile(r"^\s*(//|`|assert|assume|cover|import|module|input|output|loc
 def candidate_lines(files):
     for path in files:
         in_assert = False
+        in_checker = False
         for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+            # checker code compiles out of synthesis, so a fault there changes no design behavior
+            if "`ifdef FB_ASSERTIONS_ON" in text:
+                in_checker = True
+            elif in_checker and text.strip().startswith("`endif"):
+                in_checker = False
+            if in_checker:
+                continue
             if "FB_ASSERT" in text or "FB_COVER" in text or "property" in text:
                 in_assert = text.rstrip().endswith(",") or text.rstrip().endswith("(")
                 continue
@@ -90,7 +98,7 @@ def main():
             input=pool, capture_output=True, text=True, check=True)
         drawn += [line for line in result.stdout.splitlines() if line]
 
-    next_id = len(rows)
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows[1:]] + [0]) + 1
     for line in drawn:
         path = line.split("\t")[0]
         stem = pathlib.Path(path).stem
