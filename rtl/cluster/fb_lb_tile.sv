@@ -37,6 +37,9 @@ module fb_lb_tile
   logic [TILE_CLIENTS-1:0] eligible;
   logic [TILE_CLIENTS-1:0] request;
   logic [TILE_CLIENTS-1:0] grant;
+  fb_region_kind_e [TILE_CLIENTS-1:0] req_kind;
+  logic [TILE_CLIENTS-1:0] req_in_range;
+  logic [TILE_CLIENTS-1:0] req_fill_ok;
 
   logic [CLIENT_W-1:0] grant_client;
   /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is implied by the grant
@@ -45,6 +48,10 @@ module fb_lb_tile
   fb_region_kind_e grant_kind;
   logic [PTR_W-1:0] grant_limit;
   logic grant_in_range;
+  logic grant_fill_ok;
+  logic [NUM_REGIONS-1:0] fill_en;
+  logic [NUM_REGIONS-1:0] append_en;
+  logic [NUM_REGIONS-1:0] pop_en;
 
   // access stage
   logic access_d;
@@ -96,6 +103,12 @@ module fb_lb_tile
       logic in_range;
       region   = req_i[c].region;
       in_range = {1'b0, req_i[c].offset} < limit[region];
+
+      // decoded ahead of the grant, which then only selects
+      req_kind[c] = region_i[region].kind;
+      req_in_range[c] = in_range;
+      req_fill_ok[c] = req_i[c].job == job_i && head_q[region] != limit[region];
+
       unique case (req_i[c].op)
         TILE_READ: begin
           if (region_i[region].kind == REGION_INPUT) begin
@@ -140,20 +153,47 @@ module fb_lb_tile
 
   assign gnt_o = grant;
 
-  // granted request
+  // granted request, an and-or of the one-hot grant
   always_comb begin
     grant_client = '0;
+    grant_req = '0;
+    grant_kind = REGION_OFF;
+    grant_in_range = 1'b0;
+    grant_fill_ok = 1'b0;
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       if (grant[c]) begin
         grant_client = CLIENT_W'(c);
       end
+      grant_req = grant_req | (req_i[c] & {$bits(fb_tile_req_t){grant[c]}});
+      grant_kind = fb_region_kind_e'(grant_kind
+          | (req_kind[c] & {$bits(fb_region_kind_e){grant[c]}}));
+      grant_in_range = grant_in_range | (req_in_range[c] & grant[c]);
+      grant_fill_ok = grant_fill_ok | (req_fill_ok[c] & grant[c]);
     end
   end
 
-  assign grant_req = req_i[grant_client];
-  assign grant_kind = region_i[grant_req.region].kind;
   assign grant_limit = limit[grant_req.region];
-  assign grant_in_range = {1'b0, grant_req.offset} < grant_limit;
+
+  // pointer moves per region, decoded per client ahead of the grant
+  always_comb begin
+    fill_en = '0;
+    append_en = '0;
+    pop_en = '0;
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      logic [REGION_W-1:0] region;
+      region = req_i[c].region;
+      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_INPUT
+          && req_fill_ok[c]) begin
+        fill_en[region] = 1'b1;
+      end
+      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_OUTPUT) begin
+        append_en[region] = 1'b1;
+      end
+      if (grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_OUTPUT) begin
+        pop_en[region] = 1'b1;
+      end
+    end
+  end
 
   // pointer update and access decode
   always_comb begin
@@ -179,16 +219,13 @@ module fb_lb_tile
           offset_d = head_q[region][TILE_ADDR_W-1:0];
           if (grant_kind == REGION_INPUT) begin
             // fill of a discarded job: granted, then dropped
-            if (grant_req.job == job_i && head_q[region] != grant_limit) begin
+            if (grant_fill_ok) begin
               access_d = 1'b1;
               write_d = 1'b1;
-              head_d[region] = fill_next[region];
             end
           end else if (grant_kind == REGION_OUTPUT) begin
             access_d = 1'b1;
             write_d = 1'b1;
-            head_d[region] = head_next[region];
-            used_d[region] = used_inc[region];
           end
         end
         TILE_POP: begin
@@ -196,8 +233,6 @@ module fb_lb_tile
           offset_d  = tail_q[region][TILE_ADDR_W-1:0];
           if (grant_kind == REGION_OUTPUT) begin
             access_d = 1'b1;
-            tail_d[region] = tail_next[region];
-            used_d[region] = used_dec[region];
           end else begin
             error_d = 1'b1;
           end
@@ -208,6 +243,20 @@ module fb_lb_tile
         end
         default: ;
       endcase
+    end
+
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (fill_en[r]) begin
+        head_d[r] = fill_next[r];
+      end
+      if (append_en[r]) begin
+        head_d[r] = head_next[r];
+        used_d[r] = used_inc[r];
+      end
+      if (pop_en[r]) begin
+        tail_d[r] = tail_next[r];
+        used_d[r] = used_dec[r];
+      end
     end
 
     if (flush_i) begin

@@ -33,6 +33,7 @@ module fb_scanner
   localparam int unsigned INDEX_W = DATA_W + 1;
   localparam int unsigned WORD_INDEX_W = DATA_W;
   localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned QUARTER_W = DATA_W / 4;
   // a dense value index past these bounds lies outside every tile
   localparam int unsigned DENSE_REF_BITS = 14;
   localparam int unsigned DENSE_DIM_BITS = 18;
@@ -186,20 +187,27 @@ module fb_scanner
   assign cmd_first[ARRAY_SEG] = {1'b0, decode_task.index[DATA_W-1:1]};
   assign cmd_last[ARRAY_SEG]  = {1'b0, decode_task.index[DATA_W-1:1]} + decode_task.index[0];
 
-  // decoded task register, then the dense multiply in two stages
+  // decoded task register, then the dense multiply in three stages
   logic mul_advance;
   logic mul0_valid_q;
   task_t mul0_task_q;
   logic mul1_valid_q;
   task_t mul1_task_q;
-  logic [DATA_W-1:0] mul1_low_q;
+  logic [HALF_W+QUARTER_W-1:0] mul1_low_a_q;
+  logic [HALF_W+QUARTER_W-1:0] mul1_low_b_q;
   logic [HALF_W-1:0] mul1_cross_a_q;
-  logic [HALF_W-1:0] mul1_cross_b_q;
+  logic [QUARTER_W-1:0] mul1_cross_b_q;
+  logic [HALF_W-1:0] mul1_cross_c_q;
+  logic [QUARTER_W-1:0] mul1_cross_d_q;
   logic mul2_valid_q;
   task_t mul2_task_q;
+  logic [DATA_W-1:0] mul2_low_q;
+  logic [HALF_W-1:0] mul2_cross_q;
+  logic mul3_valid_q;
+  task_t mul3_task_q;
   logic task_in_ready;
 
-  assign mul_advance = run && (!mul2_valid_q || task_in_ready);
+  assign mul_advance = run && (!mul3_valid_q || task_in_ready);
   assign decode_fire = decode_valid && mul_advance
       && (decode_task.kind != TASK_SCAN || cmd_ready[ARRAY_SEG]);
   assign in_pop = decode_fire && (cfg_i.root != ROOT_ONCE);
@@ -226,6 +234,7 @@ module fb_scanner
       mul0_valid_q <= 1'b0;
       mul1_valid_q <= 1'b0;
       mul2_valid_q <= 1'b0;
+      mul3_valid_q <= 1'b0;
     end else begin
       root_state_q <= root_state_d;
       input_done_q <= input_done_d;
@@ -233,10 +242,12 @@ module fb_scanner
         mul0_valid_q <= 1'b0;
         mul1_valid_q <= 1'b0;
         mul2_valid_q <= 1'b0;
+        mul3_valid_q <= 1'b0;
       end else if (mul_advance) begin
         mul0_valid_q <= decode_fire;
         mul1_valid_q <= mul0_valid_q;
         mul2_valid_q <= mul1_valid_q;
+        mul3_valid_q <= mul2_valid_q;
       end
     end
   end
@@ -248,13 +259,29 @@ module fb_scanner
       mul0_task_q <= decode_task;
       mul0_task_q.outside <= (|decode_task.index[DATA_W-1:DENSE_REF_BITS] && |cfg_i.dim)
           || (|cfg_i.dim[DATA_W-1:DENSE_DIM_BITS] && |decode_task.index);
+      // The partial products are at most 16 x 8, because a whole 16 x 16
+      // multiply does not fit one cycle at the slow corner.
       mul1_task_q <= mul0_task_q;
-      mul1_low_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[HALF_W-1:0];
-      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[DATA_W-1:HALF_W]);
-      mul1_cross_b_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * cfg_i.dim[HALF_W-1:0]);
+      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[QUARTER_W-1:0];
+      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[HALF_W-1:QUARTER_W];
+      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0]
+          * cfg_i.dim[HALF_W+QUARTER_W-1:HALF_W]);
+      mul1_cross_b_q <= QUARTER_W'(mul0_task_q.index[QUARTER_W-1:0]
+          * cfg_i.dim[DATA_W-1:HALF_W+QUARTER_W]);
+      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * cfg_i.dim[QUARTER_W-1:0]);
+      mul1_cross_d_q <= QUARTER_W'(mul0_task_q.index[HALF_W+QUARTER_W-1:HALF_W]
+          * cfg_i.dim[HALF_W-1:QUARTER_W]);
+
+      // partial sums
       mul2_task_q <= mul1_task_q;
-      if (mul1_task_q.kind == TASK_RANGE) begin
-        mul2_task_q.index <= mul1_low_q + {mul1_cross_a_q + mul1_cross_b_q, HALF_W'(0)};
+      mul2_low_q <= DATA_W'(mul1_low_a_q) + {mul1_low_b_q, QUARTER_W'(0)};
+      mul2_cross_q <= mul1_cross_a_q + mul1_cross_c_q
+          + {mul1_cross_b_q + mul1_cross_d_q, QUARTER_W'(0)};
+
+      // product
+      mul3_task_q <= mul2_task_q;
+      if (mul2_task_q.kind == TASK_RANGE) begin
+        mul3_task_q.index <= mul2_low_q + {mul2_cross_q, HALF_W'(0)};
       end
     end
   end
@@ -271,8 +298,8 @@ module fb_scanner
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (mul2_valid_q && run),
-      .in_data_i  (mul2_task_q),
+      .in_valid_i (mul3_valid_q && run),
+      .in_data_i  (mul3_task_q),
       .in_ready_o (task_in_ready),
       .out_valid_o(task_valid),
       .out_data_o (task_head),
