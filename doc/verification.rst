@@ -108,7 +108,7 @@ Corner cases
    * - An entirely zero operand
      - Top-level ``zero``
    * - A union where one input is empty for a whole level
-     - Intersect unit test. Top-level element-wise add (not yet written)
+     - Intersect unit test. Top-level ``ew_add``
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
      - Top-level ``fork_stall``. Crossbar unit test
@@ -130,8 +130,8 @@ Corner cases
    * - A finished job held by a full completion ring (R2-4)
      - Top-level ``cq_full``. Command processor unit test
    * - Subnormal products and sums (R2-5)
-     - FP32 unit test. Top-level ``random`` with subnormal-range values
-       (not yet written)
+     - FP32 unit test and primitive unit test (2^-70 x 2^-70 in BF16). A
+       top-level test with subnormal-range values is not written yet
    * - Reset alone, in mid-traffic, and an access in the first cycle after
        release
      - Top-level ``reset``. Command processor and common cell unit tests
@@ -148,7 +148,10 @@ Corner cases
        clients, fill pointer, full output region)
 
 All tests run on fixed seeds with backpressure on all AXI channels, and
-``random`` and ``multi`` run several seeds.
+``random`` and ``multi`` run several seeds. ``random_int`` runs INT16 jobs,
+``ew_add`` and ``ew_mul`` run element-wise add (union) and multiply
+(intersection), and ``regs`` and ``smoke`` also run from a random two-state
+start of every register of the block.
 
 Cover points
 ============
