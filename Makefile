@@ -106,6 +106,22 @@ synth:
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
 
+# formal proofs, one job per file in formal/; any status but PASS fails the target
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for job in $(wildcard formal/*.sby); do \
+	  name=$$(basename $$job .sby); \
+	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$name $$job \
+	    > $(BUILD)/formal/$$name.log 2>&1; rc=$$?; \
+	  grep -h 'DONE (' $(BUILD)/formal/$$name.log | sed 's/^SBY [0-9:]* //'; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL $$name (exit $$rc, see $(BUILD)/formal/$$name.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
 .PRECIOUS: $(BUILD)/test/%.f

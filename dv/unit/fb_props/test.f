@@ -1,0 +1,1 @@
+-f formal/props.f

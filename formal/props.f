@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/pkg/fb_pkg.sv
+rtl/common/fb_fifo.sv
+rtl/common/fb_rr_arb.sv
+rtl/cluster/fb_xbar.sv
+formal/fb_fifo_props.sv
+formal/fb_rr_arb_props.sv
+formal/fb_xbar_props.sv
+formal/tb_fb_props.sv
