@@ -74,6 +74,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", default="finback")
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw only this kind, to replace a row of that kind")
     parser.add_argument("--test", action="append", required=True,
                         help="unit=test pairs, unit being the RTL file's stem")
     parser.add_argument("files", nargs="+")
@@ -91,7 +93,8 @@ def main():
                   if tuple(line.split("\t")[:2]) not in taken]
     half = args.count // 2
     drawn = []
-    for kind, count in (("control", args.count - half), ("datapath", half)):
+    kinds = ((args.kind, args.count),) if args.kind else (("control", args.count - half), ("datapath", half))
+    for kind, count in kinds:
         pool = "\n".join(line for line in candidates if line.split("\t")[2] == kind) + "\n"
         result = subprocess.run(
             ["bash", "-c", f"shuf -n {count} --random-source=<(yes {args.seed}-{kind})"],
