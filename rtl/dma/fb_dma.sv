@@ -87,6 +87,8 @@ module fb_dma
   logic [NUM_CLUSTERS-1:0] load;
   logic [NUM_CLUSTERS-1:0] cluster_discard;
   logic [FILL_DESTS-1:0] fill_flush;
+  logic discard_late_q;
+  logic [JOB_W-1:0] discard_late_job_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -108,7 +110,11 @@ module fb_dma
       start_valid_q <= 1'b0;
       start_job_q <= '0;
       start_clusters_q <= '0;
+      discard_late_q <= 1'b0;
+      discard_late_job_q <= '0;
     end else begin
+      discard_late_q <= job_discard_i;
+      discard_late_job_q <= job_discard_job_i;
       start_valid_q <= job_start_i.valid;
       start_job_q <= job_start_i.job;
       start_clusters_q <= job_start_i.clusters;
@@ -205,6 +211,8 @@ module fb_dma
       .purge_i        (purge),
       .discard_i      (job_discard_i),
       .discard_job_i  (job_discard_job_i),
+      .late_discard_i (discard_late_q),
+      .late_job_i     (discard_late_job_q),
       .rx_valid_i     (rx_valid),
       .rx_tag_i       (rx_tag),
       .rx_err_i       (rx_err),
@@ -259,7 +267,9 @@ module fb_dma
       .fill_flush_i   (fill_flush),
       .cmd_rd_beat_o  (cmd_rd_beat_o),
       .discard_i      (job_discard_i),
-      .discard_job_i  (job_discard_job_i)
+      .discard_job_i  (job_discard_job_i),
+      .late_discard_i (discard_late_q),
+      .late_job_i     (discard_late_job_q)
   );
 
   // tile fill queues

@@ -128,9 +128,9 @@ module fb_dma_rd_req
       stream_urgent[s] = cluster_cls_i[s/RD_STREAMS] == CLASS_URGENT;
       stream_job[s] = cluster_job_i[s/RD_STREAMS];
       stream_burst[s] = burst_beats(addr_q[s][BEAT_INDEX_W-1:0], left_q[s]);
+      // a burst granted in the discard cycle is still issued, and the tag table marks it
       data_req[s] = active_q[s] && (left_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
-          (stream_urgent[s] ? urgent_fill_ok : normal_ok) &&
-          !(discard_i && (stream_job[s] == discard_job_i));
+          (stream_urgent[s] ? urgent_fill_ok : normal_ok);
     end
     for (int c = 0; c < 2; c++) begin
       cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
@@ -167,16 +167,19 @@ module fb_dma_rd_req
     alloc_o.valid = grant;
     alloc_o.tag = free_tag_i;
     if (sel_fill) begin
+      // and-or select on the one-hot grant
       for (int s = 0; s < DATA_STREAMS; s++) begin
-        if (arb_gnt[s]) begin
-          alloc_o.stream = STREAM_W'(s);
-          alloc_o.dest = DEST_W'((s / RD_STREAMS) * NUM_TILES) + DEST_W'(dst_q[s].tile);
-          alloc_o.region = dst_q[s].region;
-          alloc_o.job = stream_job[s];
-          alloc_o.cls = stream_urgent[s] ? CLASS_URGENT : CLASS_NORMAL;
-          alloc_o.beats = stream_burst[s];
-          alloc_o.addr = addr_q[s];
+        alloc_o.stream = alloc_o.stream | (STREAM_W'(s) & {STREAM_W{arb_gnt[s]}});
+        alloc_o.dest = alloc_o.dest |
+            ((DEST_W'((s / RD_STREAMS) * NUM_TILES) + DEST_W'(dst_q[s].tile)) &
+             {DEST_W{arb_gnt[s]}});
+        alloc_o.region = alloc_o.region | (dst_q[s].region & {REGION_W{arb_gnt[s]}});
+        alloc_o.job = alloc_o.job | (stream_job[s] & {JOB_W{arb_gnt[s]}});
+        if (arb_gnt[s] && stream_urgent[s]) begin
+          alloc_o.cls = CLASS_URGENT;
         end
+        alloc_o.beats = alloc_o.beats | (stream_burst[s] & {BURST_W{arb_gnt[s]}});
+        alloc_o.addr  = alloc_o.addr | (addr_q[s] & {BEAT_ADDR_W{arb_gnt[s]}});
       end
     end else begin
       alloc_o.stream = STREAM_W'(CMD_STREAM + cmd_sel);

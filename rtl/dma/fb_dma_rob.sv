@@ -36,7 +36,9 @@ module fb_dma_rob
     input  logic               [  FILL_DESTS-1:0] fill_flush_i,
     output fb_cmd_rd_beat_t    [             1:0] cmd_rd_beat_o,
     input  logic                                  discard_i,
-    input  logic               [       JOB_W-1:0] discard_job_i
+    input  logic               [       JOB_W-1:0] discard_job_i,
+    input  logic                                  late_discard_i,
+    input  logic               [       JOB_W-1:0] late_job_i
 );
 
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(FILL_DEPTH);
@@ -88,29 +90,63 @@ module fb_dma_rob
   // delivery choice: urgent heads first, then round robin
   logic any_urgent;
   logic [NUM_TAGS-1:0] arb_req;
+  logic [NUM_TAGS-1:0] mask_q;
+  logic [NUM_TAGS-1:0] mask_d;
+  logic after_found;
+  logic [TAG_W-1:0] after_tag;
+  logic [NUM_TAGS-1:0] after_onehot;
+  logic first_found;
+  logic [TAG_W-1:0] first_tag;
+  logic [NUM_TAGS-1:0] first_onehot;
   logic [TAG_W-1:0] gnt_tag;
   logic deliver;
 
   assign any_urgent = |(req_i & urgent_i);
   assign arb_req = any_urgent ? (req_i & urgent_i) : req_i;
-  assign deliver = |arb_req;
 
-  fb_rr_arb #(
-      .N(NUM_TAGS)
-  ) u_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (arb_req),
-      .gnt_o (gnt_o),
-      .take_i(deliver)
+  // round robin: the lowest request above the last grant, else the lowest of all
+  fb_dma_first #(
+      .WIDTH(NUM_TAGS),
+      .GROUP(8)
+  ) u_pick_after (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (arb_req & mask_q),
+      .found_o (after_found),
+      .index_o (after_tag),
+      .onehot_o(after_onehot)
   );
 
+  fb_dma_first #(
+      .WIDTH(NUM_TAGS),
+      .GROUP(8)
+  ) u_pick_first (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (arb_req),
+      .found_o (first_found),
+      .index_o (first_tag),
+      .onehot_o(first_onehot)
+  );
+
+  assign deliver = first_found;
+  assign gnt_o   = after_found ? after_onehot : first_onehot;
+  assign gnt_tag = after_found ? after_tag : first_tag;
+
   always_comb begin
-    gnt_tag = '0;
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (gnt_o[t]) begin
-        gnt_tag = gnt_tag | TAG_W'(t);
+    mask_d = mask_q;
+    if (deliver) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        mask_d[t] = TAG_W'(t) > gnt_tag;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else begin
+      mask_q <= mask_d;
     end
   end
 
@@ -179,11 +215,13 @@ module fb_dma_rob
     end
   end
 
-  // a beat of a job being discarded never reaches its fill queue
+  // a beat of a job being discarded never reaches its fill queue; the late check covers the beat
+  // granted in the discard cycle itself, whose tag is marked only from the next cycle
   logic beat_killed;
 
-  assign beat_killed = discard_i && (beat_q.dest < DEST_W'(FILL_DESTS)) &&
-      (beat_q.job == discard_job_i);
+  assign beat_killed = (beat_q.dest < DEST_W'(FILL_DESTS)) &&
+      ((discard_i && (beat_q.job == discard_job_i)) ||
+       (late_discard_i && (beat_q.job == late_job_i)));
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
@@ -218,6 +256,9 @@ module fb_dma_rob
   `FB_ASSERT_KNOWN(r_valid_known, r_valid_i)
   `FB_ASSERT(r_id_in_range, r_valid_i |-> (32'(r_id_i) < NUM_TAGS))
   `FB_ASSERT(r_data_known, r_valid_i |-> !$isunknown({r_id_i, r_resp_i, r_last_i}))
+  `FB_ASSERT_ONEHOT0(grant_onehot, gnt_o)
+  `FB_ASSERT(grant_requested, (gnt_o & ~arb_req) == '0)
+  `FB_ASSERT(grant_urgent_first, any_urgent && deliver |-> (gnt_o & urgent_i) != '0)
   `FB_ASSERT(deliver_has_credit,
              deliver && (deliver_i.dest < DEST_W'(FILL_DESTS)) |-> room_o[deliver_i.dest])
 

@@ -12,6 +12,8 @@ module fb_dma_tags
     input  logic            [ NUM_STREAMS-1:0] purge_i,
     input  logic                               discard_i,
     input  logic            [       JOB_W-1:0] discard_job_i,
+    input  logic                               late_discard_i,
+    input  logic            [       JOB_W-1:0] late_job_i,
     input  logic                               rx_valid_i,
     input  logic            [       TAG_W-1:0] rx_tag_i,
     input  logic                               rx_err_i,
@@ -92,6 +94,8 @@ module fb_dma_tags
   logic [TAG_W-1:0] free_tag;
   logic [NUM_TAGS-1:0] killed;
   logic append_skip;
+  logic append_late_skip;
+  logic [NUM_TAGS-1:0] deliver_last;
   logic append_head;
   logic append_empty;
   logic [TAG_W-1:0] append_tail;
@@ -140,22 +144,23 @@ module fb_dma_tags
     for (int t = 0; t < NUM_TAGS; t++) begin
       req_o[t] = busy_q[t] && head_q[t] && !discard_q[t] && !done_q[t] &&
           (received_q[t] > delivered_q[t]) &&
-          ((32'(dest_q[t]) < NUM_DESTS) && room_i[dest_q[t]]) && !killed[t];
+          ((32'(dest_q[t]) < NUM_DESTS) && room_i[dest_q[t]]);
       urgent_o[t] = cls_q[t] == CLASS_URGENT;
     end
   end
 
+  // and-or select on the one-hot grant
   always_comb begin
     deliver_o = '0;
     for (int t = 0; t < NUM_TAGS; t++) begin
-      if (gnt_i[t]) begin
-        deliver_o.beat = delivered_q[t][BEAT_INDEX_W-1:0];
-        deliver_o.dest = dest_q[t];
-        deliver_o.region = region_q[t];
-        deliver_o.job = job_q[t];
-        deliver_o.last = last_q[t] && ((delivered_q[t] + 1'b1) == beats_q[t]);
-        deliver_o.err = err_q[t];
-      end
+      deliver_last[t] = (delivered_q[t] + 1'b1) == beats_q[t];
+      deliver_o.beat = deliver_o.beat |
+          (delivered_q[t][BEAT_INDEX_W-1:0] & {BEAT_INDEX_W{gnt_i[t]}});
+      deliver_o.dest = deliver_o.dest | (dest_q[t] & {DEST_W{gnt_i[t]}});
+      deliver_o.region = deliver_o.region | (region_q[t] & {REGION_W{gnt_i[t]}});
+      deliver_o.job = deliver_o.job | (job_q[t] & {JOB_W{gnt_i[t]}});
+      deliver_o.last = deliver_o.last | (last_q[t] && deliver_last[t] && gnt_i[t]);
+      deliver_o.err = deliver_o.err | (err_q[t] && gnt_i[t]);
     end
   end
 
@@ -169,12 +174,13 @@ module fb_dma_tags
   assign rx_command_o = command_q[rx_tag_i];
 
   // list append a cycle after the grant, unless the job is being discarded
-  assign append_skip = discard_i && !append_command_q && (append_job_q == discard_job_i);
+  assign append_late_skip = late_discard_i && !append_command_q && (append_job_q == late_job_i);
+  assign append_skip = append_late_skip ||
+      (discard_i && !append_command_q && (append_job_q == discard_job_i));
   assign retire_tail = retire_q.valid && !next_valid_q[retire_q.tag];
   assign append_empty = (32'(append_stream_q) < NUM_STREAMS) ? empty_q[append_stream_q] : 1'b1;
   assign append_tail = (32'(append_stream_q) < NUM_STREAMS) ? tail_q[append_stream_q] : '0;
-  assign append_head = append_empty ||
-      (retire_tail && (retire_q.stream == append_stream_q));
+  assign append_head = append_empty || (retire_tail && (retire_q.stream == append_stream_q));
 
   always_comb begin
     busy_d = busy_q;
@@ -245,14 +251,17 @@ module fb_dma_tags
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (gnt_i[t]) begin
         delivered_d[t] = delivered_q[t] + 1'b1;
-        if ((delivered_q[t] + 1'b1) == beats_q[t]) begin
+        if (deliver_last[t]) begin
           head_d[t] = 1'b0;
           done_d[t] = 1'b1;
-          retire_d.valid = 1'b1;
-          retire_d.stream = stream_q[t];
-          retire_d.tag = TAG_W'(t);
         end
       end
+      // the stream of a killed tag is purged in this cycle and counts no retire
+      if (gnt_i[t] && deliver_last[t] && !killed[t]) begin
+        retire_d.valid = 1'b1;
+      end
+      retire_d.stream = retire_d.stream | (stream_q[t] & {STREAM_W{gnt_i[t]}});
+      retire_d.tag = retire_d.tag | (TAG_W'(t) & {TAG_W{gnt_i[t]}});
     end
 
     // response beats
@@ -284,6 +293,10 @@ module fb_dma_tags
         discard_d[t] = 1'b1;
         head_d[t] = 1'b0;
       end
+    end
+    // a burst granted in the discard cycle is marked when its append is skipped
+    if (append_valid_q && append_late_skip) begin
+      discard_d[append_tag_q] = 1'b1;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (purge_i[s]) begin

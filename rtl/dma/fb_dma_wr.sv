@@ -175,18 +175,20 @@ module fb_dma_wr
       pick_burst[c] = '0;
       tail = '0;
       last = 1'b0;
+      // and-or select on the one-hot grant
       for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        if (pick_gnt[c][s]) begin
-          pick_burst[c].stream = WR_STREAM_W'(s);
-          pick_burst[c].cluster = CLUSTER_W'(s / WR_STREAMS);
-          pick_burst[c].tile = src_q[s].tile;
-          pick_burst[c].region = src_q[s].region;
-          pick_burst[c].job = stream_job[s];
-          pick_burst[c].addr = addr_q[s];
-          pick_burst[c].beats = next_beats_q[s];
-          tail = tail_q[s];
-          last = next_last_q[s];
-        end
+        pick_burst[c].stream = pick_burst[c].stream |
+            (WR_STREAM_W'(s) & {WR_STREAM_W{pick_gnt[c][s]}});
+        pick_burst[c].cluster = pick_burst[c].cluster |
+            (CLUSTER_W'(s / WR_STREAMS) & {CLUSTER_W{pick_gnt[c][s]}});
+        pick_burst[c].tile = pick_burst[c].tile | (src_q[s].tile & {TILE_SEL_W{pick_gnt[c][s]}});
+        pick_burst[c].region = pick_burst[c].region |
+            (src_q[s].region & {REGION_W{pick_gnt[c][s]}});
+        pick_burst[c].job = pick_burst[c].job | (stream_job[s] & {JOB_W{pick_gnt[c][s]}});
+        pick_burst[c].addr = pick_burst[c].addr | (addr_q[s] & {BEAT_ADDR_W{pick_gnt[c][s]}});
+        pick_burst[c].beats = pick_burst[c].beats | (next_beats_q[s] & {BURST_W{pick_gnt[c][s]}});
+        tail = tail | (tail_q[s] & {BEAT_OFFSET_W{pick_gnt[c][s]}});
+        last = last | (next_last_q[s] && pick_gnt[c][s]);
       end
       pick_burst[c].valid = |pick_gnt[c];
       pick_burst[c].words = BURST_WORD_W'(pick_burst[c].beats) * BURST_WORD_W'(WORDS_PER_BEAT);
