@@ -853,8 +853,10 @@ ring order.
    and all its write streams have written their arrays with all write
    responses received, or at its first error, or at the watchdog limit. In the
    cycle it ends, its clusters are flushed and its DMA requests not yet issued
-   and its reads still in flight are discarded. The clusters are free from the
-   next cycle. This is the same for every end, normal or not. The end
+   and its reads still in flight are discarded. One read burst of the job
+   granted in that same cycle may still appear on AR in the next cycle. Its
+   data is dropped like that of any discarded read and never reaches a tile.
+   The clusters are free from the next cycle. This is the same for every end, normal or not. The end
    conditions are evaluated from the fourth cycle after the start. A cluster
    with no enabled sink counts as done, so a job without sinks (a descriptor
    with no entries, for example) ends at that point.
