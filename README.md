@@ -51,10 +51,10 @@ map), `architecture.rst` (units, stream semantics, kernel mappings, deadlock arg
 ## Building and testing
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
-This is the test command that CI runs. `make synth` synthesizes the whole block against the
+This is the test command that CI runs (`.ci/run` runs it with `-k -j8`). `make synth` synthesizes the whole block against the
 ASAP7 slow corner at 533 MHz. The in-house simulator, synthesis, place-and-route and
 equivalence tools are reached only through `tools/`; `tools/README.rst` gives their versions and
 which one runs each step. Verilator 5.052 and slang lint each shipped build (the behavioral RAM
@@ -63,8 +63,77 @@ test generator.
 
 ## Measured results
 
-| figure | target | measured | make target |
+Every figure below is printed by `make test` (lines beginning `MEASURE`, gathered at the end of the
+run) unless another target is named.
+
+| figure | target | measured | where |
 |---|---|---|---|
+| cycles per intra-cluster hop | exactly 1 | 1 | `make test`, crossbar unit test |
+| crossbar tokens per cycle through a fork | 1 | 1.000 | `make test`, crossbar unit test |
+| cycles per ring hop | exactly 3 | not measured (ring not built) | |
+| intersect emit latency after the deciding token | at most 3 | 2 | `make test`, intersect unit test |
+| intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
+| scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
+| the same, random refs with segments in another tile | at least 0.9 | 0.93 | `make test`, scanner unit test |
+| urgent doorbell to first AR, normal reads saturating | at most 40 cycles | 4 (43 normal reads outstanding) | `make test`, top-level test `urgent` |
+| urgent command read to AR with every other tag held | | 2 | `make test`, DMA unit test |
+| DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
+| shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
+| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -78 ps (value unit FP32 multiply) | `make synth` |
+
+## Test results
+
+`make test` runs each unit test in the simulator and in Verilator, and each top-level test of
+`dv/tests/tests.txt` in the simulator, two of them also from a random two-state start. The
+top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
+skewed rows), element-wise add and multiply, and the corner and error cases of the test plan from
+memory to memory, and compare every output bit for bit with the reference model and with SciPy
+within (n-1)·2^-24·Σ|a_k·b_k|. `make mutants` applies the thirty planted faults of
+`dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
+deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
+combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
+round-robin arbiter and the crossbar fork with SymbiYosys (full proofs, listed in `formal/`).
 
 ## Known issues
 
+Features not built yet:
+
+- The merge-accumulator, so row-wise SpMSpM and the dense accumulation of SpMM do not run. Its
+  crossbar ports and tile client exist and a descriptor that enables it is rejected.
+- The ring stop and the links between clusters, so fused 3-D MTTKRP does not run and the ring hop
+  (target three cycles) is not measured. A descriptor that writes the ring is rejected.
+- Gather streams and the scanner's gathered-rows mode, so SpMM and SDDMM with dense operands in
+  memory do not run. A descriptor that enables any gather function is rejected.
+- The later formats and functions of the requirements: a bitvector level format, multi-element
+  intersection through a bitonic network, three-input intersection, the outer-product dataflow
+  with spill to memory, FP8 values and SECDED on the level buffers.
+
+Open items:
+
+- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
+  estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
+  multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
+  78 ps). The paths left are the value unit's FP32 multiply (78 ps), the reducer's ALU (51 ps),
+  the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
+  its fiber end (29 ps). Each unit meets the clock when synthesized alone.
+- Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
+  runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
+- `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
+  has not been run on the block.
+- An urgent descriptor loads at 0.08 to 0.64 writes a cycle at 400 cycles of latency, because
+  urgent command reads share the eight urgent read tags with urgent fills. Normal descriptors
+  load at one write a cycle.
+- Each class's front end loads one job at a time, so an urgent doorbell that arrives while the
+  urgent front end is loading an earlier urgent job waits for that load.
+- The write engine drains about one 64-bit word a cycle per class. Write bandwidth is not measured.
+- The scanner rate is measured on compressed fibers of 16 coordinates only, not on shorter fibers
+  or value fibers.
+- A scanner that finds an error can report it before the tokens of earlier fibers have all left,
+  because its reads run ahead. The job's status is right; its partial output is unspecified.
+- The tile arbiter's round-robin pointer keeps its place across a flush.
+- No top-level test drives operands whose products fall into the FP32 subnormal range. The FP32
+  and primitive unit tests cover it.
+- One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
+  that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
+  eqy. Two drawn rows left the table because their lines were rewritten, and two rows were drawn
+  in their place.
