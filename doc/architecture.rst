@@ -1122,9 +1122,6 @@ Until they land, a descriptor that enables them is rejected.
 * Ring stop, and with it fused MTTKRP over two clusters.
 * Gather streams, the scanner's GATHER mode, GATHER and SPILL regions, and
   the gather sink.
-* Class isolation: the urgent front end with its latency budget, and changes
-  of URGENT_CLUSTERS while jobs wait or run. These land after the first
-  kernel runs from memory to memory.
 * Later formats and functions: a bitvector level format, multi-element and
   three-input intersection, the outer-product dataflow with spill to memory,
   FP8 values, and SECDED on the level buffers.
