@@ -124,4 +124,4 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
-.PRECIOUS: $(BUILD)/test/%.f
+.PRECIOUS: $(BUILD)/test/unit-%.f
