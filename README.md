@@ -43,9 +43,9 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 - Command processor with an AXI4-Lite register file, submission rings for both classes, a
   completion ring, interrupt, descriptor checks and cluster allocation.
 
-The specification is in `doc/`: `interface.rst` (ports, registers, memory formats, configuration
-map), `architecture.rst` (units, stream semantics, kernel mappings, deadlock argument),
-`verification.rst` (test plan) and `design_review.rst`. Software sees the block through
+The specification is in `doc/`: *Finback-SpTA interface* (ports, registers, memory formats,
+configuration map), *Finback-SpTA architecture* (units, stream semantics, kernel mappings, deadlock
+argument), *Finback-SpTA test plan* and *Finback-SpTA design review*. Software sees the block through
 `sw/fb_regs.h`.
 
 ## Building and testing
@@ -56,7 +56,7 @@ make lint test elab mutants formal
 
 This is the test command that CI runs (`.ci/run` runs it with `-k -j8`). `make synth` synthesizes the whole block against the
 ASAP7 slow corner at 533 MHz. The in-house simulator, synthesis, place-and-route and
-equivalence tools are reached only through `tools/`; `tools/README.rst` gives their versions and
+equivalence tools are reached only through `tools/`, whose README gives their versions and
 which one runs each step. Verilator 5.052 and slang lint each shipped build (the behavioral RAM
 models for simulation, and the ASAP7 macro wrappers). Python 3 with SciPy and ml_dtypes runs the
 test generator.
