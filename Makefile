@@ -30,7 +30,7 @@ RANDOM_START_TESTS := regs smoke
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
 
-.PHONY: all lint test test-unit test-top elab synth mutants clean
+.PHONY: all lint test test-unit test-top test-summary elab synth mutants clean
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ lint:
 
 # unit and top-level tests; a listed known failure is reported but does not fail the target
 test: test-unit test-top
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+
+# the summary of results already run, for a caller that runs the tests among other targets
+test-summary:
 	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 test-unit: $(UNIT_RESULTS)
