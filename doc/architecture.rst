@@ -889,6 +889,26 @@ waits only for room in its region, which the scanner frees as it reads.
 Descriptors outside the documented mappings may deadlock, and the watchdog
 then ends the job.
 
+Forks across the ring
+---------------------
+
+A branch may cross the ring, for example when both branches of a fork in
+cluster 0 meet at a join in cluster 1, one over lane 0 at once and the other
+through units of cluster 0 and then over lane 1. Because every stream has lanes of its own, a ring crossing adds latency and
+buffering to its branch and never a dependency on another stream. A branch
+that crosses h hops holds 6h + 2 tokens more than it would inside one
+cluster (the inject destination stage, then four link entries and two
+arrival entries per hop), so its Held count only grows, and the lead of one
+token still suffices. A fork therefore cannot deadlock through the ring.
+
+The ring does cost throughput when the slow branch crosses it and the fast
+one does not. The slow branch's extra latency is 3h + 1 cycles (the eject
+source to destination hop included), so for full throughput the fast
+branch must hold that many more tokens than the join consumes while it
+waits. A shortfall slows the fork and never stops it. A branch whose
+eject stalls fills its lane back to the fork, as a stalled branch inside one
+cluster fills its destination stages.
+
 Watchdog limit
 --------------
 
@@ -1025,8 +1045,9 @@ idle image in one cycle at the start of each load, so nothing of an earlier
 job survives. Its checks are evaluated continuously and reported one cycle
 after the write that caused them. A start copies shadow to active in one
 cycle in all clusters of the job. A flush resets the active copy, each
-unit, FIFO, crossbar stage, tile client and region pointer of the job's
-clusters in one cycle, and leaves the shadow copy alone.
+unit, FIFO, crossbar stage, tile client, region pointer, ring stop and
+ring link of the job's clusters in one cycle, and leaves the shadow copy
+alone.
 
 Level-buffer tile
 -----------------
@@ -1078,11 +1099,85 @@ fiber and reach only about 0.8.
 Ring
 ----
 
-The ring lands later. The four clusters form a bidirectional ring with four
-lanes in each direction. Each link is a two-stage elastic pipeline with
-registered ready at both ends, and each stop adds one register, so a ring
-hop takes three cycles. A job uses only the links and stops inside its own
-run of clusters.
+The four clusters are joined by a bidirectional ring of eight lanes. Lanes 0
+to 3 run up, from cluster c to cluster c + 1, and lanes 4 to 7 run down, from
+cluster c to cluster c - 1. The ring closes: the up lanes of cluster 3 arrive
+at cluster 0 and the down lanes of cluster 0 arrive at cluster 3. Each lane
+is its own elastic path, and no two streams ever share a lane segment, so a
+stalled stream holds no other stream.
+
+.. code-block:: text
+
+   crossbar dst 30+l        link (2 stages)           stop register    crossbar src 24+l
+   cluster c      ---->  [stage 1] -> [stage 2]  ---->  [arrival]  ---->  cluster c+1
+   (INJECT at c)                                                          (EJECT at c+1)
+                                                             |
+                                                             +----> link to c+2 (PASS at c+1)
+
+The stop of each cluster has one arrival register per lane, which takes the
+tokens that the incoming link of that lane delivers. The lane's mode at the
+stop decides where the lane goes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Mode
+     - Behavior at the stop
+   * - OFF
+     - The lane is unused. The stop takes nothing from the incoming link and
+       sends nothing on the outgoing link
+   * - PASS
+     - The arrival register feeds the outgoing link of the same lane
+   * - EJECT
+     - The arrival register is crossbar source 24 + l. The outgoing link is
+       unused
+   * - INJECT
+     - Crossbar destination 30 + l feeds the outgoing link. The stop takes
+       nothing from the incoming link
+
+The arrival register, each link stage and the crossbar destination stage
+hold two tokens each, and each has registered ready toward its sender, so a
+lane moves one token a cycle without bubbles under any pattern of
+backpressure. A link is two such stages and adds two cycles. The stop adds
+one. A token that is valid at crossbar destination 30 + l of cluster c
+(the destination stage's output) in cycle t is therefore valid at crossbar
+source 24 + l of the neighbour in cycle t + 3, and after h hops in cycle
+t + 3h, when nothing ahead of it holds it. Counted from a unit output
+register to a unit input in another cluster h hops away, a token takes
+3h + 2 cycles.
+
+A lane holds six tokens per hop (link and arrival register) plus the two of
+the injecting destination stage. A lane whose ejecting crossbar source
+stalls fills back to the injecting destination and then to the source unit,
+and lanes that carry other streams keep moving.
+
+Multi-cluster jobs
+------------------
+
+A job of n clusters holds a run of n consecutive clusters, base to
+base + n - 1, which never wraps from cluster 3 to cluster 0. Its descriptor
+entries name logical clusters, and logical cluster c is loaded into the
+shadow copy of physical cluster base + c. The shadow copies of the run are
+cleared in the same cycle, the job starts in the same cycle in all of them,
+and it ends, normally or not, with a flush of all of them in one cycle.
+
+A link lies inside the run when both its clusters belong to the run. A
+job may send and receive only on links inside its run, and the
+configuration checks reject any other use (see *Finback-SpTA interface*,
+section "Ring stop"). As a consequence a one-cluster job leaves every lane
+OFF, and only a four-cluster job can use the links between clusters 3 and 0.
+For that job the ring is a full circle. A lane that is PASS at all four
+stops carries nothing and is accepted.
+
+A flush of a cluster empties its stop, sets its lane modes to OFF, and
+empties the links that arrive at or leave that cluster. All links that a job
+uses lie inside its run and are flushed with it. A link between clusters of
+two different jobs carries no token, so emptying it touches neither job, and
+the stops and links of other jobs keep their tokens and keep moving.
+
+The ring checks compare the shadow copies of neighbouring clusters, so they
+are reported two cycles after the write that caused them, not one.
 
 Largest job shapes
 ==================
@@ -1115,11 +1210,10 @@ output arrays, well within the 32 regions and 16 read streams of a cluster.
 Features not yet built
 ======================
 
-The interface lists the registers and encodings of the first three items.
+The interface lists the registers and encodings of the first two items.
 Until they land, a descriptor that enables them is rejected.
 
 * Merge-accumulator, and with it row-wise SpMSpM and the row-wise SpMM.
-* Ring stop, and with it fused MTTKRP over two clusters.
 * Gather streams, the scanner's GATHER mode, GATHER and SPILL regions, and
   the gather sink.
 * Later formats and functions: a bitvector level format, multi-element and

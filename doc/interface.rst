@@ -993,7 +993,7 @@ Units
      - 4s + n for stream s (0 to 7), n as below
    * - 23
      - Ring stop
-     - Lands later. Any write is a descriptor error
+     - l (0 to 7): mode of lane l
    * - 24
      - Cluster
      - 0 SINKS
@@ -1111,6 +1111,9 @@ region.
    * - Merge SPILL
      - [4:0]
      - Array location of the spill region
+   * - Ring stop lane l
+     - [1:0]
+     - ``mode``: OFF 0, PASS 1, EJECT 2, INJECT 3 (see `Ring stop`_)
    * - Crossbar d
      - [5:0]
      - Source index (0 to 31), 0x3F for unrouted. 32 to 62 are a
@@ -1233,8 +1236,8 @@ destinations is a fork.
      - Reducer u
    * - 22, 23
      - Merge-accumulator: coordinate, value (lands later)
-   * - 24 to 31
-     - Ring eject lanes 0 to 7 (lands later)
+   * - 24 + l
+     - Ring stop, eject of lane l (0 to 7)
 
 .. list-table:: Destinations
    :header-rows: 1
@@ -1258,14 +1261,65 @@ destinations is a fork.
      - Reducer u
    * - 28, 29
      - Merge-accumulator: coordinate, value (lands later)
-   * - 30 to 37
-     - Ring inject lanes 0 to 7 (lands later)
+   * - 30 + l
+     - Ring stop, inject of lane l (0 to 7)
    * - 38, 39
      - DMA gather inputs 0, 1 (lands later)
 
-Until the ring and the merge-accumulator land, a route from or to them is a
-descriptor error. Ring lanes 0 to 3 run toward the next higher cluster and
-lanes 4 to 7 toward the next lower one.
+Until the merge-accumulator lands, a route from or to it is a descriptor
+error.
+
+Ring stop
+---------
+
+The clusters are joined by a ring of eight lanes. Lanes 0 to 3 run up, from
+cluster c to cluster (c + 1) mod 4, and lanes 4 to 7 run down, from cluster
+c to cluster (c + 3) mod 4. Clusters are physical here. The lanes that leave
+cluster c arrive at its neighbour, and the ring closes between clusters 3
+and 0. Each lane has a mode at each stop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Mode
+     - Lane l at the stop
+   * - OFF
+     - Unused. Nothing is taken from the arriving lane and nothing is sent
+   * - PASS
+     - Tokens that arrive are sent on toward the next stop
+   * - EJECT
+     - Tokens that arrive leave the ring at crossbar source 24 + l. Nothing
+       is sent
+   * - INJECT
+     - Tokens of crossbar destination 30 + l are sent toward the next stop.
+       Nothing is taken from the arriving lane
+
+A stream goes in at one stop (INJECT), passes the stops between (PASS) and
+leaves at the stop where it ends (EJECT), always in its lane's direction.
+Each lane carries one stream and keeps its order. A token valid at crossbar
+destination 30 + l of a cluster in cycle t is valid at crossbar source 24 + l
+of the cluster h stops further on in cycle t + 3h, unless a stop or the
+ejecting crossbar holds it back, and every lane moves one token a cycle
+under any pattern of backpressure. Tokens are never lost, duplicated or
+reordered, and a stalled lane holds no other lane.
+
+The stops and the links between them belong to the jobs that run on their
+clusters. A job may use a link only when both of its clusters belong to the
+job. In a job of n clusters at base b, lane l of logical cluster c may
+therefore be PASS or INJECT on an up lane only if c + 1 < n, and PASS or
+EJECT on an up lane only if c > 0, with the roles swapped for a down lane.
+The exception is a job of four clusters, for which the ring is a full
+circle: lanes leaving logical cluster 3 upward arrive at logical cluster 0,
+and lanes leaving logical cluster 0 downward arrive at logical cluster 3. A
+job of one cluster leaves every lane OFF. A lane that is PASS at all four
+stops of a four-cluster job carries nothing and is accepted.
+
+A flush of a cluster empties its stop, sets its lanes to OFF and empties the
+links that arrive at it or leave it, in one cycle. Because a job's clusters
+are flushed together and its lanes never leave its run, this empties
+exactly the job's own stops and links. The stops of other clusters, and the
+tokens on their lanes, are untouched.
 
 Configuration checks
 --------------------
@@ -1292,14 +1346,16 @@ lowest code is reported.
      - An enabled unit with an input that it uses set to unrouted. A scanner
        uses its input unless its root mode is ONCE. A writer uses its
        coordinate input unless its mode is WRITE_DENSE, and its value input
-       unless its mode is WRITE_CRD. Other units use all their inputs
+       unless its mode is WRITE_CRD. The ring stop uses the inject
+       destination of each INJECT lane. Other units use all their inputs
    * - 5
      - An enabled unit output that no destination selects. The outputs of
        the repeater, value unit and reducer are always enabled, the others
-       have enable bits
+       have enable bits. The eject source of an EJECT lane is an enabled
+       output
    * - 6
-     - A route from or to the merge-accumulator or a ring lane, or from a
-       source number above 31
+     - A route from or to the merge-accumulator, or from a source number
+       above 31
    * - 7
      - A fill stream whose length exceeds its region's size in bytes
    * - 8
@@ -1307,7 +1363,7 @@ lowest code is reported.
    * - 9
      - An enabled write stream whose region is not an OUTPUT region
    * - 10
-     - An enabled merge-accumulator, a write to the ring stop, or an enabled
+     - An enabled merge-accumulator, or an enabled
        gather function (GATHER scanner mode, GATHER or SPILL region, gather
        read stream, gather sink, route to a DMA gather input), until they
        land
@@ -1318,6 +1374,14 @@ lowest code is reported.
        region that is not an OUTPUT region, or such an array in an OUTPUT
        region under 8 lines whose capacity times element size exceeds the
        region
+   * - 13
+     - A ring lane that uses a link outside the job, or whose ends
+       disagree. A stop sends on a lane in PASS or INJECT mode and receives
+       in PASS or EJECT mode. A sending stop whose next stop is not in the
+       job or does not receive fails, and so does a receiving stop whose
+       previous stop is not in the job or does not send. So does a route to
+       inject destination 30 + l of a lane that is not INJECT, or from eject
+       source 24 + l of a lane that is not EJECT
 
 Tokens
 ======
@@ -1416,3 +1480,9 @@ Where requests meet
      - Dropped
    * - Several errors of one job in the same cycle
      - The reported one is free
+   * - Flush of one job while a job on a neighbouring cluster moves tokens
+       on its own lanes
+     - The other job's stops and lanes keep every token, and its lanes keep
+       moving in the flush cycle
+   * - Ring lane and crossbar stage both full
+     - The lane holds its tokens, and the lanes of other streams move on

@@ -209,7 +209,14 @@ Measured targets
        being valid to its being valid at the destination, with ready high
    * - Ring hop
      - 3 cycles
-     - Not yet measured (the ring lands later)
+     - Ring unit test (``ring_hop_cycles_1``, ``_2``, ``_3``): cycles from a
+       token being valid at the inject destination of one stop to its being
+       valid at the eject source one, two and three stops on, divided by the
+       hops, with ready high
+   * - Ring rate
+     - 1 token a cycle per lane
+     - Ring unit test (``ring_lane_rate``): tokens per cycle on each lane
+       over a long stream with every eject ready
    * - Intersect/union latency
      - 3 cycles
      - Intersect unit test (``isect_latency_max``): from the deciding token
