@@ -26,7 +26,10 @@ rtl/cluster/fb_value_unit.sv
 rtl/cluster/fb_reducer.sv
 rtl/cluster/fb_xbar.sv
 rtl/cluster/fb_cluster_cfg_check.sv
+rtl/cluster/fb_ring_check.sv
 rtl/cluster/fb_cluster_cfg.sv
+rtl/cluster/fb_ring_link.sv
+rtl/cluster/fb_ring_stop.sv
 rtl/cluster/fb_cluster.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/dma/fb_dma_first.sv
@@ -51,4 +54,5 @@ rtl/asap7/fb_ram_tile.sv
 rtl/asap7/fb_ram_rob.sv
 rtl/asap7/fb_ram_merge.sv
 rtl/asap7/fb_ram_desc.sv
+rtl/top/fb_ring.sv
 rtl/top/fb_top.sv

@@ -18,5 +18,8 @@ rtl/cluster/fb_value_unit.sv
 rtl/cluster/fb_reducer.sv
 rtl/cluster/fb_xbar.sv
 rtl/cluster/fb_cluster_cfg_check.sv
+rtl/cluster/fb_ring_check.sv
 rtl/cluster/fb_cluster_cfg.sv
+rtl/cluster/fb_ring_link.sv
+rtl/cluster/fb_ring_stop.sv
 rtl/cluster/fb_cluster.sv

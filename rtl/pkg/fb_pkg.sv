@@ -255,6 +255,23 @@ package fb_pkg;
 
   localparam int unsigned IN_FIFO_DEPTH = 4;
 
+  // ring: lanes 0 to 3 run up, 4 to 7 down
+  localparam int unsigned RING_LANES = 2 * NUM_RING_LANES;
+  localparam int unsigned RING_STAGE_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    LANE_OFF    = 2'd0,
+    LANE_PASS   = 2'd1,
+    LANE_EJECT  = 2'd2,
+    LANE_INJECT = 2'd3
+  } fb_lane_mode_e;
+
+  // shadow lane modes, and whether the link to the next higher cluster lies in the job's run
+  typedef struct packed {
+    logic                           link_up;
+    fb_lane_mode_e [RING_LANES-1:0] lane;
+  } fb_ring_shadow_t;
+
   // fiber DMA
   localparam int unsigned AXI_ADDR_W = 48;
   localparam int unsigned AXI_DATA_W = 256;
