@@ -24,15 +24,23 @@ module fb_cluster
   output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
   output logic              [NUM_GATHERS-1:0]      gather_valid_o,
   output fb_token_t         [NUM_GATHERS-1:0]      gather_token_o,
-  input  logic              [NUM_GATHERS-1:0]      gather_ready_i
+  input  logic              [NUM_GATHERS-1:0]      gather_ready_i,
+  input  logic                                     link_up_i,
+  input  fb_ring_shadow_t                          ring_below_i,
+  input  fb_ring_shadow_t                          ring_above_i,
+  output fb_ring_shadow_t                          ring_shadow_o,
+  input  logic              [ RING_LANES-1:0]      arrive_valid_i,
+  input  fb_token_t         [ RING_LANES-1:0]      arrive_token_i,
+  output logic              [ RING_LANES-1:0]      arrive_ready_o,
+  output logic              [ RING_LANES-1:0]      depart_valid_o,
+  output fb_token_t         [ RING_LANES-1:0]      depart_token_o,
+  input  logic              [ RING_LANES-1:0]      depart_ready_i
 );
 
   localparam int unsigned STREAM_UNITS = NUM_SCANNERS + NUM_WRITERS + NUM_ISECTS + NUM_REPEATS
       + NUM_DROPS + NUM_VALUES + NUM_REDUCERS;
-  localparam int unsigned MERGE_SRCS = SRC_RING - SRC_MERGE;
-  localparam int unsigned RING_SRCS = XBAR_SRCS - SRC_RING;
-  localparam int unsigned UNBUILT_SRCS = MERGE_SRCS + RING_SRCS;
-  localparam int unsigned UNBUILT_DSTS = DST_GATHER - DST_MERGE;
+  localparam int unsigned UNBUILT_SRCS = SRC_RING - SRC_MERGE;
+  localparam int unsigned UNBUILT_DSTS = DST_RING - DST_MERGE;
 
   // configuration
   fb_scanner_cfg_t [NUM_SCANNERS-1:0]                  scanner_cfg;
@@ -48,6 +56,7 @@ module fb_cluster
   logic            [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] xbar_sel;
   fb_region_cfg_t  [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_cfg;
   fb_cluster_cfg_t                                     cluster_cfg;
+  fb_lane_mode_e   [  RING_LANES-1:0]                  ring_mode;
 
   fb_cluster_cfg u_cfg (
     .clk_i        (clk_i),
@@ -56,6 +65,10 @@ module fb_cluster
     .clear_i      (cfg_clear_i),
     .start_i      (cfg_start_i),
     .flush_i      (flush_i),
+    .link_up_i    (link_up_i),
+    .ring_below_i (ring_below_i),
+    .ring_above_i (ring_above_i),
+    .ring_shadow_o(ring_shadow_o),
     .shadow_err_o (shadow_err_o),
     .scanner_cfg_o(scanner_cfg),
     .writer_cfg_o (writer_cfg),
@@ -69,7 +82,8 @@ module fb_cluster
     .region_o     (region_cfg),
     .rd_stream_o  (rd_stream_o),
     .wr_stream_o  (wr_stream_o),
-    .cluster_cfg_o(cluster_cfg)
+    .cluster_cfg_o(cluster_cfg),
+    .ring_mode_o  (ring_mode)
   );
 
   // crossbar
@@ -94,10 +108,30 @@ module fb_cluster
     .active_o   (active_o)
   );
 
-  // merge-accumulator and ring ports, not built yet
+  // merge-accumulator ports, not built yet
   assign src_valid[SRC_MERGE+:UNBUILT_SRCS] = '0;
   assign src_token[SRC_MERGE+:UNBUILT_SRCS] = '0;
   assign dst_ready[DST_MERGE+:UNBUILT_DSTS] = '0;
+
+  // ring stop
+  fb_ring_stop u_ring_stop (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush_i),
+    .mode_i        (ring_mode),
+    .arrive_valid_i(arrive_valid_i),
+    .arrive_token_i(arrive_token_i),
+    .arrive_ready_o(arrive_ready_o),
+    .depart_valid_o(depart_valid_o),
+    .depart_token_o(depart_token_o),
+    .depart_ready_i(depart_ready_i),
+    .inject_valid_i(dst_valid[DST_RING+:RING_LANES]),
+    .inject_token_i(dst_token[DST_RING+:RING_LANES]),
+    .inject_ready_o(dst_ready[DST_RING+:RING_LANES]),
+    .eject_valid_o (src_valid[SRC_RING+:RING_LANES]),
+    .eject_token_o (src_token[SRC_RING+:RING_LANES]),
+    .eject_ready_i (src_ready[SRC_RING+:RING_LANES])
+  );
 
   // gather outputs
   assign gather_valid_o = dst_valid[DST_GATHER+:NUM_GATHERS];

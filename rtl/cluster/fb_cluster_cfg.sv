@@ -9,6 +9,10 @@ module fb_cluster_cfg
   input  logic                                                  clear_i,
   input  logic                                                  start_i,
   input  logic                                                  flush_i,
+  input  logic                                                  link_up_i,
+  input  fb_ring_shadow_t                                       ring_below_i,
+  input  fb_ring_shadow_t                                       ring_above_i,
+  output fb_ring_shadow_t                                       ring_shadow_o,
   output fb_cluster_err_t                                       shadow_err_o,
   output fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_cfg_o,
   output fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_cfg_o,
@@ -22,7 +26,8 @@ module fb_cluster_cfg
   output fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_o,
   output fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_o,
   output fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_o,
-  output fb_cluster_cfg_t                                       cluster_cfg_o
+  output fb_cluster_cfg_t                                       cluster_cfg_o,
+  output fb_lane_mode_e     [  RING_LANES-1:0]                  ring_mode_o
 );
 
   localparam int unsigned SCAN_REGS = 5;
@@ -35,7 +40,6 @@ module fb_cluster_cfg
   localparam int unsigned WR_INDEX_W = $clog2(WR_STREAMS);
   localparam int unsigned ADDR_LO_W = 32;
   localparam logic [7:0] CHECK_ADDRESS = 8'd1;
-  localparam logic [7:0] CHECK_NOT_BUILT = 8'd10;
 
   typedef struct packed {
     fb_scanner_cfg_t [NUM_SCANNERS-1:0]              scanner;
@@ -51,6 +55,7 @@ module fb_cluster_cfg
     fb_rd_stream_cfg_t [RD_STREAMS-1:0]              rd_stream;
     fb_wr_stream_cfg_t [WR_STREAMS-1:0]              wr_stream;
     fb_cluster_cfg_t                                 cluster;
+    fb_lane_mode_e [RING_LANES-1:0]                  ring;
   } image_t;
 
   function automatic image_t idle_image();
@@ -76,7 +81,6 @@ module fb_cluster_cfg
   logic [ CFG_REG_W-1:0] register;
   logic [          31:0] data;
   logic                  known;
-  logic                  ring_write;
 
   always_comb begin
     unit = cfg_wr_i.addr[CFG_ADDR_W-1:CFG_REG_W];
@@ -84,7 +88,6 @@ module fb_cluster_cfg
     data = cfg_wr_i.data;
     shadow_d = shadow_q;
     known = 1'b0;
-    ring_write = 1'b0;
 
     if (cfg_wr_i.valid) begin
       for (int u = 0; u < NUM_SCANNERS; u++) begin
@@ -239,8 +242,9 @@ module fb_cluster_cfg
         endcase
       end
 
-      if (unit == UNIT_RING) begin
-        ring_write = 1'b1;
+      if (unit == UNIT_RING && register < CFG_REG_W'(RING_LANES)) begin
+        known = 1'b1;
+        shadow_d.ring[register[$clog2(RING_LANES)-1:0]] = fb_lane_mode_e'(data[1:0]);
       end
 
       if (unit == UNIT_CLUSTER && register == '0) begin
@@ -265,7 +269,7 @@ module fb_cluster_cfg
       address_err_d.valid  = 1'b1;
       address_err_d.status = STATUS_DESCRIPTOR;
       address_err_d.unit   = unit;
-      address_err_d.info   = {ring_write ? CHECK_NOT_BUILT : CHECK_ADDRESS, 8'd0, cfg_wr_i.addr};
+      address_err_d.info   = {CHECK_ADDRESS, 8'd0, cfg_wr_i.addr};
     end
   end
 
@@ -279,6 +283,20 @@ module fb_cluster_cfg
       address_err_q <= address_err_d;
     end
   end
+
+  // the job's run is known only at the clear
+  logic link_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+    end else if (clear_i) begin
+      link_up_q <= link_up_i;
+    end
+  end
+
+  assign ring_shadow_o.link_up = link_up_q;
+  assign ring_shadow_o.lane = shadow_q.ring;
 
   // a start in the flush cycle wins, since it carries the next job
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,10 +326,33 @@ module fb_cluster_cfg
     .rd_stream_i   (shadow_q.rd_stream),
     .wr_stream_i   (shadow_q.wr_stream),
     .gather_sink_i (shadow_q.cluster.gather_sink),
+    .ring_i        (shadow_q.ring),
     .err_o         (check_err)
   );
 
-  assign shadow_err_o = address_err_q.valid ? address_err_q : check_err;
+  // ring checks carry the highest code, so they come last
+  fb_cluster_err_t ring_err;
+
+  fb_ring_check u_ring_check (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(clear_i),
+    .own_i  (ring_shadow_o),
+    .below_i(ring_below_i),
+    .above_i(ring_above_i),
+    .sel_i  (shadow_q.sel),
+    .err_o  (ring_err)
+  );
+
+  always_comb begin
+    if (address_err_q.valid) begin
+      shadow_err_o = address_err_q;
+    end else if (check_err.valid) begin
+      shadow_err_o = check_err;
+    end else begin
+      shadow_err_o = ring_err;
+    end
+  end
 
   // active outputs
   assign scanner_cfg_o = active_q.scanner;
@@ -327,6 +368,7 @@ module fb_cluster_cfg
   assign rd_stream_o = active_q.rd_stream;
   assign wr_stream_o = active_q.wr_stream;
   assign cluster_cfg_o = active_q.cluster;
+  assign ring_mode_o = active_q.ring;
 
   // assertions
 `ifdef FB_ASSERTIONS_ON

@@ -16,6 +16,7 @@ module fb_cluster_cfg_check
   input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
   input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
   input  logic                                                  gather_sink_i,
+  input  fb_lane_mode_e     [  RING_LANES-1:0]                  ring_i,
   output fb_cluster_err_t                                       err_o
 );
 
@@ -186,6 +187,13 @@ module fb_cluster_cfg_check
       output_used[SRC_REDUCER+u] = reducer_i[u].enable;
       output_unit[SRC_REDUCER+u] = UNIT_REDUCER + CFG_UNIT_W'(u);
     end
+
+    for (int l = 0; l < RING_LANES; l++) begin
+      input_used[DST_RING+l]  = ring_i[l] == LANE_INJECT;
+      input_unit[DST_RING+l]  = UNIT_RING;
+      output_used[SRC_RING+l] = ring_i[l] == LANE_EJECT;
+      output_unit[SRC_RING+l] = UNIT_RING;
+    end
   end
 
   // findings in priority order
@@ -234,8 +242,10 @@ module fb_cluster_cfg_check
         int'(input_port[d])
       );
       slot[AT_ROUTE+d] = finding(
-        !dst_unrouted[d] && (sel_i[d] >= XBAR_SEL_W'(SRC_MERGE)
-                               || (d >= DST_MERGE && d < DST_GATHER)),
+        !dst_unrouted[d] && ((sel_i[d] >= XBAR_SEL_W'(SRC_MERGE)
+                                && sel_i[d] < XBAR_SEL_W'(SRC_RING))
+                               || sel_i[d] >= XBAR_SEL_W'(XBAR_SRCS)
+                               || (d >= DST_MERGE && d < DST_RING)),
         UNIT_XBAR,
         CHECK_ROUTE,
         int'(sel_i[d]),

@@ -49,6 +49,7 @@ module fb_cmd_proc
     // clusters
     output fb_cfg_wr_t      [NUM_CLUSTERS-1:0]                       cfg_wr_o,
     output logic            [NUM_CLUSTERS-1:0]                       cfg_clear_o,
+    output logic            [NUM_CLUSTERS-1:0]                       cfg_link_up_o,
     output logic            [NUM_CLUSTERS-1:0]                       cfg_start_o,
     output logic            [NUM_CLUSTERS-1:0]                       flush_o,
     output logic            [NUM_CLUSTERS-1:0][      JOB_W-1:0]      cluster_job_o,
@@ -207,7 +208,12 @@ module fb_cmd_proc
   // the two classes own disjoint clusters, so at most one front end drives a cluster
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cfg_clear_o[c] = front_clear[CLASS_NORMAL][c] || front_clear[CLASS_URGENT][c];
+      cfg_clear_o[c]   = front_clear[CLASS_NORMAL][c] || front_clear[CLASS_URGENT][c];
+      // the link from c to the next cluster up lies in the run that one front end clears
+      cfg_link_up_o[c] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        cfg_link_up_o[c] |= front_clear[k][c] && front_clear[k][(c+1)%NUM_CLUSTERS];
+      end
       cfg_wr_o[c] = front_wr[CLASS_URGENT][c].valid ? front_wr[CLASS_URGENT][c] :
           front_wr[CLASS_NORMAL][c];
     end

@@ -92,6 +92,7 @@ module fb_top
   // clusters
   fb_cfg_wr_t [NUM_CLUSTERS-1:0] cfg_wr;
   logic [NUM_CLUSTERS-1:0] cfg_clear;
+  logic [NUM_CLUSTERS-1:0] cfg_link_up;
   logic [NUM_CLUSTERS-1:0] cfg_start;
   logic [NUM_CLUSTERS-1:0] flush;
   logic [NUM_CLUSTERS-1:0][JOB_W-1:0] cluster_job;
@@ -110,6 +111,13 @@ module fb_top
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid;
   fb_token_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_token;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready;
+  fb_ring_shadow_t [NUM_CLUSTERS-1:0] ring_shadow;
+  logic [NUM_CLUSTERS-1:0][RING_LANES-1:0] arrive_valid;
+  fb_token_t [NUM_CLUSTERS-1:0][RING_LANES-1:0] arrive_token;
+  logic [NUM_CLUSTERS-1:0][RING_LANES-1:0] arrive_ready;
+  logic [NUM_CLUSTERS-1:0][RING_LANES-1:0] depart_valid;
+  fb_token_t [NUM_CLUSTERS-1:0][RING_LANES-1:0] depart_token;
+  logic [NUM_CLUSTERS-1:0][RING_LANES-1:0] depart_ready;
 
   fb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -155,6 +163,7 @@ module fb_top
       .urgent_clusters_o(urgent_clusters),
       .cfg_wr_o         (cfg_wr),
       .cfg_clear_o      (cfg_clear),
+      .cfg_link_up_o    (cfg_link_up),
       .cfg_start_o      (cfg_start),
       .flush_o          (flush),
       .cluster_job_o    (cluster_job),
@@ -256,9 +265,32 @@ module fb_top
         .drain_rsp_o   (drain_rsp[c]),
         .gather_valid_o(gather_valid[c]),
         .gather_token_o(gather_token[c]),
-        .gather_ready_i(gather_ready[c])
+        .gather_ready_i(gather_ready[c]),
+        .link_up_i     (cfg_link_up[c]),
+        .ring_below_i  (ring_shadow[(c+NUM_CLUSTERS-1)%NUM_CLUSTERS]),
+        .ring_above_i  (ring_shadow[(c+1)%NUM_CLUSTERS]),
+        .ring_shadow_o (ring_shadow[c]),
+        .arrive_valid_i(arrive_valid[c]),
+        .arrive_token_i(arrive_token[c]),
+        .arrive_ready_o(arrive_ready[c]),
+        .depart_valid_o(depart_valid[c]),
+        .depart_token_o(depart_token[c]),
+        .depart_ready_i(depart_ready[c])
     );
   end
+
+  // links between the ring stops
+  fb_ring u_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .flush_i       (flush),
+      .depart_valid_i(depart_valid),
+      .depart_token_i(depart_token),
+      .depart_ready_o(depart_ready),
+      .arrive_valid_o(arrive_valid),
+      .arrive_token_o(arrive_token),
+      .arrive_ready_i(arrive_ready)
+  );
 
   // no handshake offered until the synchronized release
   logic slave_offer;

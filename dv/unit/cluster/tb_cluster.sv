@@ -19,6 +19,7 @@ module tb_cluster;
   localparam int unsigned CHECK_WRITE_REGION = 9;
   localparam int unsigned CHECK_NOT_BUILT = 10;
   localparam int unsigned CHECK_ENCODING = 11;
+  localparam int unsigned CHECK_RING = 13;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -269,7 +270,17 @@ module tb_cluster;
     .drain_rsp_o   (drain_rsp),
     .gather_valid_o(gather_valid),
     .gather_token_o(gather_token),
-    .gather_ready_i(gather_ready)
+    .gather_ready_i(gather_ready),
+    .link_up_i     (1'b0),
+    .ring_below_i  ('0),
+    .ring_above_i  ('0),
+    .ring_shadow_o (),
+    .arrive_valid_i('0),
+    .arrive_token_i('0),
+    .arrive_ready_o(),
+    .depart_valid_o(),
+    .depart_token_o(),
+    .depart_ready_i('0)
   );
 
   initial clk = 1'b0;
@@ -644,15 +655,34 @@ module tb_cluster;
     route(DST_WRITER + 3, SRC_REDUCER + 1);
     expect_shadow("reducer multiply", 1'b1, UNIT_REDUCER + 1, CHECK_ENCODING, 0, 0);
     route(DST_RING + 2, SRC_SCANNER + 0);
-    expect_shadow("route to a ring lane", 1'b1, UNIT_XBAR, CHECK_ROUTE, SRC_SCANNER + 0,
-                  DST_RING + 2);
+    @(negedge clk);
+    expect_shadow("ring lane behind a lower code", 1'b1, UNIT_REDUCER + 1, CHECK_ENCODING, 0, 0);
     pulse(cfg_clear);
     cfg_write(UNIT_MERGE, 0, 1);
     expect_shadow("merge enabled", 1'b1, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
-    cfg_write(UNIT_RING, 3, 1);
-    expect_shadow("ring write", 1'b1, UNIT_RING, CHECK_NOT_BUILT, 0, (UNIT_RING << CFG_REG_W) | 3);
     pulse(cfg_clear);
-    expect_shadow("clear after ring write", 1'b0, 0, 0, 0, 0);
+    route(DST_SCANNER + 1, 35);
+    expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35,
+                  DST_SCANNER + 1);
+    pulse(cfg_clear);
+
+    // ring checks come one cycle later, and this cluster has no neighbour in its run
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    @(negedge clk);
+    expect_shadow("route to an idle lane", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
+    cfg_write(UNIT_RING, 2, LANE_INJECT);
+    @(negedge clk);
+    expect_shadow("inject out of the run", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
+    pulse(cfg_clear);
+    cfg_write(UNIT_RING, 6, LANE_EJECT);
+    expect_shadow("unrouted eject", 1'b1, UNIT_RING, CHECK_OUTPUT_UNROUTED, SRC_RING + 6, 0);
+    cfg_write(UNIT_RING, 6, LANE_OFF);
+    cfg_write(UNIT_RING, 8, LANE_PASS);
+    expect_shadow("ring write past the lanes", 1'b1, UNIT_RING, CHECK_ADDRESS, 0,
+                  (UNIT_RING << CFG_REG_W) | 8);
+    pulse(cfg_clear);
+    @(negedge clk);
+    expect_shadow("clear after ring writes", 1'b0, 0, 0, 0, 0);
 
     // first job, run to the end
     load_inner_product(first);

@@ -105,6 +105,7 @@ module tb_cmd;
       .urgent_clusters_o(urgent_clusters),
       .cfg_wr_o         (cfg_wr),
       .cfg_clear_o      (cfg_clear),
+      .cfg_link_up_o    (),
       .cfg_start_o      (cfg_start),
       .flush_o          (flush),
       .cluster_job_o    (cluster_job),
