@@ -86,6 +86,38 @@ module tb_fb_props;
     end
   end
 
+  // ring hop harnesses, passing and ejecting; an offered token stays until taken
+  logic      [1:0] hop_flush;
+  logic      [1:0] hop_in_valid;
+  fb_token_t [1:0] hop_in_token;
+  logic      [1:0] hop_out_ready;
+  logic      [1:0] hop_mark_first;
+  logic      [1:0] hop_mark_second;
+  logic      [1:0] hop_hold;
+  int unsigned     hop_leaves       [2];
+
+  for (genvar i = 0; i < 2; i++) begin : gen_hop
+    fb_ring_props #(
+        .EJECT(i)
+    ) u_props (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .flush_i      (hop_flush[i]),
+        .in_valid_i   (hop_in_valid[i]),
+        .in_token_i   (hop_in_token[i]),
+        .out_ready_i  (hop_out_ready[i]),
+        .mark_first_i (hop_mark_first[i]),
+        .mark_second_i(hop_mark_second[i])
+    );
+
+    always @(posedge clk) begin
+      hop_hold[i] <= rst_n && !hop_flush[i] && hop_in_valid[i] && !u_props.in_ready;
+      if (rst_n && u_props.second_leaves) begin
+        hop_leaves[i] <= hop_leaves[i] + 1;
+      end
+    end
+  end
+
   // stimulus, written at the falling edge
   logic [2:0] route_hold;
 
@@ -104,6 +136,17 @@ module tb_fb_props;
     arb9_req   = 9'($urandom());
     arb9_take  = ($urandom_range(3) != 0);
 
+    for (int i = 0; i < 2; i++) begin
+      hop_flush[i] = ($urandom_range(255) == 0);
+      if (!hop_hold[i]) begin
+        hop_in_valid[i] = ($urandom_range(3) != 0);
+        hop_in_token[i] = fb_token_t'({$urandom(), $urandom()});
+      end
+      hop_out_ready[i]   = ($urandom_range(2) != 0);
+      hop_mark_first[i]  = ($urandom_range(3) == 0);
+      hop_mark_second[i] = ($urandom_range(3) == 0);
+    end
+
     xbar_flush = ($urandom_range(255) == 0);
     for (int r = 0; r < 3; r++) begin
       route_valid[r] = route_hold[r] || ($urandom_range(3) != 0);
@@ -121,6 +164,10 @@ module tb_fb_props;
     rst_n = 1'b0;
     route_hold = '0;
     xbar_pops = 0;
+    hop_hold = '0;
+    for (int i = 0; i < 2; i++) begin
+      hop_leaves[i] = 0;
+    end
     for (int i = 0; i < FIFO_SIZES; i++) begin
       fifo_leaves[i] = 0;
     end
@@ -137,6 +184,11 @@ module tb_fb_props;
     for (int i = 0; i < FIFO_SIZES; i++) begin
       if (fifo_leaves[i] == 0) begin
         $error("fifo depth %0d: no marked word left", i + 1);
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (hop_leaves[i] == 0) begin
+        $error("ring hop %0d: no second marked token left", i);
       end
     end
     if (xbar_pops < CYCLES) begin
