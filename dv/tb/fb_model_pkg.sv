@@ -704,7 +704,10 @@ package fb_model_pkg;
     int                code;
     int                fail_unit;
     string             fail_why;
-    bit                ring_written;
+    fb_lane_mode_e     lane[RING_LANES];
+    // neighbours in the job's run, null outside it
+    fb_model_config    below;
+    fb_model_config    above;
     bit                reducer_mul;
     int                bad_unit;
     logic [15:0]       bad_cfg_addr;
@@ -728,7 +731,7 @@ package fb_model_pkg;
       foreach (wr[i]) wr[i] = '0;
       cluster = '0;
       bad_addr = 0;
-      ring_written = 0;
+      foreach (lane[l]) lane[l] = LANE_OFF;
       reducer_mul = 0;
       bad_unit = -1;
     endfunction
@@ -858,7 +861,8 @@ package fb_model_pkg;
           endcase
         end
       end else if (unit == 23) begin
-        ring_written = 1;
+        if (r >= RING_LANES) flag_bad(addr);
+        else lane[r] = fb_lane_mode_e'(data[1:0]);
       end else if (unit == 24) begin
         if (r != 0) flag_bad(addr);
         else begin
@@ -1000,6 +1004,11 @@ package fb_model_pkg;
           end
         end
       end
+      foreach (lane[l]) begin
+        if (lane[l] == LANE_INJECT && sel[DST_RING+l] == XBAR_NONE) begin
+          return flag(4, UNIT_RING, $sformatf("inject lane %0d unrouted", l));
+        end
+      end
       for (int u = 0; u < 15; u++) begin
         int ins[$];
         int outs[$];
@@ -1013,10 +1022,17 @@ package fb_model_pkg;
         end
       end
 
-      // 6: routes from or to the merge-accumulator or a ring lane, or from above 31
+      foreach (lane[l]) begin
+        bit used = 0;
+        foreach (sel[d]) if (sel[d] == SRC_RING + l) used = 1;
+        if (lane[l] == LANE_EJECT && !used) return flag(5, UNIT_RING, $sformatf("eject lane %0d unrouted", l));
+      end
+
+      // 6: routes from or to the merge-accumulator, or from above 31
       foreach (sel[d]) begin
         if (sel[d] == XBAR_NONE) continue;
-        if (sel[d] >= SRC_MERGE || (d >= DST_MERGE && d < DST_GATHER)) begin
+        if ((sel[d] >= SRC_MERGE && sel[d] < SRC_RING) || sel[d] >= XBAR_SRCS ||
+            (d >= DST_MERGE && d < DST_RING)) begin
           return flag(6, UNIT_XBAR, $sformatf("route %0d from %0d", d, sel[d]));
         end
       end
@@ -1042,7 +1058,6 @@ package fb_model_pkg;
 
       // 10: functions that have not landed
       if (merge.enable) return flag(10, UNIT_MERGE, "merge enabled");
-      if (ring_written) return flag(10, UNIT_RING, "ring stop written");
       foreach (scanner[u]) begin
         if (scanner[u].enable && scanner[u].mode == SCAN_GATHER) return flag(10, u, "gather scanner");
       end
@@ -1082,6 +1097,29 @@ package fb_model_pkg;
           if (rc.size < 8 && writer_cap(w, fb_array_e'(a)) * array_bytes(w, fb_array_e'(a)) > longint'(rc.size) * 32) begin
             return flag(12, UNIT_WRITER + w, $sformatf("writer %0d array %0d outgrows a region of %0d lines", w, a, rc.size));
           end
+        end
+      end
+
+      // 13: ring lanes that leave the run or whose ends disagree, and routes to or from idle lanes
+      foreach (lane[l]) begin
+        bit up = l < NUM_RING_LANES;
+        fb_model_config next = up ? above : below;
+        fb_model_config previous = up ? below : above;
+        bit sends = lane[l] inside {LANE_PASS, LANE_INJECT};
+        bit receives = lane[l] inside {LANE_PASS, LANE_EJECT};
+        bit used = 0;
+        foreach (sel[d]) if (sel[d] == SRC_RING + l) used = 1;
+        if (sends && (next == null || !(next.lane[l] inside {LANE_PASS, LANE_EJECT}))) begin
+          return flag(13, UNIT_RING, $sformatf("lane %0d sends to no receiver", l));
+        end
+        if (receives && (previous == null || !(previous.lane[l] inside {LANE_PASS, LANE_INJECT}))) begin
+          return flag(13, UNIT_RING, $sformatf("lane %0d receives from no sender", l));
+        end
+        if (sel[DST_RING+l] != XBAR_NONE && lane[l] != LANE_INJECT) begin
+          return flag(13, UNIT_RING, $sformatf("route to lane %0d, which does not inject", l));
+        end
+        if (used && lane[l] != LANE_EJECT) begin
+          return flag(13, UNIT_RING, $sformatf("route from lane %0d, which does not eject", l));
         end
       end
       return 0;
