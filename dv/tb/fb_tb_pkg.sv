@@ -27,6 +27,9 @@ package fb_tb_pkg;
   longint unsigned fork_wait_max;
   longint unsigned fork_wait_drained;
 
+  // tokens ejected from the ring, counted by the crossbar monitors
+  longint unsigned ring_tokens;
+
   typedef enum int {
     A_B_I_SEG, A_B_I_CRD, A_B_K_SEG, A_B_K_CRD, A_B_VAL,
     A_C_J_SEG, A_C_J_CRD, A_C_K_SEG, A_C_K_CRD, A_C_VAL,
@@ -385,6 +388,8 @@ package fb_tb_pkg;
     fb_status_e     exp_status = STATUS_OK;
     bit             exp_any_error;
     bit             check_outputs = 1;
+    bit             ring_detour;
+    bit             ring_break;
     fb_record       record;
     bit             done;
     longint unsigned submit_cycle;
@@ -491,6 +496,31 @@ package fb_tb_pkg;
 
       // sinks
       desc.add(0, UNIT_CLUSTER, 0, 32'h3);
+      if (ring_detour) add_ring_detour();
+    endfunction
+
+    // the value stream of writer 1 goes to logical cluster 1 on lane 0 and comes back on lane 4
+    function void add_ring_detour();
+      int src = (data.kernel == KERNEL_INNER) ? SRC_REDUCER + 0 : SRC_VALUE + 0;
+      desc.clusters = 2;
+      desc.add(0, UNIT_RING, 0, 32'(LANE_INJECT));
+      desc.add(0, UNIT_RING, 4, 32'(LANE_EJECT));
+      desc.add(0, UNIT_XBAR, DST_RING + 0, 32'(src));
+      desc.add(0, UNIT_XBAR, DST_WRITER + 3, SRC_RING + 4);
+      desc.add(1, UNIT_RING, 0, 32'(LANE_EJECT));
+      desc.add(1, UNIT_RING, 4, 32'(LANE_INJECT));
+      desc.add(1, UNIT_XBAR, DST_RING + 4, SRC_RING + 0);
+      if (ring_break) desc.add(1, UNIT_RING, 0, 32'(LANE_OFF));
+    endfunction
+
+    // the ring carries a stream unchanged, so the model runs the detoured stream's two ends joined
+    function bit ring_entry(int i);
+      int unit = int'(desc.addr[i][15:10]);
+      int r = int'(desc.addr[i][9:0]);
+      if (!ring_detour) return 0;
+      if (unit == UNIT_RING) return 1;
+      return unit == UNIT_XBAR && ((r >= DST_RING && r < DST_RING + RING_LANES) ||
+                                   (desc.data[i] >= SRC_RING && desc.data[i] < XBAR_SRCS));
     endfunction
 
     // inner-product SpMSpM, one cluster
@@ -619,8 +649,11 @@ package fb_tb_pkg;
     function void predict(fb_sparse_mem mem);
       int unit;
       string why;
+      fb_model_config logical[$];
       model_cfg = new();
-      foreach (desc.addr[i]) if (desc.lc[i] == 0) model_cfg.write(desc.addr[i], desc.data[i]);
+      foreach (desc.addr[i]) begin
+        if (desc.lc[i] == 0 && !ring_entry(i)) model_cfg.write(desc.addr[i], desc.data[i]);
+      end
       foreach (desc.lc[i]) begin
         if (desc.lc[i] >= desc.clusters) begin
           exp_status = STATUS_DESCRIPTOR;
@@ -635,10 +668,20 @@ package fb_tb_pkg;
         check_outputs = 0;
         return;
       end
-      if (model_cfg.check(unit, why)) begin
-        exp_status = STATUS_DESCRIPTOR;
-        check_outputs = 0;
-        return;
+
+      // every logical cluster, with its neighbours in the run
+      for (int c = 0; c < desc.clusters; c++) logical.push_back(new());
+      foreach (desc.addr[i]) logical[desc.lc[i]].write(desc.addr[i], desc.data[i]);
+      foreach (logical[c]) begin
+        logical[c].below = (c > 0) ? logical[c-1] : null;
+        logical[c].above = (c + 1 < desc.clusters) ? logical[c+1] : null;
+      end
+      foreach (logical[c]) begin
+        if (logical[c].check(unit, why)) begin
+          exp_status = STATUS_DESCRIPTOR;
+          check_outputs = 0;
+          return;
+        end
       end
       model = new();
       model.cfg = model_cfg;

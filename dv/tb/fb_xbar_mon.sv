@@ -146,6 +146,15 @@ module fb_xbar_mon
     end
   end
 
+  // tokens that left the ring at this cluster
+  always @(posedge clk_i) begin
+    if (rst_ni && !flush_i) begin
+      for (int l = 0; l < RING_LANES; l++) begin
+        if (src_valid_i[SRC_RING+l] && src_ready_o[SRC_RING+l]) fb_tb_pkg::ring_tokens++;
+      end
+    end
+  end
+
   `FB_ASSERT(xbar_no_token_lost_or_duplicated, !lost_or_extra)
 
 endmodule

@@ -531,6 +531,46 @@ module tb_top;
              j.record.err_unit, j.record.err_info, j.model_cfg.code, unit, why);
   endfunction
 
+  // two-cluster jobs whose values cross the ring and come back, beside one-cluster jobs; the
+  // urgent class owns clusters 2 and 3, so its two-cluster jobs run beside the normal ones
+  task automatic test_ring();
+    int max_busy = 0;
+    drv.wr(REG_URGENT_CLUSTERS, 32'hC);
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_job j = new_job($sformatf("ring%0d", i), i, case_job(i));
+      j.ring_detour = (i % 2 == 0) && j.data.kernel == KERNEL_INNER;
+      if (i % 4 == 0) j.cls = CLASS_URGENT;
+      j.build();
+      submit(j);
+    end
+    for (int k = 0; k < 200 && pending.size() > 0; k++) begin
+      int busy = 0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        logic [31:0] v;
+        drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
+        busy += v[0];
+      end
+      if (busy > max_busy) max_busy = busy;
+      wait_cycles(50);
+    end
+    collect();
+
+    // lane 0 leaves logical cluster 0 toward a stop that does not receive it
+    begin
+      fb_job j = new_job("ring_break", num_case_jobs(), case_job(0));
+      j.ring_detour = 1;
+      j.ring_break = 1;
+      j.build();
+      submit(j);
+      if (j.exp_status != STATUS_DESCRIPTOR) $error("the model accepts a broken lane");
+      collect();
+    end
+    $display("MEASURE ring_busy_clusters=%0d", max_busy);
+    $display("tb_top: ring: %0d tokens left the ring", fb_tb_pkg::ring_tokens);
+    if (max_busy < 3) $error("no two-cluster job ran beside another job (max busy clusters %0d)", max_busy);
+    if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
+  endtask
+
   task automatic test_desc_err();
     int slot = 0;
     string kinds[] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
@@ -907,6 +947,7 @@ module tb_top;
       "region_edge": run_case(0, 1, 0);
       "shuffle": run_case(0, 0, 1);
       "multi": test_multi();
+      "ring": test_ring();
       "desc_err": test_desc_err();
       "axi_err": test_axi_err();
       "reset": test_reset();
