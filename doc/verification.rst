@@ -111,7 +111,18 @@ Corner cases
      - Intersect unit test. Top-level ``ew_add``
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
-     - Top-level ``fork_stall``. Crossbar unit test
+     - Top-level ``fork_stall``. Crossbar unit test. Ring unit test (an
+       eject stalled for 5,000 cycles while the other lanes stream)
+   * - A two-cluster job whose stream crosses the ring, beside a job on
+       another cluster
+     - Top-level ``ring``
+   * - A flush of one job's stops and links while another job's lanes
+       carry tokens
+     - Ring unit test
+   * - Ring checks: a lane leaving the run, a route to an idle lane, an
+       unrouted eject, a lane register past the last lane
+     - Cluster unit test, for a cluster without neighbours in its run.
+       Top-level ``ring`` for a lane whose next stop does not receive it
    * - Coordinate 0xFFFFFFFF
      - Top-level ``max_coord``. Scanner and intersect unit tests
    * - Fibers that end at a region's edge
@@ -258,7 +269,9 @@ Line and branch coverage must reach 90 % of the RTL, with a reason for each
 exclusion, and the cover points above must be hit. Formal proofs at small
 sizes cover ordering and progress where simulation is weakest: the crossbar's
 fork (each branch gets each token once), the tile arbiter's bounded wait, the
-FIFOs, and exclusive ownership of clusters by jobs. Each property is also a
+FIFOs, one ring hop (order and value kept, nothing invented, a held token
+offered within two cycles, in the PASS and EJECT modes of the receiving
+stop), and exclusive ownership of clusters by jobs. Each property is also a
 concurrent assertion run in simulation, and a bounded proof states its depth.
 Thirty one-line RTL mutants, drawn once across the units, are each run against
 the test named for them in the mutant table.

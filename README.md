@@ -23,8 +23,10 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
    |  4 scanners, 2 writers, 2 intersect/union, 2 repeaters, 1 dropper,             |<--+
    |  2 value units, 2 reducers, merge-accumulator (not built yet)                  |
    |  36-bit crossbar, 32 sources x 40 destinations, one registered hop             |
-   |  shadow and active configuration                                               |
-   +--------------------------------------------------------------------------------+
+   |  ring stop, 4 lanes each way; shadow and active configuration                  |
+   +-------+--------------------------------------------------------------+---------+
+           |  ring 0-1-2-3-0, two-stage links, three cycles a hop         |
+           +--------------------------------------------------------------+
 ```
 
 ## Features
@@ -42,6 +44,9 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
   priority, whole-burst write staging and job-tagged discard at every job end.
 - Command processor with an AXI4-Lite register file, submission rings for both classes, a
   completion ring, interrupt, descriptor checks and cluster allocation.
+- A bidirectional ring of four lanes each way between the clusters, one token a cycle per lane
+  and three cycles a hop, with jobs over a run of up to four clusters that load, start and flush
+  together and may use only the lanes inside their run.
 
 The specification is in `doc/`: *Finback-SpTA interface* (ports, registers, memory formats,
 configuration map), *Finback-SpTA architecture* (units, stream semantics, kernel mappings, deadlock
@@ -70,7 +75,8 @@ run) unless another target is named.
 |---|---|---|---|
 | cycles per intra-cluster hop | exactly 1 | 1 | `make test`, crossbar unit test |
 | crossbar tokens per cycle through a fork | 1 | 1.000 | `make test`, crossbar unit test |
-| cycles per ring hop | exactly 3 | not measured (ring not built) | |
+| cycles per ring hop, over one, two and three hops | exactly 3 | 3.000, 3.000, 3.000 | `make test`, ring unit test |
+| ring tokens per cycle per lane, every lane streaming | 1 | 1.000 | `make test`, ring unit test |
 | intersect emit latency after the deciding token | at most 3 | 2 | `make test`, intersect unit test |
 | intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
@@ -86,22 +92,23 @@ run) unless another target is named.
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
 `dv/tests/tests.txt` in the simulator, two of them also from a random two-state start. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
-skewed rows), element-wise add and multiply, and the corner and error cases of the test plan from
-memory to memory, and compare every output bit for bit with the reference model and with SciPy
+skewed rows), element-wise add and multiply, two-cluster jobs whose value stream crosses the
+ring and comes back beside jobs of the other class, and the corner and error cases of the test
+plan from memory to memory, and compare every output bit for bit with the reference model and with SciPy
 within (n-1)·2^-24·Σ|a_k·b_k|. `make mutants` applies the thirty planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
 combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
-round-robin arbiter and the crossbar fork with SymbiYosys (full proofs, listed in `formal/`).
+round-robin arbiter, the crossbar fork and one ring hop with SymbiYosys (full proofs, listed in
+`formal/`).
 
 ## Known issues
 
 Features not built yet:
 
-- The merge-accumulator, so row-wise SpMSpM and the dense accumulation of SpMM do not run. Its
-  crossbar ports and tile client exist and a descriptor that enables it is rejected.
-- The ring stop and the links between clusters, so fused 3-D MTTKRP does not run and the ring hop
-  (target three cycles) is not measured. A descriptor that writes the ring is rejected.
+- The merge-accumulator, so row-wise SpMSpM, the dense accumulation of SpMM and fused 3-D MTTKRP
+  (which also needs the ring, now built) do not run. Its crossbar ports and tile client exist and
+  a descriptor that enables it is rejected.
 - Gather streams and the scanner's gathered-rows mode, so SpMM and SDDMM with dense operands in
   memory do not run. A descriptor that enables any gather function is rejected.
 - The later formats and functions of the requirements: a bitvector level format, multi-element
@@ -110,6 +117,14 @@ Features not built yet:
 
 Open items:
 
+- The ring is not part of the `make synth` result above, which predates it. Its stops and links
+  add about 1,700 flops a cluster (24 two-entry stages of 35-bit tokens). Their timing has not
+  been checked by synthesis.
+- A ring lane carries one stream for the whole job, so a job can send at most four streams each
+  way across one link. No mapping of the specification needs more.
+- The ring checks compare the shadow copies of neighbouring clusters and are reported two cycles
+  after a write, one cycle later than the other configuration checks. The front end waits long
+  enough for both.
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
   estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
   multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
