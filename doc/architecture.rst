@@ -895,35 +895,83 @@ Watchdog limit
 WDOG_LIMIT must exceed the longest interval in which a running job can
 legally move no token and no AXI beat. While a fork branch stalls, even for
 thousands of cycles, the other branch drains and moves tokens, so the
-counter restarts. What remains is a job that waits only on memory. Its next
-beat arrives within the memory's read or write latency (at most 400 cycles
-in the testbench), plus the wait for a tag (a tag frees at least every 32
-cycles once responses flow, because a burst drains into its tile at a
-quarter of a beat a cycle), plus the time that 512 beats of other streams
-take to leave the reorder buffer at one beat a cycle. That is below 1,400
-cycles, plus any time the memory holds a ready or a response back. The reset
-value of WDOG_LIMIT leaves a margin of about 700 over this bound. A finished
-job waiting for a pending-completion entry is not counted, because its
-watchdog stops once its sinks and writes are done.
+counter restarts. What remains is a job that waits only on memory. The worst
+case is a normal job under sustained urgent load, and its bound is built from
+the terms below. They assume at most 400 cycles of read latency, as in the
+testbench, and leave out any time in which the memory holds ``ARREADY`` low
+or a response back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 40 18
+
+   * - State of the job
+     - Next event that restarts its counter
+     - Cycles
+   * - A read burst of the job in flight
+     - Its next R beat
+     - 400
+   * - Beats of the job in the reorder buffer
+     - One is written to its tile, and a reader moves tokens
+     - 1,060
+   * - No read of the job in flight or buffered
+     - Its next address on AR
+     - 94,300
+
+A beat in the reorder buffer waits at most 36 cycles for room in its fill
+queue, because a tile takes a fill word at least every nine cycles. After
+that it waits at most for one beat of each of the other 63 data streams, and
+each normal beat leaves within 16 cycles of being chosen, because the normal
+class gets at least one delivery in 16 (see `Tag classes`_). This gives
+36 + 64 x 16 = 1,060 cycles.
+
+A stream without a tag waits for a grant. Ahead of it are at most 56 grants
+to the urgent class beyond those that only replace urgent tags (the urgent
+class then holds its cap), 17 normal descriptor bursts (the front end's
+credit of 128 beats), and one grant to each of the other 63 normal streams
+(round robin), so the stream is granted by the 137th normal tag to free. A
+normal tag frees within 688 cycles of the previous one: 400 cycles for its
+data, then eight beats at one per 36 cycles into its tile. This gives
+137 x 688 = 94,256 cycles, rounded up to 94,300 in the table.
+
+The longest legal stall is therefore below 100,000 cycles, and the reset
+value of WDOG_LIMIT (1,000,000) is ten times that. The bound is loose,
+because it lets every term take its worst value at once. A finished job
+waiting for a pending-completion entry is not counted, because its watchdog
+stops once its sinks and writes are done.
 
 Command processor
 =================
 
-Each class has its own front end, which reads ring entries and descriptors,
+Each class has its own front end, made of an entry fetcher and a loader.
+The fetcher reads ring entries as soon as TAIL moves past them, without
+waiting for the loader or for a job number, and holds up to four entries
+read and not yet taken by the loader. The loader takes these entries in ring
+order, one job at a time. It takes a job number, reads the descriptor,
 checks the header, allocates clusters, loads the shadow configuration one
-entry a cycle and starts the job. Entries are read from the descriptor in
-bursts into a small buffer, so loading runs at one write a cycle once the
-first beat has arrived. A job controller tracks up to one running and one
-loaded job per cluster, starts a loaded job in the cycle after its clusters
-are idle, and ends one job a cycle. The watchdogs run per running job. A
-completion engine takes ended jobs from the two pending buffers, urgent
-first, and writes summaries and records.
+entry a cycle and hands the job to the job controller. Descriptor entries
+are read in bursts of up to eight beats into a buffer of 128 beats, so
+loading runs at one write a cycle once the first beat has arrived, at up to
+400 cycles of read latency.
+
+Ring-entry reads and descriptor reads of a class share one command read
+queue of the DMA, whose beats return in request order. The front end keeps
+the kind and length of each accepted request in a queue of 24 entries, four
+ring-entry reads and 17 descriptor bursts at most, and routes each beat to
+the fetcher or the loader by it. A ring-entry read goes ahead of a
+descriptor burst waiting in the same cycle.
+
+A job controller tracks up to one running and one loaded job per cluster,
+starts a loaded job in the cycle after its clusters are idle, and ends one
+job a cycle. The watchdogs run per running job. A completion engine takes
+ended jobs from the two pending buffers, urgent first, and writes summaries
+and records.
 
 Urgent doorbell to first read
 -----------------------------
 
 The budget below is the path from the write data handshake of UQ_TAIL to
-``ARVALID`` of the urgent ring-entry read, with the urgent front end idle.
+``ARVALID`` of the urgent ring-entry read.
 
 .. list-table::
    :header-rows: 1
@@ -936,30 +984,37 @@ The budget below is the path from the write data handshake of UQ_TAIL to
      - UQ_TAIL changes at the edge that completes the register write
      - 1
    * - 2
-     - The idle front end sees HEAD differ from TAIL and presents the entry
-       read, which the DMA's urgent command queue takes
-     - 0
+     - The fetcher sees its read index differ from TAIL, has room, and
+       registers the entry read
+     - 1
    * - 3
-     - A tag is taken from the urgent pool and the burst is registered
+     - The DMA's urgent command queue takes the read
      - 1
    * - 4
-     - AR arbitration (urgent command reads first) and AR output register
+     - A tag is taken and the burst is registered on AR (urgent command
+       reads first)
      - 1
    * - 5
      - A normal address already presented waits for ``ARREADY``
      - memory
    * -
      - Total without step 5
-     - 3
+     - 4
 
-Two rules keep the path free of other traffic. One of the eight urgent tags
-is kept for urgent command reads, so step 3 always finds a tag even when the
-urgent job ahead holds every other urgent tag for its fills. Urgent command
-reads go ahead of urgent data reads at step 4, so fills queued for the
-running urgent job do not delay the entry read. Without these, a second
-urgent doorbell arriving while the first urgent job's fills hold all eight
-tags under 400 cycles of memory latency would wait about 300 cycles. The
+Three rules keep the path free of other traffic. The fetcher does not wait
+for the loader, so a doorbell that arrives while an earlier urgent job is
+loading or waiting for clusters is read at once. One tag is kept for urgent
+ring-entry reads, so step 4 finds a tag even when every other tag is held
+(see `Tag classes`_). Urgent command reads go ahead of all other reads at
+step 4, and ring-entry reads go ahead of descriptor bursts at step 2. The
 normal class can add only step 5, since an AXI address cannot be withdrawn.
+
+The path holds while the fetcher has room, that is while fewer than four
+urgent entries are read and not yet taken by the loader, and while the kept
+tag is free. The kept tag is busy only while an earlier urgent ring-entry
+read is in flight and the other 63 tags, or the urgent class's cap of 56,
+are all taken. A further entry read then waits for a freed tag, which it
+takes ahead of every other request.
 
 Fiber DMA
 =========
@@ -971,10 +1026,11 @@ freed when the last beat of the burst has left the reorder buffer. The
 reorder buffer holds 64 x 8 beats of 256 bits (512 x 256 in one 1R1W RAM),
 so ``RREADY`` never falls and 512 beats cover 400 cycles of latency at one
 beat a cycle. Each stream keeps its tags in issue order and delivers beats
-in that order. One beat a cycle leaves the buffer, from an urgent stream
-first, otherwise round robin over streams whose destination has room, so one
-full fill queue blocks no other stream. Each tile has a fill queue that
-writes the four words of a beat through the tile arbiter, one word a cycle.
+in that order. One beat a cycle leaves the buffer, chosen as described under
+`Tag classes`_, and round robin over streams whose destination has room
+within a class, so one full fill queue blocks no other stream. Each tile has
+a fill queue that writes the four words of a beat through the tile arbiter,
+one word a cycle.
 
 Each tag, fill-queue entry and staged write burst carries the number of the
 job that issued it. At a job end, in the same cycle as the cluster flush,
@@ -991,6 +1047,45 @@ boundary, or ends short only at the end of an array, once the writer's count
 is final. The last beat of an array carries the strobes of the array's end,
 and its strobed-off bytes are driven as zero. The fill queue of a tile holds
 two beats.
+
+Tag classes
+-----------
+
+The 64 read tags form one pool, and which tag numbers serve which class is
+not fixed. A burst is granted only while a tag is free, its data stream
+holds fewer than 16 tags, and its kind of request is within its limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Request
+     - Granted while
+   * - Urgent ring-entry read
+     - The urgent class holds fewer than 56 tags
+   * - Urgent descriptor read or fill
+     - The urgent class holds fewer than 56 tags and its reads other than
+       ring entries fewer than 55, and after the grant one tag stays free
+       or held by an urgent ring-entry read
+   * - Normal command read or fill
+     - The normal class holds fewer than 56 tags, and after the grant one
+       tag stays free or held by an urgent ring-entry read
+
+Each class can therefore hold 56 tags, eight always stay for the other
+class, and one tag is kept for urgent ring-entry reads. When both classes
+have a request in the same cycle, the urgent one is granted, in the order
+urgent command read, urgent fill, normal command read, normal fill. So each
+freed tag goes to the urgent class first, and an urgent job takes freed
+tags until it holds what its streams can use or reaches its cap. An urgent
+job keeps up to 55 bursts in flight, enough for one beat a cycle at 400
+cycles of latency, and its descriptor loads at one write a cycle.
+
+A beat leaves the reorder buffer from an urgent stream first. The exception
+is a run of 15 urgent beats that left while a normal beat was ready to go:
+then the next beat is a normal one. Without it, an urgent class holding 55
+tags can take the whole read bandwidth for as long as its jobs last, and no
+normal tag frees. The share costs an urgent job at most one beat in 16, and
+only while it takes more than 15/16 of a beat a cycle.
 
 Bandwidth condition
 -------------------

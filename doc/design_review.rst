@@ -6,7 +6,8 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Each fault below was
 shown with a failing case and fixed in the architecture before the RTL was
-written. A second review of the updated plan found the cases R2-1 to R2-5.
+written. A second review of the updated plan found the cases R2-1 to R2-5,
+and a review of the changes to class isolation found R3-1 to R3-6.
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -164,6 +165,57 @@ in the README, and a test that fails there is listed among the known issues.
        model (gradual underflow, round to nearest even), with the extra
        shifts inside the two-stage timing budget.
      - FP32 unit test
+   * - R3-1
+     - An urgent job alone holds at most eight tags, so at 400 cycles of
+       latency it reads 0.16 beats a cycle, a sixth of a normal job's rate.
+     - high
+     - Each class is capped at 56 tags, and each freed tag goes to a waiting
+       urgent read first.
+     - DMA unit test, top-level ``isolation``
+   * - R3-2
+     - Urgent descriptor reads share the eight urgent tags with the running
+       urgent job's fills, so an urgent descriptor loads at 0.08 to 0.64
+       writes a cycle.
+     - medium
+     - Fixed by R3-1. Urgent command reads go ahead of urgent fills for
+       each freed tag.
+     - Command processor and DMA unit tests
+   * - R3-3
+     - An urgent doorbell that arrives while the urgent front end loads an
+       earlier job waits for that load, thousands of cycles for a long
+       descriptor.
+     - high
+     - An entry fetcher reads ring entries ahead of the loader, up to four,
+       and hands them over in ring order.
+     - Command processor unit test, top-level ``isolation``
+   * - R3-4
+     - With the kept tag shared by ring-entry and descriptor reads, a
+       descriptor burst that holds it under 400 cycles of latency, while
+       urgent fills hold the rest, delays the next entry read by a round
+       trip.
+     - high
+     - The kept tag serves urgent ring-entry reads only. Descriptor reads
+       share the urgent class's other 55 tags with fills and go ahead of
+       them.
+     - DMA unit test, top-level ``isolation``
+   * - R3-5
+     - An urgent class holding 55 tags can fill the whole read bandwidth,
+       and with urgent beats always first out of the reorder buffer no
+       normal tag frees while urgent jobs keep coming, so a normal job can
+       reach the watchdog limit.
+     - high
+     - After 15 urgent beats in a row with a normal beat ready, the next
+       beat out of the reorder buffer is normal. The normal wait is bounded
+       in the architecture's watchdog limit.
+     - DMA unit test, top-level ``isolation``
+   * - R3-6
+     - The outcome of an URGENT_CLUSTERS write is given for waiting jobs
+       only, not for running, loaded and not yet checked jobs of either
+       class, nor for a cluster that changes class under a running job.
+     - medium
+     - The outcome is specified for each, in the interface's table of
+       requests that meet.
+     - Top-level ``isolation``, command processor unit test
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -225,12 +225,14 @@ Reads
 -----
 
 ``ARID`` is the tag of the burst. The read engine owns 64 tags, so at most 64
-reads are in flight. Eight tags belong to the urgent class and 56 to the
-normal class, and one of the urgent tags is kept for urgent command reads
-(ring entries and descriptors). Which tag numbers serve which class is not
-fixed. A data stream holds at most 16 tags at a time. ``RREADY`` is high in
-every cycle after reset, because each tag has room reserved in the reorder
-buffer. Responses may arrive in any order across IDs.
+reads are in flight. Each class holds at most 56 tags, so eight always stay
+for the other class, and the urgent class's reads other than ring entries
+hold at most 55. One tag is kept for urgent ring-entry reads: no other read
+takes the last tag that is free or held by an urgent ring-entry read. Which
+tag numbers serve which class is not fixed. A data stream holds at most 16
+tags at a time. ``RREADY`` is high in every cycle after reset, because each
+tag has room reserved in the reorder buffer. Responses may arrive in any
+order across IDs.
 
 Writes
 ------
@@ -278,12 +280,13 @@ Priority
 --------
 
 When both classes have an address ready in the same cycle, the urgent one is
-issued, on AR and on AW alike. Within a class, command reads and writes (ring
-entries, descriptors, summaries and records) go ahead of data reads and
-writes, and data streams of one class share the channel round robin. An
-address already presented with ``AxVALID`` stays on the channel until
-``AxREADY``, as AXI requires, so an urgent address can wait behind one normal
-address.
+issued, on AR and on AW alike, so each freed read tag goes to a waiting
+urgent read first. Within a class, command reads and writes (ring entries,
+descriptors, summaries and records) go ahead of data reads and writes, a
+ring-entry read goes ahead of a descriptor read, and data streams of one
+class share the channel round robin. An address already presented with
+``AxVALID`` stays on the channel until ``AxREADY``, as AXI requires, so an
+urgent address can wait behind one normal address.
 
 Registers
 =========
@@ -829,8 +832,10 @@ A job passes through the stages below. Each class has its own front end
 load jobs independently. Within a class, jobs are read, loaded and started in
 ring order.
 
-#. **Entry read.** The front end reads the entry at HEAD as a one-beat
-   command read of its class and advances HEAD.
+#. **Entry read.** The front end reads each entry from HEAD up to TAIL as a
+   one-beat command read of its class, up to four entries ahead of the
+   load, and advances HEAD as each entry arrives. Reading does not wait
+   for the job ahead to load.
 #. **Descriptor read.** The header is read, then the entries in bursts. The
    header checks are made as soon as the header arrives, and a failed one
    rejects the job with STATUS_DESCRIPTOR at once.
@@ -872,12 +877,16 @@ for one. HEAD advances past an entry whose read failed, so the ring goes on.
 Urgent latency
 --------------
 
-When the urgent front end is idle and the urgent ring empty, the read of the
-ring entry named by an urgent doorbell is presented on AR at most 10 cycles
-after the doorbell's write data handshake, plus the cycles in which one
-normal read address that was already presented waits for ``ARREADY``. This
-holds whatever the normal class is doing. The stages are listed in
-*Finback-SpTA architecture*.
+The read of the ring entry named by an urgent doorbell is presented on AR at
+most 10 cycles after the doorbell's write data handshake, plus the cycles in
+which one normal read address that was already presented waits for
+``ARREADY``, whatever the normal class is doing. This holds while fewer
+than four urgent entries are read and not yet taken for loading, and while
+no earlier urgent ring-entry read holds the kept tag with all other tags
+that it may take in use. It therefore holds while an earlier urgent job
+loads, waits for clusters or runs with its fills holding every tag they may
+take. A doorbell that moves TAIL by several entries gets this bound for the
+first of them. The stages are listed in *Finback-SpTA architecture*.
 
 Checks
 ------
@@ -895,7 +904,8 @@ A descriptor is rejected with STATUS_DESCRIPTOR when any of these holds:
   checks`_)
 
 A job waiting at allocation is checked again against its class's longest run
-whenever URGENT_CLUSTERS is written, and rejected if it no longer fits.
+whenever URGENT_CLUSTERS is written, and rejected if it no longer fits. The
+outcome of the write for every other job is given in `Where requests meet`_.
 
 Watchdog
 --------
@@ -1382,9 +1392,18 @@ Where requests meet
      - The record write may start from the cycle after the write
    * - Write to a ring's BASE_LO, BASE_HI or SIZE while CONTROL.enable is set
      - Ignored (OKAY response)
-   * - URGENT_CLUSTERS written while jobs run
-     - Takes effect for later allocations. Running and loaded jobs keep
-       their clusters, and a job waiting at allocation is checked again
+   * - URGENT_CLUSTERS written while jobs of both classes run and wait
+     - Takes effect from the next cycle for allocation and for the header
+       check. Running and loaded jobs keep their clusters and their class,
+       also for their DMA traffic, and run to their end. A job waiting at
+       allocation is rejected with STATUS_DESCRIPTOR if its cluster count is
+       above its class's new longest run, and otherwise allocated from the
+       clusters its class now owns. A job whose header has not arrived, and
+       ring entries read ahead, are checked against the value at their
+       header check. A cluster that changed class takes a job of its new
+       class into its shadow configuration once the shadow is free, and that
+       job starts when the job running there ends. Records are published as
+       for any other job
    * - Job end (flush) and the start of a loaded job on the same cluster
      - The flush comes first. The loaded job starts in the next cycle at the
        earliest, and none of the ended job's reads reaches its regions
@@ -1396,9 +1415,14 @@ Where requests meet
      - Urgent first
    * - Urgent command read and urgent data read
      - Command read first
+   * - Ring-entry read and descriptor read of one class
+     - Ring-entry read first
+   * - A freed read tag, urgent and normal reads waiting
+     - Urgent read first
    * - Reorder-buffer drain, several streams with a beat ready
      - Urgent streams first, then round robin over streams whose tile has
-       room for the beat
+       room for the beat. After 15 urgent beats in a row that left while a
+       normal beat was ready, one normal beat goes first
    * - Two clients request one tile in the same cycle
      - One access a cycle, round robin. A client that stays eligible is
        granted within eight cycles

@@ -127,6 +127,17 @@ Corner cases
    * - Urgent doorbell while urgent fills hold every other urgent tag and
        normal jobs saturate the DMA (R2-3)
      - Top-level ``urgent``. DMA unit test
+   * - Urgent jobs against normal jobs holding all 56 normal tags, at 100
+       to 400 cycles of latency with backpressure: a single doorbell,
+       back-to-back doorbells, a doorbell while the previous urgent
+       descriptor loads, and one while urgent fills hold all 55 tags they
+       may take (R3-1 to R3-5)
+     - Top-level ``isolation``. DMA unit test (tag caps, kept tag, urgent
+       first on each freed tag, normal share of the reorder buffer).
+       Command processor unit test (second doorbell during a load)
+   * - URGENT_CLUSTERS written while jobs of both classes run and wait
+       (R3-6)
+     - Top-level ``isolation``. Command processor unit test
    * - A finished job held by a full completion ring (R2-4)
      - Top-level ``cq_full``. Command processor unit test
    * - Subnormal products and sums (R2-5)
@@ -220,10 +231,24 @@ Measured targets
        valid, outputs ready and no token consumed, which must be zero
    * - Urgent first read
      - 40 cycles
-     - Top-level ``urgent`` (``urgent_doorbell_to_ar``) and DMA unit test:
-       from the UQ_TAIL write handshake to ``ARVALID`` with ``ARQOS`` = 1,
-       while normal jobs keep the read engine full and an urgent job's
-       fills hold the other urgent tags
+     - Top-level ``urgent`` (``urgent_doorbell_to_ar``) and ``isolation``
+       (``isolation_doorbell_to_ar_max``, the worst over every urgent
+       doorbell of the test): from the UQ_TAIL write handshake to the entry
+       read's ``ARVALID``, while normal jobs hold all 56 normal tags. DMA
+       unit test (``urgent_cmd_ar_cycles``) with every other tag held
+   * - Urgent descriptor load
+     - 1 write a cycle
+     - Command processor unit test (``urgent_desc_load_writes_per_cycle``)
+       at 400 cycles of latency. DMA unit test
+       (``urgent_cmd_writes_per_cycle``): descriptor bursts at 400 cycles of
+       latency while normal fills hold their 56 tags, counted as four
+       entries a beat
+   * - Urgent read rate
+     - none
+     - Top-level ``isolation`` (``isolation_urgent_beats_per_cycle_alone``,
+       ``isolation_urgent_beats_per_cycle_loaded``): fill beats of one
+       urgent job per cycle of its run, alone and beside normal jobs that
+       hold all 56 normal tags
    * - Scanner rate
      - 0.9 coordinates a cycle
      - Scanner unit test (``scanner_rate_a``, ``scanner_rate_b``): fibers of
