@@ -5,13 +5,15 @@ package fb_dma_pkg;
 
   // read tags and streams
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
-  localparam int unsigned NORMAL_TAGS = NUM_TAGS - URGENT_TAGS;
   localparam int unsigned TAG_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam int unsigned DATA_STREAMS = NUM_CLUSTERS * RD_STREAMS;
   localparam int unsigned CMD_STREAM = DATA_STREAMS;
   localparam int unsigned NUM_STREAMS = DATA_STREAMS + 2;
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
   localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_TAG_CAP + 1);
+  // urgent beats that may leave the reorder buffer in a row past a waiting normal beat
+  localparam int unsigned URGENT_RUN_MAX = 15;
+  localparam int unsigned URGENT_RUN_W = $clog2(URGENT_RUN_MAX + 1);
 
   // beats and addresses
   localparam int unsigned BEAT_OFFSET_W = $clog2(BEAT_BYTES);
@@ -59,6 +61,7 @@ package fb_dma_pkg;
     logic [TAG_W-1:0]       tag;
     logic [STREAM_W-1:0]    stream;
     logic                   command;
+    logic                   entry;
     logic [DEST_W-1:0]      dest;
     logic [REGION_W-1:0]    region;
     logic [JOB_W-1:0]       job;
@@ -74,6 +77,7 @@ package fb_dma_pkg;
     logic [DEST_W-1:0]       dest;
     logic [REGION_W-1:0]     region;
     logic [JOB_W-1:0]        job;
+    logic                    entry;
     logic                    last;
     logic                    err;
   } fb_dma_deliver_t;
@@ -84,6 +88,7 @@ package fb_dma_pkg;
     logic [DEST_W-1:0]   dest;
     logic [REGION_W-1:0] region;
     logic [JOB_W-1:0]    job;
+    logic                entry;
     logic                last;
     logic                err;
   } fb_dma_beat_t;
@@ -103,6 +108,7 @@ package fb_dma_pkg;
   typedef struct packed {
     logic      valid;
     fb_class_e cls;
+    logic      entry;
   } fb_dma_free_t;
 
   // a write burst taken from a write stream into staging

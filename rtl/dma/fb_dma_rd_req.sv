@@ -35,10 +35,11 @@ module fb_dma_rd_req
 );
 
   localparam logic [STREAM_COUNT_W-1:0] STREAM_CAP = STREAM_COUNT_W'(STREAM_TAG_CAP);
-  localparam logic [TAG_COUNT_W-1:0] NORMAL_CAP = TAG_COUNT_W'(NORMAL_TAGS);
-  localparam logic [TAG_COUNT_W-1:0] URGENT_CAP = TAG_COUNT_W'(URGENT_TAGS);
-  // the last urgent tag is held back for ring-entry and descriptor reads
-  localparam logic [TAG_COUNT_W-1:0] URGENT_FILL_CAP = TAG_COUNT_W'(URGENT_TAGS - 1);
+  localparam logic [TAG_COUNT_W-1:0] CLASS_CAP = TAG_COUNT_W'(CLASS_TAG_CAP);
+  localparam logic [TAG_COUNT_W-1:0] ALL_TAGS = TAG_COUNT_W'(NUM_TAGS);
+  // one tag is kept for urgent ring-entry reads, so every other read leaves one behind
+  localparam logic [TAG_COUNT_W-1:0] OTHER_CAP = TAG_COUNT_W'(CLASS_TAG_CAP - 1);
+  localparam logic [TAG_COUNT_W-1:0] SHARED_CAP = TAG_COUNT_W'(NUM_TAGS - 1);
 
   function automatic logic [BURST_W-1:0] burst_beats(logic [BEAT_INDEX_W-1:0] offset,
                                                      logic [READ_BEATS_W-1:0] left);
@@ -74,6 +75,12 @@ module fb_dma_rd_req
   logic [1:0][BEAT_ADDR_W-1:0] cmd_addr_d;
   logic [1:0][7:0] cmd_left_q;
   logic [1:0][7:0] cmd_left_d;
+  // ring-entry reads wait in a slot of their own, so a descriptor burst waiting for a tag
+  // never holds them up
+  logic [1:0] entry_valid_q;
+  logic [1:0] entry_valid_d;
+  logic [1:0][BEAT_ADDR_W-1:0] entry_addr_q;
+  logic [1:0][BEAT_ADDR_W-1:0] entry_addr_d;
 
   // tags held per stream and per class
   logic [NUM_STREAMS-1:0][STREAM_COUNT_W-1:0] count_q;
@@ -82,6 +89,14 @@ module fb_dma_rd_req
   logic [TAG_COUNT_W-1:0] normal_used_d;
   logic [TAG_COUNT_W-1:0] urgent_used_q;
   logic [TAG_COUNT_W-1:0] urgent_used_d;
+  // urgent reads other than ring entries
+  logic [TAG_COUNT_W-1:0] urgent_other_q;
+  logic [TAG_COUNT_W-1:0] urgent_other_d;
+  // every tag not held by an urgent ring-entry read
+  logic [TAG_COUNT_W-1:0] shared_used_q;
+  logic [TAG_COUNT_W-1:0] shared_used_d;
+  logic [TAG_COUNT_W-1:0] total_used_q;
+  logic [TAG_COUNT_W-1:0] total_used_d;
 
   // address register
   logic ar_valid_q;
@@ -99,9 +114,13 @@ module fb_dma_rd_req
   logic [JOB_W-1:0] ar_job_q;
   logic [JOB_W-1:0] ar_job_d;
 
+  logic tag_free;
   logic normal_ok;
-  logic urgent_fill_ok;
-  logic urgent_cmd_ok;
+  logic urgent_other_ok;
+  logic urgent_entry_ok;
+  logic alloc_entry;
+  logic alloc_kept;
+  logic free_kept;
   logic [DATA_STREAMS-1:0] stream_urgent;
   logic [DATA_STREAMS-1:0][JOB_W-1:0] stream_job;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] stream_burst;
@@ -118,9 +137,12 @@ module fb_dma_rd_req
   logic arb_take;
   fb_class_e cmd_sel;
 
-  assign normal_ok = normal_used_q < NORMAL_CAP;
-  assign urgent_fill_ok = urgent_used_q < URGENT_FILL_CAP;
-  assign urgent_cmd_ok = urgent_used_q < URGENT_CAP;
+  // tag caps per class
+  assign tag_free = total_used_q != ALL_TAGS;
+  assign normal_ok = tag_free && (normal_used_q < CLASS_CAP) && (shared_used_q < SHARED_CAP);
+  assign urgent_other_ok = tag_free && (urgent_used_q < CLASS_CAP) &&
+      (urgent_other_q < OTHER_CAP) && (shared_used_q < SHARED_CAP);
+  assign urgent_entry_ok = tag_free && (urgent_used_q < CLASS_CAP);
 
   // requests
   always_comb begin
@@ -130,14 +152,16 @@ module fb_dma_rd_req
       stream_burst[s] = burst_beats(addr_q[s][BEAT_INDEX_W-1:0], left_q[s]);
       // a burst granted in the discard cycle is still issued, and the tag table marks it
       data_req[s] = active_q[s] && (left_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
-          (stream_urgent[s] ? urgent_fill_ok : normal_ok);
+          (stream_urgent[s] ? urgent_other_ok : normal_ok);
     end
     for (int c = 0; c < 2; c++) begin
       cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
     end
-    cmd_req[CLASS_NORMAL] = (cmd_left_q[CLASS_NORMAL] != '0) && normal_ok &&
-        (count_q[CMD_STREAM+CLASS_NORMAL] != STREAM_CAP);
-    cmd_req[CLASS_URGENT] = (cmd_left_q[CLASS_URGENT] != '0) && urgent_cmd_ok;
+    cmd_req[CLASS_NORMAL] = (entry_valid_q[CLASS_NORMAL] || (cmd_left_q[CLASS_NORMAL] != '0)) &&
+        normal_ok && (count_q[CMD_STREAM+CLASS_NORMAL] != STREAM_CAP);
+    // the urgent command stream has no stream cap, the front end bounds its reads
+    cmd_req[CLASS_URGENT] = entry_valid_q[CLASS_URGENT] ? urgent_entry_ok :
+        ((cmd_left_q[CLASS_URGENT] != '0) && urgent_other_ok);
   end
 
   assign any_urgent = |(data_req & stream_urgent);
@@ -160,6 +184,7 @@ module fb_dma_rd_req
   assign cmd_sel = cmd_req[CLASS_URGENT] ? CLASS_URGENT : CLASS_NORMAL;
   assign grant = take && (cmd_req[CLASS_URGENT] || cmd_req[CLASS_NORMAL] || any_data);
   assign arb_take = take && sel_fill;
+  assign alloc_entry = !sel_fill && entry_valid_q[cmd_sel];
 
   // granted burst
   always_comb begin
@@ -184,11 +209,18 @@ module fb_dma_rd_req
     end else begin
       alloc_o.stream = STREAM_W'(CMD_STREAM + cmd_sel);
       alloc_o.command = 1'b1;
+      alloc_o.entry = alloc_entry;
       alloc_o.dest = DEST_W'(CMD_DEST + cmd_sel);
       alloc_o.cls = cmd_sel;
-      alloc_o.beats = cmd_burst[cmd_sel];
-      alloc_o.last = 8'(cmd_burst[cmd_sel]) == cmd_left_q[cmd_sel];
-      alloc_o.addr = cmd_addr_q[cmd_sel];
+      if (alloc_entry) begin
+        alloc_o.beats = BURST_W'(1);
+        alloc_o.last  = 1'b1;
+        alloc_o.addr  = entry_addr_q[cmd_sel];
+      end else begin
+        alloc_o.beats = cmd_burst[cmd_sel];
+        alloc_o.last  = 8'(cmd_burst[cmd_sel]) == cmd_left_q[cmd_sel];
+        alloc_o.addr  = cmd_addr_q[cmd_sel];
+      end
     end
   end
 
@@ -200,6 +232,8 @@ module fb_dma_rd_req
     dst_d = dst_q;
     cmd_addr_d = cmd_addr_q;
     cmd_left_d = cmd_left_q;
+    entry_valid_d = entry_valid_q;
+    entry_addr_d = entry_addr_q;
     count_d = count_q;
     purge_o = '0;
 
@@ -212,12 +246,21 @@ module fb_dma_rd_req
     end
     for (int c = 0; c < 2; c++) begin
       if (grant && !sel_fill && (cmd_sel == fb_class_e'(c))) begin
-        cmd_addr_d[c] = cmd_addr_q[c] + BEAT_ADDR_W'(cmd_burst[c]);
-        cmd_left_d[c] = cmd_left_q[c] - 8'(cmd_burst[c]);
+        if (entry_valid_q[c]) begin
+          entry_valid_d[c] = 1'b0;
+        end else begin
+          cmd_addr_d[c] = cmd_addr_q[c] + BEAT_ADDR_W'(cmd_burst[c]);
+          cmd_left_d[c] = cmd_left_q[c] - 8'(cmd_burst[c]);
+        end
       end
       if (cmd_rd_req_i[c].valid && cmd_rd_ready_o[c]) begin
-        cmd_addr_d[c] = cmd_rd_req_i[c].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-        cmd_left_d[c] = cmd_rd_req_i[c].beats;
+        if (cmd_rd_req_i[c].entry) begin
+          entry_valid_d[c] = 1'b1;
+          entry_addr_d[c]  = cmd_rd_req_i[c].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+        end else begin
+          cmd_addr_d[c] = cmd_rd_req_i[c].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+          cmd_left_d[c] = cmd_rd_req_i[c].beats;
+        end
       end
     end
 
@@ -257,19 +300,41 @@ module fb_dma_rd_req
     end
   end
 
+  // urgent ring-entry reads are the ones that may use the kept tag
+  assign alloc_kept = alloc_o.entry && (alloc_o.cls == CLASS_URGENT);
+  assign free_kept  = free_i.entry && (free_i.cls == CLASS_URGENT);
+
+  // tags held per class
   always_comb begin
-    normal_used_d = normal_used_q;
-    urgent_used_d = urgent_used_q;
+    normal_used_d  = normal_used_q;
+    urgent_used_d  = urgent_used_q;
+    urgent_other_d = urgent_other_q;
+    shared_used_d  = shared_used_q;
+    total_used_d   = total_used_q;
     if (grant) begin
+      total_used_d = total_used_d + 1'b1;
+      if (!alloc_kept) begin
+        shared_used_d = shared_used_d + 1'b1;
+      end
       if (alloc_o.cls == CLASS_URGENT) begin
         urgent_used_d = urgent_used_d + 1'b1;
+        if (!alloc_kept) begin
+          urgent_other_d = urgent_other_d + 1'b1;
+        end
       end else begin
         normal_used_d = normal_used_d + 1'b1;
       end
     end
     if (free_i.valid) begin
+      total_used_d = total_used_d - 1'b1;
+      if (!free_kept) begin
+        shared_used_d = shared_used_d - 1'b1;
+      end
       if (free_i.cls == CLASS_URGENT) begin
         urgent_used_d = urgent_used_d - 1'b1;
+        if (!free_kept) begin
+          urgent_other_d = urgent_other_d - 1'b1;
+        end
       end else begin
         normal_used_d = normal_used_d - 1'b1;
       end
@@ -306,9 +371,14 @@ module fb_dma_rd_req
       dst_q <= '0;
       cmd_addr_q <= '0;
       cmd_left_q <= '0;
+      entry_valid_q <= '0;
+      entry_addr_q <= '0;
       count_q <= '0;
       normal_used_q <= '0;
       urgent_used_q <= '0;
+      urgent_other_q <= '0;
+      shared_used_q <= '0;
+      total_used_q <= '0;
       ar_valid_q <= 1'b0;
       ar_tag_q <= '0;
       ar_beat_q <= '0;
@@ -323,9 +393,14 @@ module fb_dma_rd_req
       dst_q <= dst_d;
       cmd_addr_q <= cmd_addr_d;
       cmd_left_q <= cmd_left_d;
+      entry_valid_q <= entry_valid_d;
+      entry_addr_q <= entry_addr_d;
       count_q <= count_d;
       normal_used_q <= normal_used_d;
       urgent_used_q <= urgent_used_d;
+      urgent_other_q <= urgent_other_d;
+      shared_used_q <= shared_used_d;
+      total_used_q <= total_used_d;
       ar_valid_q <= ar_valid_d;
       ar_tag_q <= ar_tag_d;
       ar_beat_q <= ar_beat_d;
@@ -338,7 +413,7 @@ module fb_dma_rd_req
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      cmd_rd_ready_o[c] = cmd_left_q[c] == '0;
+      cmd_rd_ready_o[c] = cmd_rd_req_i[c].entry ? !entry_valid_q[c] : (cmd_left_q[c] == '0);
     end
   end
 
@@ -352,22 +427,36 @@ module fb_dma_rd_req
   assign ar_job_o = ar_job_q;
 
   `FB_ASSERT(tag_available, grant |-> free_found_i)
-  `FB_ASSERT(normal_cap, normal_used_q <= NORMAL_CAP)
-  `FB_ASSERT(urgent_cap, urgent_used_q <= URGENT_CAP)
-  `FB_ASSERT(tags_add_up, (32'(normal_used_q) + 32'(urgent_used_q)) <= NUM_TAGS)
+  `FB_ASSERT(normal_cap, normal_used_q <= CLASS_CAP)
+  `FB_ASSERT(urgent_cap, urgent_used_q <= CLASS_CAP)
+  `FB_ASSERT(urgent_other_cap, urgent_other_q <= OTHER_CAP)
+  `FB_ASSERT(kept_tag, shared_used_q <= SHARED_CAP)
+  `FB_ASSERT(tags_add_up, (32'(normal_used_q) + 32'(urgent_used_q)) == 32'(total_used_q))
+  `FB_ASSERT(shared_adds_up, (32'(normal_used_q) + 32'(urgent_other_q)) == 32'(shared_used_q))
+  `FB_ASSERT(total_within_pool, total_used_q <= ALL_TAGS)
+  `FB_ASSERT(entry_is_command, alloc_o.valid && alloc_o.entry |-> alloc_o.command)
   `FB_ASSERT(
       free_counted,
       free_i.valid |-> ((free_i.cls == CLASS_URGENT) ? (urgent_used_q != '0) : (normal_used_q != '0)))
+  `FB_ASSERT(free_kept_counted, free_i.valid && free_kept |-> urgent_used_q != urgent_other_q)
   `FB_ASSERT(
       burst_in_block,
       ar_valid_o |-> ((32'(ar_beat_q[BEAT_INDEX_W-1:0]) + 32'(ar_beats_q)) <= BURST_BEATS) && (ar_beats_q != '0))
   `FB_ASSERT_STABLE(ar_stable, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o, ar_len_o, ar_qos_o})
   `FB_ASSERT(cmd_beats_nonzero, cmd_rd_req_i[0].valid |-> cmd_rd_req_i[0].beats != '0)
   `FB_ASSERT(cmd_urgent_beats_nonzero, cmd_rd_req_i[1].valid |-> cmd_rd_req_i[1].beats != '0)
+  `FB_ASSERT(entry_one_beat,
+             cmd_rd_req_i[0].valid && cmd_rd_req_i[0].entry |-> cmd_rd_req_i[0].beats == 8'd1)
+  `FB_ASSERT(urgent_entry_one_beat,
+             cmd_rd_req_i[1].valid && cmd_rd_req_i[1].entry |-> cmd_rd_req_i[1].beats == 8'd1)
 
 `ifdef FB_ASSERTIONS_ON
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
-    `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
+    if (s != CMD_STREAM + int'(CLASS_URGENT)) begin : gen_capped
+      `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
+    end else begin : gen_uncapped
+      `FB_ASSERT(stream_count_no_wrap, count_q[s] != '1)
+    end
     `FB_ASSERT(
         retire_counted,
         retire_valid_i && (retire_stream_i == STREAM_W'(s)) |-> (count_q[s] != '0) || purge_o[s])

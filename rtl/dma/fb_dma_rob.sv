@@ -175,6 +175,7 @@ module fb_dma_rob
         beat_q.dest <= deliver_i.dest;
         beat_q.region <= deliver_i.region;
         beat_q.job <= deliver_i.job;
+        beat_q.entry <= deliver_i.entry;
         beat_q.last <= deliver_i.last;
         beat_q.err <= deliver_i.err;
       end
@@ -243,9 +244,10 @@ module fb_dma_rob
       for (int c = 0; c < 2; c++) begin
         cmd_beat_q[c].valid <= beat_q.valid && (beat_q.dest == DEST_W'(CMD_DEST + c));
         if (beat_q.valid && (beat_q.dest == DEST_W'(CMD_DEST + c))) begin
-          cmd_beat_q[c].last <= beat_q.last;
-          cmd_beat_q[c].err  <= beat_q.err;
-          cmd_beat_q[c].data <= rob_rdata;
+          cmd_beat_q[c].entry <= beat_q.entry;
+          cmd_beat_q[c].last  <= beat_q.last;
+          cmd_beat_q[c].err   <= beat_q.err;
+          cmd_beat_q[c].data  <= rob_rdata;
         end
       end
     end

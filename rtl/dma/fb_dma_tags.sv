@@ -40,6 +40,8 @@ module fb_dma_tags
   logic [NUM_TAGS-1:0] busy_d;
   logic [NUM_TAGS-1:0] command_q;
   logic [NUM_TAGS-1:0] command_d;
+  logic [NUM_TAGS-1:0] entry_q;
+  logic [NUM_TAGS-1:0] entry_d;
   fb_class_e [NUM_TAGS-1:0] cls_q;
   fb_class_e [NUM_TAGS-1:0] cls_d;
   logic [NUM_TAGS-1:0][JOB_W-1:0] job_q;
@@ -101,6 +103,15 @@ module fb_dma_tags
   logic [TAG_W-1:0] append_tail;
   logic retire_tail;
 
+  // normal share of delivery
+  logic [NUM_TAGS-1:0] tag_urgent;
+  logic normal_waiting;
+  logic urgent_granted;
+  logic [URGENT_RUN_W-1:0] urgent_run_q;
+  logic [URGENT_RUN_W-1:0] urgent_run_d;
+  logic normal_turn_q;
+  logic normal_turn_d;
+
   // free tag for the next address
   fb_dma_first #(
       .WIDTH(NUM_TAGS),
@@ -138,6 +149,7 @@ module fb_dma_tags
 
   assign free_o.valid = free_found;
   assign free_o.cls   = cls_q[free_tag];
+  assign free_o.entry = entry_q[free_tag];
 
   // delivery requests: the head tag of each stream with a beat in the buffer
   always_comb begin
@@ -145,7 +157,27 @@ module fb_dma_tags
       req_o[t] = busy_q[t] && head_q[t] && !discard_q[t] && !done_q[t] &&
           (received_q[t] > delivered_q[t]) &&
           ((32'(dest_q[t]) < NUM_DESTS) && room_i[dest_q[t]]);
-      urgent_o[t] = cls_q[t] == CLASS_URGENT;
+      tag_urgent[t] = cls_q[t] == CLASS_URGENT;
+      // on the normal turn the preference is inverted for one delivery
+      urgent_o[t] = tag_urgent[t] != normal_turn_q;
+    end
+  end
+
+  // after a run of urgent deliveries past a waiting normal beat, one normal beat goes first
+  assign normal_waiting = |(req_o & ~tag_urgent);
+  assign urgent_granted = |(gnt_i & tag_urgent);
+
+  always_comb begin
+    urgent_run_d  = urgent_run_q;
+    normal_turn_d = normal_turn_q;
+    if (|(gnt_i & ~tag_urgent)) begin
+      urgent_run_d  = '0;
+      normal_turn_d = 1'b0;
+    end else if (urgent_granted && normal_waiting) begin
+      urgent_run_d = urgent_run_q + 1'b1;
+      if (urgent_run_q == URGENT_RUN_W'(URGENT_RUN_MAX - 1)) begin
+        normal_turn_d = 1'b1;
+      end
     end
   end
 
@@ -161,6 +193,7 @@ module fb_dma_tags
       deliver_o.job = deliver_o.job | (job_q[t] & {JOB_W{gnt_i[t]}});
       deliver_o.last = deliver_o.last | (last_q[t] && deliver_last[t] && gnt_i[t]);
       deliver_o.err = deliver_o.err | (err_q[t] && gnt_i[t]);
+      deliver_o.entry = deliver_o.entry | (entry_q[t] && gnt_i[t]);
     end
   end
 
@@ -185,6 +218,7 @@ module fb_dma_tags
   always_comb begin
     busy_d = busy_q;
     command_d = command_q;
+    entry_d = entry_q;
     cls_d = cls_q;
     job_d = job_q;
     stream_d = stream_q;
@@ -209,6 +243,7 @@ module fb_dma_tags
     if (alloc_i.valid) begin
       busy_d[alloc_i.tag] = 1'b1;
       command_d[alloc_i.tag] = alloc_i.command;
+      entry_d[alloc_i.tag] = alloc_i.entry;
       cls_d[alloc_i.tag] = alloc_i.cls;
       job_d[alloc_i.tag] = alloc_i.job;
       stream_d[alloc_i.tag] = alloc_i.stream;
@@ -309,6 +344,7 @@ module fb_dma_tags
     if (!rst_ni) begin
       busy_q <= '0;
       command_q <= '0;
+      entry_q <= '0;
       cls_q <= '0;
       job_q <= '0;
       stream_q <= '0;
@@ -333,9 +369,12 @@ module fb_dma_tags
       append_command_q <= 1'b0;
       append_job_q <= '0;
       retire_q <= '0;
+      urgent_run_q <= '0;
+      normal_turn_q <= 1'b0;
     end else begin
       busy_q <= busy_d;
       command_q <= command_d;
+      entry_q <= entry_d;
       cls_q <= cls_d;
       job_q <= job_d;
       stream_q <= stream_d;
@@ -360,6 +399,8 @@ module fb_dma_tags
       append_command_q <= alloc_i.command;
       append_job_q <= alloc_i.job;
       retire_q <= retire_d;
+      urgent_run_q <= urgent_run_d;
+      normal_turn_q <= normal_turn_d;
     end
   end
 
@@ -386,6 +427,8 @@ module fb_dma_tags
   `FB_ASSERT(append_after_busy_tail,
              append_valid_q && !append_skip && !append_head |-> busy_q[tail_q[append_stream_q]])
   `FB_ASSERT_ONEHOT0(release_onehot, free_onehot)
+  `FB_ASSERT(normal_turn_used, normal_turn_q && normal_waiting |-> (gnt_i & tag_urgent) == '0)
+  `FB_ASSERT(urgent_run_bound, 32'(urgent_run_q) <= URGENT_RUN_MAX)
   `FB_ASSERT(alloc_clean, alloc_i.valid |=> !discard_q[$past(alloc_i.tag)] && !done_q[$past
                           (alloc_i.tag)])
 

@@ -261,7 +261,7 @@ package fb_pkg;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned NUM_TAGS = 64;
-  localparam int unsigned URGENT_TAGS = 8;
+  localparam int unsigned CLASS_TAG_CAP = 56;
   localparam int unsigned STREAM_TAG_CAP = 16;
   localparam int unsigned BURST_BEATS = 8;
   localparam int unsigned BURST_BYTES = 256;
@@ -316,12 +316,14 @@ package fb_pkg;
   // command processor to DMA, ring entry and descriptor reads
   typedef struct packed {
     logic                  valid;
+    logic                  entry;
     logic [AXI_ADDR_W-1:0] addr;
     logic [7:0]            beats;
   } fb_cmd_rd_req_t;
 
   typedef struct packed {
     logic                  valid;
+    logic                  entry;
     logic                  last;
     logic                  err;
     logic [AXI_DATA_W-1:0] data;

@@ -234,6 +234,7 @@ module tb_dma;
     longint unsigned ready;
     int key;
     logic urgent;
+    logic entry;
   } rd_burst_t;
 
   typedef struct {
@@ -250,6 +251,14 @@ module tb_dma;
   int unsigned out_normal = 0;
   int unsigned out_urgent = 0;
   int unsigned out_urgent_fill = 0;
+  int unsigned max_urgent_seen = 0;
+  int unsigned max_urgent_other_seen = 0;
+  bit entry_addrs[longint unsigned];
+  // tags held from the address until the DMA frees them, by the kind recorded at the address
+  int tag_kind[NUM_TAGS];
+  int unsigned held_normal = 0;
+  int unsigned held_urgent = 0;
+  int unsigned held_urgent_other = 0;
   int unsigned max_key_seen = 0;
   int unsigned max_normal_seen = 0;
 
@@ -283,6 +292,7 @@ module tb_dma;
         b.ready = longint'(cycle) + latency();
         b.urgent = arqos[0];
         b.key = stream_key(a, arqos[0]);
+        b.entry = b.urgent && b.key >= CMD_KEY && entry_addrs.exists(a);
         rd_q.push_back(b);
         ar_log.push_back('{cycle, arqos[0], b.key, a});
         id_busy[arid] = 1'b1;
@@ -297,11 +307,21 @@ module tb_dma;
           if (b.key < CMD_KEY) out_urgent_fill++;
         end else begin
           out_normal++;
-          if (out_normal > max_normal_seen) max_normal_seen = out_normal;
         end
-        if (out_normal > NUM_TAGS - URGENT_TAGS) fail("more than 56 normal tags in flight");
-        if (out_urgent > URGENT_TAGS) fail("more than 8 urgent tags in flight");
-        if (out_urgent_fill > URGENT_TAGS - 1) fail("urgent fills took the command tag");
+        tag_kind[arid] = b.urgent ? (b.entry ? 2 : 1) : 0;
+        if (b.urgent) begin
+          held_urgent++;
+          if (!b.entry) held_urgent_other++;
+          if (held_urgent > max_urgent_seen) max_urgent_seen = held_urgent;
+          if (held_urgent_other > max_urgent_other_seen) max_urgent_other_seen = held_urgent_other;
+        end else begin
+          held_normal++;
+          if (held_normal > max_normal_seen) max_normal_seen = held_normal;
+        end
+        if (held_normal > CLASS_TAG_CAP) fail("more than 56 normal tags held");
+        if (held_urgent > CLASS_TAG_CAP) fail("more than 56 urgent tags held");
+        if (held_urgent_other > CLASS_TAG_CAP - 1) fail("urgent reads took the kept tag");
+        if (held_normal + held_urgent_other > NUM_TAGS - 1) fail("the kept tag was taken");
       end
       if (!rready) fail("RREADY low");
       arready <= chance(arready_rate);
@@ -335,6 +355,22 @@ module tb_dma;
             out_normal--;
           end
           rd_q.delete(i);
+        end
+      end
+    end
+  end
+
+  // tags the DMA frees, observed at its tag table
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < NUM_TAGS; g++) begin
+        if (dut.u_tags.free_onehot[g]) begin
+          if (tag_kind[g] == 0) begin
+            held_normal--;
+          end else begin
+            held_urgent--;
+            if (tag_kind[g] == 1) held_urgent_other--;
+          end
         end
       end
     end
@@ -625,21 +661,30 @@ module tb_dma;
     logic err;
   } cmd_beat_t;
 
-  cmd_beat_t cmd_expect[2][$];
+  // by class, then descriptor (0) or ring entry (1): the two kinds may pass each other
+  cmd_beat_t cmd_expect[2][2][$];
   logic cmd_wr_expect[2][$];
   int unsigned cmd_beats_seen = 0;
+  int unsigned cmd_class_beats[2] = '{0, 0};
+  int unsigned cmd_last_beat[2] = '{0, 0};
+  int unsigned urgent_desc_first = 0;
   int unsigned cmd_writes_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < 2; c++) begin
         if (cmd_rd_beat[c].valid) begin
+          int k;
+          k = int'(cmd_rd_beat[c].entry);
           cmd_beats_seen++;
-          if (cmd_expect[c].size() == 0) begin
-            fail("unexpected command beat");
+          if (c == 1 && urgent_desc_first == 0) urgent_desc_first = cycle;
+          cmd_class_beats[c]++;
+          cmd_last_beat[c] = cycle;
+          if (cmd_expect[c][k].size() == 0) begin
+            fail($sformatf("unexpected command beat, entry %0d", k));
           end else begin
             cmd_beat_t e;
-            e = cmd_expect[c].pop_front();
+            e = cmd_expect[c][k].pop_front();
             if (cmd_rd_beat[c].data !== e.data || cmd_rd_beat[c].last !== e.last ||
                 cmd_rd_beat[c].err !== e.err) begin
               fail($sformatf(
@@ -866,12 +911,13 @@ module tb_dma;
   endtask
 
   task automatic cmd_read(input fb_class_e cls, input longint unsigned addr, input int beats,
-                          output int unsigned accepted);
+                          output int unsigned accepted, input bit entry = 1'b0);
     for (int k = 0; k < beats; k++) begin
-      cmd_expect[cls].push_back('{mem_beat(addr + 64'(32 * k)), k == beats - 1,
-                                read_resp(addr + 64'(32 * k)) != 0});
+      cmd_expect[cls][entry].push_back('{mem_beat(addr + 64'(32 * k)), k == beats - 1,
+                                       read_resp(addr + 64'(32 * k)) != 0});
     end
-    cmd_rd_req[cls] = '{valid: 1'b1, addr: 48'(addr), beats: 8'(beats)};
+    if (entry) entry_addrs[addr] = 1;
+    cmd_rd_req[cls] = '{valid: 1'b1, entry: entry, addr: 48'(addr), beats: 8'(beats)};
     while (!cmd_rd_ready[cls]) @(negedge clk);
     accepted = cycle;
     @(negedge clk);
@@ -910,8 +956,8 @@ module tb_dma;
   task automatic drain_cmd_checks();
     int unsigned start;
     start = cycle;
-    while ((cmd_expect[0].size() + cmd_expect[1].size() + cmd_wr_expect[0].size() +
-            cmd_wr_expect[1].size()) != 0) begin
+    while ((cmd_expect[0][0].size() + cmd_expect[0][1].size() + cmd_expect[1][0].size() +
+            cmd_expect[1][1].size() + cmd_wr_expect[0].size() + cmd_wr_expect[1].size()) != 0) begin
       @(negedge clk);
       if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for command traffic");
     end
@@ -1053,8 +1099,11 @@ module tb_dma;
   task automatic phase_urgent();
     int unsigned mark;
     int unsigned accepted;
+    int unsigned requested;
+    int unsigned got0;
     int first;
     int run;
+    bit all_urgent;
     lat_min = 400;
     lat_max = 400;
     arready_rate = 100;
@@ -1066,8 +1115,9 @@ module tb_dma;
         add_fill(6 + c, c, s, s, 0, fill_base(6 + c, c, s), 30000);
       end
     end
-    add_fill(9, 3, 0, 0, 0, fill_base(9, 3, 0), 30000);
-    add_fill(9, 3, 1, 1, 0, fill_base(9, 3, 1), 30000);
+    for (int s = 0; s < 4; s++) begin
+      add_fill(9, 3, s, s, 0, fill_base(9, 3, s), 30000);
+    end
     @(negedge clk);
     mark = ar_log.size();
     start_job(6, CLASS_NORMAL, 4'b0001);
@@ -1075,50 +1125,111 @@ module tb_dma;
     if (out_key[600] != STREAM_TAG_CAP) fail($sformatf("lone stream holds %0d tags", out_key[600]));
     start_job(7, CLASS_NORMAL, 4'b0010);
     start_job(8, CLASS_NORMAL, 4'b0100);
-    repeat (20) @(negedge clk);
+    repeat (100) @(negedge clk);
+    if (out_normal != CLASS_TAG_CAP) fail($sformatf("normal class holds %0d tags", out_normal));
     start_job(9, CLASS_URGENT, 4'b1000);
     repeat (100) @(negedge clk);
 
-    // once the urgent job loads, its seven fill tags go out back to back
+    // beside 56 normal tags the urgent fills get seven, the last tag is kept
     first = -1;
     run   = 0;
     for (int i = mark; i < ar_log.size(); i++) begin
       if (ar_log[i].urgent && first < 0) first = i;
     end
     for (int i = first; i >= 0 && i < ar_log.size() && ar_log[i].urgent; i++) run++;
-    if (first < 0 || run != URGENT_TAGS - 1) begin
+    if (first < 0 || run != NUM_TAGS - CLASS_TAG_CAP - 1) begin
       fail($sformatf("urgent fills went out in a run of %0d, expected 7", run));
     end
     if (first <= int'(mark) || ar_log[first-1].urgent)
       fail("no normal address before the urgent job");
-    if (out_normal != NUM_TAGS - URGENT_TAGS || out_urgent_fill != URGENT_TAGS - 1) begin
+    if (out_normal != CLASS_TAG_CAP || out_urgent_fill != NUM_TAGS - CLASS_TAG_CAP - 1) begin
       fail($sformatf("tags not saturated: %0d normal, %0d urgent fill", out_normal, out_urgent_fill
            ));
     end
 
-    // every normal tag and the urgent fill tags are held; a ring-entry read comes in
+    // every other tag is held; a ring-entry read takes the kept tag
     mark = ar_log.size();
-    cmd_read(CLASS_URGENT, 64'h0000_4C00_0000, 1, accepted);
+    cmd_read(CLASS_URGENT, 64'h0000_4C00_0000, 1, accepted, 1'b1);
     repeat (10) @(negedge clk);
     measure_ar_cycles = 0;
     for (int i = mark; i < ar_log.size(); i++) begin
       if (ar_log[i].addr == 64'h0000_4C00_0000) measure_ar_cycles = ar_log[i].cycle - accepted;
     end
-    if (measure_ar_cycles == 0) fail("urgent command read not issued");
+    if (measure_ar_cycles == 0) fail("urgent entry read not issued on the kept tag");
     $display("MEASURE urgent_cmd_ar_cycles=%0d", measure_ar_cycles);
-    cmd_read(CLASS_URGENT, 64'h0000_4C00_1000, 9, accepted);
+
+    // normal tags free and each goes to the urgent fills until they hold 55
+    mark = ar_log.size();
+    fill_hold = 4'b1000;
+    requested = cycle;
+    while (held_urgent_other < CLASS_TAG_CAP - 1 && cycle - requested < PHASE_CYCLES) begin
+      @(negedge clk);
+    end
+    all_urgent = 1'b1;
+    for (int i = mark; i < mark + CLASS_TAG_CAP - 1 - 7 && i < ar_log.size(); i++) begin
+      if (!ar_log[i].urgent) all_urgent = 1'b0;
+    end
+    if (!all_urgent || held_urgent_other != CLASS_TAG_CAP - 1) begin
+      fail($sformatf(
+           "freed tags: urgent first %0d, urgent fills hold %0d", all_urgent, held_urgent_other));
+    end
+    repeat (600) @(negedge clk);
+    max_normal_seen = 0;
+    repeat (1500) @(negedge clk);
+    if (max_normal_seen != NUM_TAGS - CLASS_TAG_CAP) begin
+      fail($sformatf(
+           "normal class held %0d tags beside 55 urgent fills, expected 8", max_normal_seen));
+    end
+
+    // the kept tag still serves an entry read, and the urgent class holds 56
+    mark = ar_log.size();
+    max_urgent_seen = 0;
+    cmd_read(CLASS_URGENT, 64'h0000_4C00_0100, 1, accepted, 1'b1);
+    repeat (10) @(negedge clk);
+    run = 0;
+    for (int i = mark; i < ar_log.size(); i++) begin
+      if (ar_log[i].addr == 64'h0000_4C00_0100) run = ar_log[i].cycle - accepted;
+    end
+    if (run == 0 || run > 4) fail($sformatf("entry read beside 55 urgent fills after %0d", run));
+    if (max_urgent_seen != CLASS_TAG_CAP) begin
+      fail($sformatf("urgent class held %0d tags, expected 56", max_urgent_seen));
+    end
     drain_cmd_checks();
+
+    // descriptor bursts beside normal reads holding their 56, at most 128 beats outstanding
+    fill_hold = '0;
+    discard_job(9);
+    wait_job(9, 1'b1);
+    repeat (800) @(negedge clk);
+    if (max_normal_seen < CLASS_TAG_CAP - 8) fail("normal reads no longer saturate");
+    got0 = cmd_class_beats[CLASS_URGENT];
+    urgent_desc_first = 0;
+    requested = 0;
+    for (int i = 0; i < 120; i++) begin
+      while (requested + 8 - (cmd_class_beats[CLASS_URGENT] - got0) > 128) @(negedge clk);
+      cmd_read(CLASS_URGENT, 64'h0000_4D00_0000 + 64'(256 * i), 8, accepted);
+      requested += 8;
+    end
+    drain_cmd_checks();
+    begin
+      int unsigned beats;
+      int unsigned cycles;
+      beats = cmd_class_beats[CLASS_URGENT] - got0;
+      cycles = cmd_last_beat[CLASS_URGENT] - urgent_desc_first + 1;
+      measure_x100 = (beats * 4 * 100) / cycles;
+      $display("MEASURE urgent_cmd_writes_per_cycle=%0d.%02d", measure_x100 / 100,
+               measure_x100 % 100);
+      if (measure_x100 < 100) fail("urgent descriptor reads below one write a cycle");
+    end
 
     // release the tiles and end every job
     lat_min = 100;
     lat_max = 400;
     arready_rate = 80;
-    fill_hold = '0;
     repeat (2000) @(negedge clk);
     discard_job(6);
     discard_job(7);
     discard_job(8);
-    discard_job(9);
     for (int j = 6; j <= 9; j++) wait_job(j, 1'b1);
     $display("tb_dma: urgent reads done");
   endtask
