@@ -60,12 +60,13 @@ module fb_cmd_front
   localparam int unsigned DESC_BEATS_W = 11;
   localparam int unsigned OUT_W = BUFFER_COUNT_W + 1;
   localparam int unsigned CHECK_WAIT = 3;
+  localparam int unsigned ENTRY_SLOTS = 4;
+  localparam int unsigned SLOT_COUNT_W = $clog2(ENTRY_SLOTS + 1);
   localparam logic [DESC_LEN_W:0] DESC_LEN_MAX =
       (DESC_LEN_W + 1)'(DESC_HEADER_BYTES + DESC_ENTRY_BYTES * MAX_DESC_ENTRIES);
 
   typedef enum logic [3:0] {
     FRONT_IDLE,
-    FRONT_ENTRY,
     FRONT_HEADER,
     FRONT_ALLOC,
     FRONT_CLEAR,
@@ -83,6 +84,14 @@ module fb_cmd_front
   fb_cmd_job_t job_d;
   fb_cmd_err_t err_q;
   fb_cmd_err_t err_d;
+
+  // ring entries read ahead of the loader
+  logic [RING_IDX_W-1:0] fetch_q;
+  logic [RING_IDX_W-1:0] fetch_d;
+  logic [SLOT_COUNT_W-1:0] ahead_q;
+  logic [SLOT_COUNT_W-1:0] ahead_d;
+  fb_cmd_rd_req_t entry_req_q;
+  fb_cmd_rd_req_t entry_req_d;
 
   // descriptor fetch
   fb_cmd_rd_req_t req_q;
@@ -130,8 +139,18 @@ module fb_cmd_front
   logic buffer_flush;
   logic [BUFFER_COUNT_W-1:0] buffer_count;
 
+  // fetched entry queue
+  logic fetched_push;
+  fb_cmd_fetched_t fetched_in;
+  logic fetched_valid;
+  fb_cmd_fetched_t fetched;
+  logic fetched_pop;
+
   logic [RING_IDX_W-1:0] index_mask;
   logic req_take;
+  logic entry_take;
+  logic fetch_go;
+  logic entry_in;
   logic beat_in;
   logic [3:0] burst;
   logic [OUT_W+1:0] credit_need;
@@ -149,10 +168,15 @@ module fb_cmd_front
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CLUSTER_W-1:0] shadow_logical;
 
-  assign job_req_o = state_q == FRONT_IDLE && enable_i && head_q != ring_tail_i;
+  // queued entries are loaded even after enable falls, so the class goes idle
+  assign job_req_o = state_q == FRONT_IDLE && fetched_valid;
   assign index_mask = RING_IDX_W'((32'd1 << ring_cfg_i.size_log2) - 1);
-  assign req_take = req_q.valid && rd_ready_i;
-  assign beat_in = rd_beat_i.valid;
+  assign entry_take = entry_req_q.valid && rd_ready_i;
+  assign req_take = !entry_req_q.valid && req_q.valid && rd_ready_i;
+  assign fetch_go = enable_i && fetch_q != ring_tail_i && 32'(ahead_q) < ENTRY_SLOTS &&
+      (!entry_req_q.valid || entry_take);
+  assign entry_in = rd_beat_i.valid && rd_beat_i.entry;
+  assign beat_in = rd_beat_i.valid && !rd_beat_i.entry;
   assign ring_entry = fb_ring_entry_t'(rd_beat_i.data);
   assign desc_addr = {
     ring_entry.desc_addr_hi[AXI_ADDR_W-33:0], ring_entry.desc_addr_lo[31:5], 5'd0
@@ -175,6 +199,39 @@ module fb_cmd_front
   assign header_summary = {header_q[96+:AXI_ADDR_W-32], header_q[95:69], 5'd0};
 
   assign entry = fb_desc_entry_t'(buffer_data[64*lane_q+:64]);
+
+  // ring entries, read as soon as TAIL passes them, one a cycle
+  always_comb begin
+    fetch_d = fetch_q;
+    ahead_d = ahead_q;
+    entry_req_d = entry_req_q;
+    if (entry_take) begin
+      entry_req_d.valid = 1'b0;
+    end
+    if (fetch_go) begin
+      entry_req_d.valid = 1'b1;
+      entry_req_d.entry = 1'b1;
+      entry_req_d.addr = ring_cfg_i.base + AXI_ADDR_W'({fetch_q, 5'd0});
+      entry_req_d.beats = 8'd1;
+      fetch_d = (fetch_q + 1'b1) & index_mask;
+    end
+    ahead_d = ahead_q + SLOT_COUNT_W'(fetch_go) - SLOT_COUNT_W'(fetched_pop);
+    if (ring_clear_i) begin
+      fetch_d = '0;
+    end
+  end
+
+  // entries arrive in ring order
+  always_comb begin
+    fetched_push = entry_in;
+    fetched_in.err = rd_beat_i.err;
+    fetched_in.len_bad = ring_entry.desc_len < DESC_HEADER_BYTES ||
+        ring_entry.desc_len > 32'(DESC_LEN_MAX) || ring_entry.desc_len[2:0] != 3'd0;
+    fetched_in.tag = ring_entry.tag;
+    fetched_in.desc_addr = desc_addr;
+    fetched_in.desc_len = desc_len;
+    fetched_in.entry_addr = ring_cfg_i.base + AXI_ADDR_W'({head_q, 5'd0});
+  end
 
   // first cluster of the job that reports a shadow error
   always_comb begin
@@ -223,6 +280,11 @@ module fb_cmd_front
     buffer_push = 1'b0;
     buffer_pop = 1'b0;
     buffer_flush = 1'b0;
+    fetched_pop = 1'b0;
+
+    if (entry_in) begin
+      head_d = (head_q + 1'b1) & index_mask;
+    end
 
     // request register and beat count
     if (req_take) begin
@@ -236,6 +298,7 @@ module fb_cmd_front
          state_q == FRONT_LOAD) && issue_left_q != '0 && (!req_q.valid || req_take) &&
         credit_need <= (OUT_W + 2)'(BUFFER_BEATS)) begin
       req_d.valid  = 1'b1;
+      req_d.entry  = 1'b0;
       req_d.addr   = issue_addr_q;
       req_d.beats  = 8'(burst);
       issue_addr_d = issue_addr_q + AXI_ADDR_W'({burst, 5'd0});
@@ -243,7 +306,7 @@ module fb_cmd_front
     end
 
     // descriptor beats
-    if (beat_in && state_q != FRONT_IDLE && state_q != FRONT_ENTRY) begin
+    if (beat_in) begin
       rx_addr_d = rx_addr_q + AXI_ADDR_W'(BEAT_BYTES);
       if (state_q != FRONT_DRAIN) begin
         if (rd_beat_i.err) begin
@@ -261,35 +324,24 @@ module fb_cmd_front
     unique case (state_q)
       FRONT_IDLE: begin
         if (job_req_o && job_gnt_i) begin
-          req_d.valid = 1'b1;
-          req_d.addr = ring_cfg_i.base + AXI_ADDR_W'({head_q, 5'd0});
-          req_d.beats = 8'd1;
+          fetched_pop = 1'b1;
           job_d = '0;
           job_d.cls = CLASS;
           job_d.job = job_i;
+          job_d.tag = fetched.tag;
           err_d = '0;
           err_d.status = STATUS_OK;
           header_valid_d = 1'b0;
-          state_d = FRONT_ENTRY;
-        end
-      end
-
-      FRONT_ENTRY: begin
-        if (beat_in) begin
-          head_d = (head_q + 1'b1) & index_mask;
-          job_d.tag = ring_entry.tag;
-          issue_addr_d = desc_addr;
-          rx_addr_d = desc_addr;
-          issue_left_d = DESC_BEATS_W'((32'(desc_len) + 32'd31) >> 5);
-          entries_d = ENTRY_COUNT_W'((desc_len - 16'(DESC_HEADER_BYTES)) >> 3);
-          if (rd_beat_i.err) begin
-            err_d = front_err(STATUS_FETCH, FETCH_ERR_ENTRY, req_q.addr);
+          issue_addr_d = fetched.desc_addr;
+          rx_addr_d = fetched.desc_addr;
+          issue_left_d = DESC_BEATS_W'((32'(fetched.desc_len) + 32'd31) >> 5);
+          entries_d = ENTRY_COUNT_W'((fetched.desc_len - 16'(DESC_HEADER_BYTES)) >> 3);
+          if (fetched.err) begin
+            err_d = front_err(STATUS_FETCH, FETCH_ERR_ENTRY, fetched.entry_addr);
             job_d.tag = '0;
             state_d = FRONT_REPORT;
-          end else if (ring_entry.desc_len < DESC_HEADER_BYTES ||
-                       ring_entry.desc_len > 32'(DESC_LEN_MAX) ||
-                       ring_entry.desc_len[2:0] != 3'd0) begin
-            err_d   = front_err(STATUS_DESCRIPTOR, DESC_ERR_LENGTH, desc_addr);
+          end else if (fetched.len_bad) begin
+            err_d   = front_err(STATUS_DESCRIPTOR, DESC_ERR_LENGTH, fetched.desc_addr);
             state_d = FRONT_REPORT;
           end else begin
             state_d = FRONT_HEADER;
@@ -407,6 +459,9 @@ module fb_cmd_front
     if (!rst_ni) begin
       state_q <= FRONT_IDLE;
       head_q <= '0;
+      fetch_q <= '0;
+      ahead_q <= '0;
+      entry_req_q <= '0;
       job_q <= '0;
       err_q <= '0;
       req_q <= '0;
@@ -427,6 +482,9 @@ module fb_cmd_front
     end else begin
       state_q <= state_d;
       head_q <= head_d;
+      fetch_q <= fetch_d;
+      ahead_q <= ahead_d;
+      entry_req_q <= entry_req_d;
       job_q <= job_d;
       err_q <= err_d;
       req_q <= req_d;
@@ -462,6 +520,26 @@ module fb_cmd_front
       .count_o    (buffer_count)
   );
 
+  fb_fifo #(
+      .WIDTH($bits(fb_cmd_fetched_t)),
+      .DEPTH(ENTRY_SLOTS)
+  ) u_fetched (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fetched_push),
+      .in_data_i  (fetched_in),
+      /* verilator lint_off PINCONNECTEMPTY */  // room is kept by the read-ahead count
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_valid_o(fetched_valid),
+      .out_data_o (fetched),
+      .out_ready_i(fetched_pop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   logic [NUM_CLUSTERS-1:0] write_valids;
 
   always_comb begin
@@ -471,8 +549,8 @@ module fb_cmd_front
   end
 
   assign ring_head_o = head_q;
-  assign busy_o = state_q != FRONT_IDLE;
-  assign rd_req_o = req_q;
+  assign busy_o = state_q != FRONT_IDLE || ahead_q != '0;
+  assign rd_req_o = entry_req_q.valid ? entry_req_q : req_q;
   assign alloc_req_o = state_q == FRONT_ALLOC;
   assign alloc_count_o = job_q.count;
   assign cfg_clear_o = clear_q;
@@ -484,7 +562,11 @@ module fb_cmd_front
   assign fail_job_o = job_q;
   assign fail_err_o = err_q;
 
-  `FB_ASSERT_STABLE(rd_req_stable, req_q.valid, rd_ready_i, req_q)
+  `FB_ASSERT_STABLE(rd_req_stable, req_q.valid, req_take, req_q)
+  `FB_ASSERT_STABLE(entry_req_stable, entry_req_q.valid, entry_take, entry_req_q)
+  `FB_ASSERT(entry_expected, entry_in |-> ahead_q != '0)
+  `FB_ASSERT(ahead_bound, 32'(ahead_q) <= ENTRY_SLOTS)
+  `FB_ASSERT(desc_beat_while_loading, beat_in |-> state_q != FRONT_IDLE)
   `FB_ASSERT(buffer_room, buffer_push |-> 32'(buffer_count) < BUFFER_BEATS)
   `FB_ASSERT(beat_expected, beat_in |-> outstanding_q != '0)
   `FB_ASSERT(credit_bound, 32'(outstanding_q) + 32'(buffer_count) <= BUFFER_BEATS + 1)

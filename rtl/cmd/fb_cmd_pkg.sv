@@ -50,6 +50,16 @@ package fb_cmd_pkg;
     logic [NUM_CLUSTERS-1:0][COUNT_WORDS-1:0][31:0] counts;
   } fb_cmd_end_t;
 
+  // a ring entry read ahead of the loader
+  typedef struct packed {
+    logic                  err;
+    logic                  len_bad;
+    logic [31:0]           tag;
+    logic [AXI_ADDR_W-1:0] desc_addr;
+    logic [DESC_LEN_W-1:0] desc_len;
+    logic [AXI_ADDR_W-1:0] entry_addr;
+  } fb_cmd_fetched_t;
+
   // packed descriptor entry as kept in the load buffer
   typedef struct packed {
     logic [CLUSTER_W-1:0]  cluster;

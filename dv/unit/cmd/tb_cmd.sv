@@ -152,6 +152,7 @@ module tb_cmd;
 
   // DMA stand-in: command reads
   logic [47:0] rd_addr_q[2][QUEUE_DEPTH];
+  logic rd_entry_q[2][QUEUE_DEPTH];
   int unsigned rd_due_q[2][QUEUE_DEPTH];
   int unsigned rd_head[2];
   int unsigned rd_tail[2];
@@ -180,12 +181,13 @@ module tb_cmd;
             int'(rd_req[k].addr[7:5]) + int'(rd_req[k].beats) > 8) begin
           fail("command read crosses a 256-byte block");
         end
-        if (k == 0 && !watch_seen && rd_req[k].addr == watch_addr) begin
+        if (!rd_req[k].entry && !watch_seen && rd_req[k].addr == watch_addr) begin
           watch_seen  = 1'b1;
           watch_cycle = cycle;
         end
         for (int b = 0; b < int'(rd_req[k].beats); b++) begin
           rd_addr_q[k][rd_tail[k]%QUEUE_DEPTH] = rd_req[k].addr + 48'(32 * b);
+          rd_entry_q[k][rd_tail[k]%QUEUE_DEPTH] = rd_req[k].entry;
           rd_due_q[k][rd_tail[k]%QUEUE_DEPTH]  = cycle + read_latency + 32'(k == 0 ? b : 0);
           rd_tail[k]++;
         end
@@ -195,6 +197,7 @@ module tb_cmd;
         rd_beat[k].data  <= mem[beat_index(rd_addr_q[k][rd_head[k]%QUEUE_DEPTH])];
         rd_beat[k].err   <= read_error[beat_index(rd_addr_q[k][rd_head[k]%QUEUE_DEPTH])];
         rd_beat[k].last  <= 1'b0;
+        rd_beat[k].entry <= rd_entry_q[k][rd_head[k]%QUEUE_DEPTH];
         rd_head[k]++;
       end
     end
@@ -205,7 +208,7 @@ module tb_cmd;
     if (rst_n && dut.u_regs.write_fire && dut.u_regs.write_addr == REG_UQ_TAIL) begin
       doorbell_cycle <= cycle;
       urgent_waiting <= 1'b1;
-    end else if (urgent_waiting && rd_req[CLASS_URGENT].valid) begin
+    end else if (urgent_waiting && rd_req[CLASS_URGENT].valid && rd_req[CLASS_URGENT].entry) begin
       urgent_latency <= cycle - doorbell_cycle;
       urgent_waiting <= 1'b0;
     end
@@ -1164,6 +1167,57 @@ module tb_cmd;
     end
     reg_write(REG_INT_STATUS, 32'hF);
 
+    // an urgent descriptor behind a long read latency, and a second urgent doorbell during its load
+    $display("tb_cmd: cycle %0d: urgent load rate, and a second urgent doorbell during the load",
+             cycle);
+    clear_records();
+    read_latency = LONG_READ_LATENCY;
+    run_cycles = 200;
+    urgent_slot = 1;
+    descs[0] = desc_default(48'h3_C000, 1, RATE_ENTRIES);
+    descs[1] = desc_default(48'h3_E000, 1, 6);
+    write_desc(descs[0]);
+    write_desc(descs[1]);
+    put_entry(CLASS_URGENT, urgent_slot % 8, descs[0], 32'h460);
+    urgent_slot++;
+    load_writes = 0;
+    watch_addr = descs[0].addr;
+    watch_seen = 1'b0;
+    reg_write(REG_UQ_TAIL, 32'(urgent_slot % 8));
+    while (load_writes < 20 && cycle < CYCLE_LIMIT) begin
+      @(negedge clk);
+    end
+    put_entry(CLASS_URGENT, urgent_slot % 8, descs[1], 32'h461);
+    urgent_slot++;
+    reg_write(REG_UQ_TAIL, 32'(urgent_slot % 8));
+    while (urgent_waiting && cycle < CYCLE_LIMIT) begin
+      @(negedge clk);
+    end
+    $display("MEASURE urgent_doorbell_during_load_to_request=%0d", urgent_latency);
+    if (urgent_latency > 3) begin
+      fail($sformatf("urgent entry read %0d cycles after a doorbell during a load", urgent_latency));
+    end
+    while (load_writes < RATE_ENTRIES && cycle < CYCLE_LIMIT) begin
+      @(negedge clk);
+    end
+    watch_seen = 1'b0;
+    watch_addr = '1;
+    load_rate = real'(load_writes) / real'(last_write_cycle - first_write_cycle + 1);
+    load_cycles = last_write_cycle - watch_cycle + 1;
+    $display("MEASURE urgent_desc_load_writes_per_cycle=%0.3f", load_rate);
+    if (load_cycles > RATE_ENTRIES + LONG_READ_LATENCY + RATE_SLACK) begin
+      fail($sformatf("urgent descriptor of %0d entries loaded in %0d cycles, expected at most %0d",
+                     RATE_ENTRIES, load_cycles, RATE_ENTRIES + LONG_READ_LATENCY + RATE_SLACK));
+    end
+    wait_tail((records + 2) % 8);
+    check_record_at(records % 8, 32'h460, STATUS_OK);
+    check_record_at((records + 1) % 8, 32'h461, STATUS_OK);
+    records += 2;
+    check_load(descs[1], 3);
+    read_latency = READ_LATENCY;
+    run_cycles = 40;
+    reg_write(REG_INT_STATUS, 32'hF);
+
     // watchdog, a stream error and a DMA error
     $display("tb_cmd: cycle %0d: watchdog, a stream error and a DMA error", cycle);
     clear_records();
@@ -1223,7 +1277,7 @@ module tb_cmd;
     end
     reg_write(REG_NQ_TAIL, 32'(normal_slot));
     repeat (300) @(negedge clk);
-    if (dut.g_front[0].u_front.state_q != 4'd3) begin
+    if (!dut.g_front[0].u_front.alloc_req_o) begin
       fail("third job is not waiting at allocation");
     end
     reg_write(REG_URGENT_CLUSTERS, 32'h2);
