@@ -319,6 +319,13 @@ def build_case(name, rng):
         # long fills and short compute keep the read engine busy, then one small urgent job
         return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)
                 for _ in range(3)] + [random_job(rng, vtype=0, size=(8, 32, 8), density=0.3)]
+    if name == "isolation":
+        # six normal jobs whose fills are long beside their compute, a small urgent job, and an
+        # urgent job with four long fill streams
+        return [random_job(rng, vtype=0, size=(1, 30000, 1), density=0.2, skew=False, keep=True)
+                for _ in range(6)] + [random_job(rng, vtype=0, size=(8, 32, 8), density=0.3),
+                                      random_job(rng, vtype=0, size=(1, 16000, 1), density=0.25,
+                                                 skew=False, keep=True)]
     raise SystemExit("unknown case %s" % name)
 
 

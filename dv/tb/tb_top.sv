@@ -342,9 +342,10 @@ module tb_top;
   endfunction
 
   // completion records in ring order; jobs may finish in any order
-  task automatic collect(int unsigned budget = 150000, bit advance = 1);
+  task automatic collect(int unsigned budget = 150000, bit advance = 1, fb_job stop_at = null,
+                         int unsigned poll = 100);
     longint unsigned start = cycle;
-    while (pending.size() > 0) begin
+    while (pending.size() > 0 && (stop_at == null || !stop_at.done)) begin
       logic [31:0] tail;
       bit saw[INT_BITS];
       foreach (saw[b]) saw[b] = 0;
@@ -394,7 +395,7 @@ module tb_top;
         pending.delete();
         break;
       end
-      wait_cycles(100);
+      if (stop_at == null || !stop_at.done) wait_cycles(poll);
     end
   endtask
 
@@ -870,6 +871,8 @@ module tb_top;
     collect();
   endtask
 
+  `include "tb_isolation.svh"
+
   initial begin
     automatic int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -915,6 +918,7 @@ module tb_top;
       "fork_stall": test_fork_stall();
       "fill_in_flight": test_fill_in_flight();
       "urgent": test_urgent();
+      "isolation": test_isolation();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();
