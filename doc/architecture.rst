@@ -954,12 +954,13 @@ are read in bursts of up to eight beats into a buffer of 128 beats, so
 loading runs at one write a cycle once the first beat has arrived, at up to
 400 cycles of read latency.
 
-Ring-entry reads and descriptor reads of a class share one command read
-queue of the DMA, whose beats return in request order. The front end keeps
-the kind and length of each accepted request in a queue of 24 entries, four
-ring-entry reads and 17 descriptor bursts at most, and routes each beat to
-the fetcher or the loader by it. A ring-entry read goes ahead of a
-descriptor burst waiting in the same cycle.
+Ring-entry reads and descriptor bursts of a class leave the front end
+through one request port, the entry read first when both wait. The DMA holds
+one request of each kind per class, so an entry read never waits behind a
+descriptor burst that is waiting for a tag, and it issues the entry read
+first. Both kinds share the class's command stream, so their beats return in
+the order their addresses were issued. Each beat carries an entry bit, taken
+from its tag, by which the front end routes it to the fetcher or the loader.
 
 A job controller tracks up to one running and one loaded job per cluster,
 starts a loaded job in the cycle after its clusters are idle, and ends one

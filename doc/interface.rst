@@ -835,7 +835,8 @@ ring order.
 #. **Entry read.** The front end reads each entry from HEAD up to TAIL as a
    one-beat command read of its class, up to four entries ahead of the
    load, and advances HEAD as each entry arrives. Reading does not wait
-   for the job ahead to load.
+   for the job ahead to load. Entries already read are loaded even after
+   CONTROL.enable is cleared.
 #. **Descriptor read.** The header is read, then the entries in bursts. The
    header checks are made as soon as the header arrives, and a failed one
    rejects the job with STATUS_DESCRIPTOR at once.
@@ -942,7 +943,8 @@ An error response to a record write sets STATUS.fatal and INT_STATUS.fatal,
 and stores the record's address in FATAL_ADDR. INT_STATUS.fatal is set again
 in every cycle until reset, so a write of 1 cannot clear it. CQ_TAIL does not
 advance. From then until reset no ring entry is read and no summary or record
-is written. Running jobs still end and free their clusters.
+is written. Running jobs still end and free their clusters, and ring entries
+already read are still loaded and run.
 
 Configuration space of a cluster
 ================================
