@@ -376,6 +376,35 @@ module tb_dma;
     end
   end
 
+  // urgent deliveries in a row past a ready normal beat, by the class recorded at the address
+  int unsigned urgent_run = 0;
+  int unsigned urgent_run_max = 0;
+  int unsigned normal_after_run = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit normal_ready;
+      bit urgent_gnt;
+      bit normal_gnt;
+      normal_ready = 1'b0;
+      urgent_gnt   = 1'b0;
+      normal_gnt   = 1'b0;
+      for (int g = 0; g < NUM_TAGS; g++) begin
+        if (dut.u_tags.req_o[g] && tag_kind[g] == 0) normal_ready = 1'b1;
+        if (dut.deliver_gnt[g] && tag_kind[g] != 0) urgent_gnt = 1'b1;
+        if (dut.deliver_gnt[g] && tag_kind[g] == 0) normal_gnt = 1'b1;
+      end
+      if (normal_gnt) begin
+        if (urgent_run == 15) normal_after_run++;
+        urgent_run = 0;
+      end else if (urgent_gnt && normal_ready) begin
+        urgent_run++;
+        if (urgent_run > urgent_run_max) urgent_run_max = urgent_run;
+        if (urgent_run > 15) fail("more than 15 urgent beats in a row past a ready normal beat");
+      end
+    end
+  end
+
   // write side of the memory model
   typedef struct {
     int id;
@@ -1234,6 +1263,41 @@ module tb_dma;
     $display("tb_dma: urgent reads done");
   endtask
 
+  // urgent fills take the whole read bandwidth while normal beats wait in the buffer
+  task automatic phase_normal_share();
+    int unsigned mark;
+    lat_min = 100;
+    lat_max = 100;
+    arready_rate = 100;
+    fill_rate = 100;
+    fill_hold = 4'b0001;
+    for (int s = 0; s < 2; s++) add_fill(13, 0, s, s, 2, fill_base(13, 0, s), 32768);
+    for (int s = 0; s < 4; s++) add_fill(14, 3, s, s, 2, fill_base(14, 3, s), 32768);
+    @(negedge clk);
+    start_job(13, CLASS_NORMAL, 4'b0001);
+    repeat (400) @(negedge clk);
+    start_job(14, CLASS_URGENT, 4'b1000);
+    repeat (300) @(negedge clk);
+    urgent_run_max = 0;
+    normal_after_run = 0;
+    mark = cycle;
+    fill_hold = '0;
+    repeat (2000) @(negedge clk);
+    $display("MEASURE dma_urgent_run_max=%0d", urgent_run_max);
+    $display("MEASURE dma_normal_turns=%0d", normal_after_run);
+    if (normal_after_run == 0) fail("no normal beat went after a run of 15 urgent beats");
+    wait_fills(4'b1001);
+    discard_job(13);
+    discard_job(14);
+    wait_job(13, 1'b1);
+    wait_job(14, 1'b1);
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_rate = 60;
+    $display("tb_dma: normal share done");
+  endtask
+
   task automatic phase_urgent_writes();
     int mark;
     int urgent_next;
@@ -1321,6 +1385,7 @@ module tb_dma;
     phase_errors();
     phase_discard();
     phase_urgent();
+    phase_normal_share();
     phase_urgent_writes();
     phase_bandwidth();
 
