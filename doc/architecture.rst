@@ -147,6 +147,9 @@ FIFO, with the output ready, to the cycle its result is valid at the output.
    * - Reducer
      - 10 from the closing S0
      - One input token a cycle, for any mix of fiber lengths
+   * - Merge-accumulator
+     - See `Rate and latency`_
+     - One input pair a cycle, one output coordinate a cycle
 
 Scanner
 -------
@@ -438,15 +441,113 @@ always landed when its next element arrives.
 Merge-accumulator
 -----------------
 
-The merge-accumulator lands later. Its input fibers end with S0 and a group
-of fibers to merge ends with S1. The merged fiber of a group is emitted with
-S0, an input S2 becomes S1, and done passes. In sorted mode up to eight
-buffered fibers merge through an eight-leaf tree, and equal coordinates are
-combined. Past eight fibers, or past its local buffer (two banks of 512 x 64
-bits, one filling while the other merges), the merged fiber so far spills to
-a SPILL region and joins the next round as leaf 0. In dense mode rows of up
-to 1024 columns are accumulated in place, and the group's row is emitted as
-``columns`` values and an S0.
+The merge-accumulator sums groups of partial-sum fibers. Input 0 is a
+coordinate stream and input 1 a value stream, and the outputs are a
+coordinate stream (output 0) and a value stream (output 1). Each input fiber
+ends with S0, and a group of fibers ends with S1. The unit emits one fiber
+per group, ended by S0, so an input stop Sk with k of 1 or more leaves as
+S(k - 1). Done passes. In sorted mode the group's fibers are merged, and the
+values of equal coordinates are added. In dense mode the group's elements are
+accumulated into a row of ``columns`` values, which leaves as a dense fiber.
+Values are FP32, added with the block's FP32 adder, or INT32 with a wrapping
+add, as ``int`` selects (see `Arithmetic`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Port
+     - Crossbar number
+     - Role
+   * - Coordinate input
+     - destination 28
+     - Fibers of coordinates, groups ended by S1
+   * - Value input
+     - destination 29
+     - The values of those coordinates, token for token
+   * - Coordinate output
+     - source 22
+     - Result coordinates, enabled by ``crd_en``
+   * - Value output
+     - source 23
+     - Result values, enabled by ``val_en``
+   * - Tile client
+     - client 6 of each tile
+     - Reads and writes of the SPILL region, sorted mode only
+
+Each input has the primitives' FIFO of four entries, and each output is a
+register held until taken. The unit presents a token pair on both enabled
+outputs and moves on once each has been taken, so the two outputs behave as
+a fork.
+
+Pairing
+~~~~~~~
+
+The two inputs are taken together, one token from each in the same cycle.
+Their tokens must agree in kind. The checks below are made in the order
+given, and the first that fails is the stream error reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 28 44
+
+   * - Coordinate token
+     - Value token
+     - Meaning
+   * - control code 3 or EMPTY
+     - any
+     - SERR_RESERVED
+   * - any
+     - control code 3
+     - SERR_RESERVED
+   * - DATA c
+     - DATA v or EMPTY
+     - An element (c, v). EMPTY is the value 0 (+0 in FP32)
+   * - Sk
+     - Sk
+     - Stop of level k
+   * - DONE
+     - DONE
+     - End of the streams
+   * - any other pair
+     -
+     - SERR_PAIR
+
+A fiber is open from its first element to its S0, and a group is open from
+its first element or S0 to its S1. The rules below hold in both modes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Input
+     - Rule
+   * - Element
+     - Its coordinate must exceed the previous one of the same fiber, else
+       SERR_ORDER. Coordinates are unsigned, and 0xFFFFFFFF is an ordinary
+       coordinate
+   * - S0
+     - Closes the fiber. An empty fiber (a bare S0) adds nothing
+   * - S1
+     - SERR_STOP while a fiber is open. Otherwise closes the group, whose
+       result fiber leaves followed by S0. A bare S1 is an empty group
+   * - S2, S3
+     - SERR_STOP while a group is open. Otherwise leaves as S1, S2
+   * - DONE
+     - SERR_STOP while a group is open. Otherwise leaves on both outputs, and
+       the unit takes nothing more until a flush
+
+Both outputs carry the same structure, token for token. Output 0 carries
+the coordinates and output 1 the values. An output whose enable bit
+(``crd_en``, ``val_en``) is clear produces nothing.
+
+Sorted mode
+~~~~~~~~~~~
+
+The result of a group holds every coordinate found in any of its fibers,
+once, in increasing order, with the sum of that coordinate's values. Fibers
+are collected into passes of up to eight leaves, which an eight-leaf merge
+tree combines.
 
 .. list-table::
    :header-rows: 1
@@ -454,13 +555,143 @@ to 1024 columns are accumulated in place, and the group's row is emitted as
 
    * - Coordinates in
      - Values in
-     - Output (sorted mode, coordinates / values)
+     - Output (coordinates / values)
    * - ``1 4 S0 2 4 S0 S1 D``
      - ``a b S0 c d S0 S1 D``
      - ``1 2 4 S0 D`` / ``a c (b + d) S0 D``
    * - ``S1 3 S0 S1 S2 D``
      - ``S1 e S0 S1 S2 D``
      - ``S0 3 S0 S1 D`` / ``S0 e S0 S1 D``
+   * - ``S0 S0 S1 S1 S2 S2 D``
+     - ``S0 S0 S1 S1 S2 S2 D``
+     - ``S0 S0 S1 S1 D`` on both
+   * - ``0xFFFFFFFF S0 0 0xFFFFFFFF S0 S1 D``
+     - ``a S0 b c S0 S1 D``
+     - ``0 0xFFFFFFFF S0 D`` / ``b (a + c) S0 D``
+   * - ``5 S0 S0 5 S0 S1 D``
+     - ``a S0 S0 E S0 S1 D``
+     - ``5 S0 D`` / ``(a + 0) S0 D``
+   * - ``D``
+     - ``D``
+     - ``D`` on both
+   * - ``3 3 S0 S1 D``
+     - ``a b S0 S1 D``
+     - SERR_ORDER at the second 3
+   * - ``3 S0 S2 D``
+     - ``a S0 S2 D``
+     - SERR_STOP at S2
+   * - ``3 S0 S1 D``
+     - ``a S1 S1 D``
+     - SERR_PAIR at the second token
+
+Each of the two local banks holds 512 elements of 64 bits. One bank takes
+the fibers of a pass while the tree merges the pass in the other. The
+elements of a pass are stored in arrival order, and each non-empty fiber is
+a leaf of the pass. An empty fiber takes no leaf. A pass holds at most
+eight leaves and at most 512 stored elements. An element that arrives when
+the bank already holds 512 elements, or that opens a new fiber while the
+pass has eight leaves, closes the pass as a spill pass, and the element goes
+into the next pass. A fiber cut this way continues as a new leaf of the next
+pass. The S1 of the group closes the last pass, whose result leaves on the
+outputs. A group without elements leaves as a bare S0 and uses no pass.
+
+A spill pass writes its merged fiber into the SPILL region named by the
+SPILL register, through the unit's own tile client, one element a word, the
+coordinate in bits [31:0] and the value in bits [63:32]. That fiber is leaf
+0 of the next pass of the group, whose own fibers take leaves 1 to 7. Leaf
+numbers therefore follow arrival order, the spilled fiber first:
+
+* the first pass of a group takes its first eight non-empty fibers (or
+  fewer, or a cut fiber last) as leaves 0 to 7;
+* every later pass takes the previous pass's spill as leaf 0 and up to seven
+  more fibers as leaves 1 to 7.
+
+A group of nine fibers, each of at most 64 elements, merges fibers 0 to 7
+in its first pass and the spill with fiber 8 in its second. A group of 64
+such fibers takes nine passes (8 + 8 x 7 fibers), and one of 300 takes 43.
+
+The first spill of a group starts at the region's first word, and each
+later spill of the group starts at the word after the end of the previous
+one, wrapping from the region's last word to its first. A spill that ends
+exactly at the region's last word is legal, and the next one starts at the
+first word. The region holds C = 4 x size words. The spill of a pass may
+hold at most C - n elements, where n is the length of the previous spill of
+the same group (0 for the first), because that spill is read while the new
+one is written. The element that would pass this limit is a stream error
+(SERR_OVERFLOW), and nothing is written past it. The tile arbiter serves
+the spill reads and writes like any other client, so a spilling group runs
+below the unit's full rate.
+
+Values of equal coordinates are added in a fixed tree order that depends
+only on the leaf numbers, never on arrival timing or backpressure. Node
+(0, 1) adds leaves 0 and 1, nodes (2, 3), (4, 5) and (6, 7) likewise, the
+next level adds (0, 1) to (2, 3) and (4, 5) to (6, 7), and the root adds
+those two sums, the lower-numbered side always as the first operand. A node
+whose coordinate comes from one side only passes that side's value
+unchanged, so leaves without the coordinate add nothing, not even +0, and a
+coordinate found in one leaf keeps its value bit for bit (-0 included). For
+example, a coordinate held by leaves 1, 2 and 6 gets (l1 + l2) + l6, and one
+held by leaves 0 to 7 gets ((l0 + l1) + (l2 + l3)) + ((l4 + l5) + (l6 +
+l7)). With a group of nine fibers that all hold coordinate c with values
+v0 to v8, the result is s + v8, where s is the eight-leaf sum of v0 to v7.
+
+Dense mode
+~~~~~~~~~~
+
+Each element (c, v) of a group updates column c of a row of ``columns``
+values, from 1 to 1024. The first contribution to a column is stored as it
+is, and later ones are added in arrival order. After the group's S1 the row
+leaves as ``columns`` DATA tokens and S0, the value of column i on output 1
+and coordinate i on output 0, for i from 0 to ``columns`` - 1. A column
+without a contribution gives 0 (+0 in FP32), so an empty group gives a row
+of zeros. A coordinate at or above ``columns`` is a stream error
+(SERR_REGION), checked after its order. The SPILL register is not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Coordinates in
+     - Values in
+     - Output with ``columns`` = 4 (coordinates / values)
+   * - ``0 2 S0 2 3 S0 S1 D``
+     - ``a b S0 c d S0 S1 D``
+     - ``0 1 2 3 S0 D`` / ``a 0 (b + c) d S0 D``
+   * - ``S1 1 S0 S1 S2 D``
+     - ``S1 e S0 S1 S2 D``
+     - ``0 1 2 3 S0 0 1 2 3 S0 S1 D`` / ``0 0 0 0 S0 0 e 0 0 S0 S1 D``
+   * - ``4 S0 S1 D``
+     - ``a S0 S1 D``
+     - SERR_REGION at 4
+
+Column c lives in bank c[0] at word c[9:1], so a row uses both banks, and
+the next group's elements wait while a row leaves. An update reads its
+column, adds in the two-stage adder and writes the column back five cycles
+after it was taken. Two updates of the same column are always at least two
+cycles apart, because the fiber's S0 lies between them, and the later one
+takes the earlier result from the adder output or the write stage when the
+bank still holds the old value. Updates therefore run at one a cycle
+whatever the row length. Which columns hold a contribution is kept in 1024
+flags, which a flush clears.
+
+Rate and latency
+~~~~~~~~~~~~~~~~
+
+The unit takes one token pair a cycle while its banks have room. In sorted
+mode the tree emits one output coordinate a cycle whenever the leaves that
+hold the next coordinates have data and the output is ready. Its bank gives
+one element a cycle to the leaves, so a pass of n stored elements takes at
+least n cycles, and a pass with a spill leaf shares the tile port between
+its spill reads and writes. The first coordinate of a group that fits one
+pass is valid at the output at most 24 cycles after the group's S1 is taken,
+when the tree is idle and the output ready. In dense mode the unit takes
+one element a cycle, and the row's first value is valid at most 12 cycles
+after the S1 is taken, then one value a cycle.
+
+A flush returns the unit to its reset state in one cycle: FIFOs, passes,
+the spill being written or read, the tile request, a half-emitted row and the
+column flags are all cleared. Bank contents are never read before they are
+written again.
 
 Arithmetic
 ==========
@@ -508,11 +739,11 @@ Operation order
        zero: one element gives that element's bits unchanged, two give
        acc0 op acc1, and three give (acc0 op acc1) op acc2
    * - Merge-accumulator, sorted
-     - The fibers of a round are leaves 0 to 7 in arrival order. The values
-       of equal coordinates are added up a balanced tree: (l0 + l1),
-       (l2 + l3), (l4 + l5), (l6 + l7), then pairs of those, then the root. A
-       leaf without the coordinate is left out. A spilled fiber is leaf 0 of
-       the next round
+     - Leaves are numbered as in `Sorted mode`_. The values of equal
+       coordinates are added up the fixed tree (l0 + l1), (l2 + l3),
+       (l4 + l5), (l6 + l7), then pairs of those, then the root, the lower
+       side first. A leaf without the coordinate is left out. A spill is
+       leaf 0 of the group's next pass
    * - Merge-accumulator, dense
      - The first contribution to a column is stored as it is, and later ones
        are added in arrival order. A column with no contribution gives +0
@@ -598,9 +829,11 @@ the reducer, which emits nothing for it.
 Row-wise SpMSpM
 ---------------
 
-X = B x C with both operands stored by rows. This mapping needs the
-merge-accumulator and lands with it. C's row level is dense, so a
-coordinate k of B is also the reference of row k of C.
+X = B x C with both operands stored by rows, B as two compressed levels (i,
+then k) with values and C as a dense row level and a compressed level j
+with values. Because C's row level is dense, a coordinate k of B is also the
+reference of row k of C. X is written as two compressed levels (i, then j)
+with FP32 or INT32 values.
 
 .. list-table::
    :header-rows: 1
@@ -611,11 +844,11 @@ coordinate k of B is also the reference of row k of C.
      - Inputs
      - Outputs
    * - Scanner 0 (Bi)
-     - COMPRESSED, root ONCE
+     - COMPRESSED, root ONCE, B level i
      - none
      - out0 to writer 0 crd, out1 to scanner 1
    * - Scanner 1 (Bk)
-     - CMP_VALUE
+     - CMP_VALUE, B level k and values
      - scanner 0 out1
      - out0 to scanner 2, out1 to repeater 0 ref
    * - Scanner 2 (Cj)
@@ -627,38 +860,53 @@ coordinate k of B is also the reference of row k of C.
      - ref from scanner 1 out1, signal from scanner 2 out0
      - value 0 a
    * - Value unit 0
-     - MUL
+     - MUL, BF16 x BF16 (or INT16 x INT16)
      - repeater 0, scanner 2 out1
      - merge val
    * - Merge
-     - SORTED
-     - scanner 2 out0, value unit 0
-     - crd and val to writer 1
-   * - Writer 0, 1
-     - WRITE_CRD (X level i), WRITE_CRD_VAL (X level j)
-     -
-     -
+     - SORTED, FP32 (or ``int``), ``crd_en`` and ``val_en`` set, a SPILL
+       region
+     - crd from scanner 2 out0, val from value unit 0
+     - crd to writer 1 crd, val to writer 1 val
+   * - Writer 0
+     - WRITE_CRD, X level i
+     - scanner 0 out0
+     - X i segments and coordinates
+   * - Writer 1
+     - WRITE_CRD_VAL, ``val_wide``, X level j
+     - merge crd and val
+     - X j segments, coordinates and values
 
-The partial rows B(i, k) x C(k, :) of one row i form a group, which the merge
-sums into row i of X.
+Routes: 4 from 0, 1 from 1, 2 from 2, 16 from 3, 17 from 4, 28 from 4, 23
+from 5, 22 from 14, 29 from 18, 6 from 22, 7 from 23. Writers 0 and 1 are
+the sinks.
+
+For each row i, scanner 1 emits the k coordinates and values of row i of B,
+and scanner 2 emits row k of C for each k, raising each stop by one level.
+The repeater spreads B(i, k) over row k, and value unit 0 forms the partial
+row B(i, k) x C(k, :). The partial rows of one row i arrive at the merge as
+one group, ended by S1, which the merge sums into row i of X. A row of B
+that is stored but empty gives a bare S1 and so an empty j fiber, and a k
+whose row of C is empty gives an empty fiber, which the merge ignores.
 
 SpMM
 ----
 
-X = B x C with C dense, K x N, for N of 64, 128 and 512. The row-wise form
-uses the merge-accumulator in dense mode with ``columns`` = N and lands with
-it: scanner 2 is DENSE_VAL with DIM = N and reads row k of C, the repeater
-spreads B(i, k) over the row, value unit 0 multiplies, and the merge sums the
-rows of a group. Writer 0 writes X level i and writer 1 writes the dense rows
-with WRITE_DENSE. While C sits in the level buffer, it must fit one region
-(see `Largest job shapes`_). Gather streams, which land later, lift that
-limit by reading the rows of C from memory as the k coordinates arrive.
+X = B x C with C dense, K x N, for N of 64, 128 and 512, in the row-wise
+form. The graph is the row-wise SpMSpM graph with three changes: scanner 2
+is DENSE_VAL with DIM = N and reads row k of C from a dense value array, the
+merge is in dense mode with ``columns`` = N and ``crd_en`` clear, and writer
+1 is WRITE_DENSE and takes only the merge's value output (route 6 is
+unrouted). Writer 0 writes X level i, and writer 1 writes N values for each
+stored row i, zeros for a stored row of B that is empty. While C sits in the
+level buffer, it must fit one region (see `Largest job shapes`_). Gather
+streams, which land later, lift that limit by reading the rows of C from
+memory as the k coordinates arrive.
 
-Before the merge-accumulator lands, SpMM runs in the inner-product form: the
-inner-product SpMSpM graph with C transposed and stored dense, scanner 1 in
-DENSE mode with DIM = N and scanner 3 in DENSE_VAL mode with DIM = K. This
-takes K cycles per output element, against the nonzeros of the row in the
-row-wise form.
+SpMM also runs in the inner-product form: the inner-product SpMSpM graph
+with C transposed and stored dense, scanner 1 in DENSE mode with DIM = N
+and scanner 3 in DENSE_VAL mode with DIM = K. This takes K cycles per output
+element, against the nonzeros of the row in the row-wise form.
 
 SDDMM
 -----
@@ -764,7 +1012,7 @@ Fused MTTKRP
 A(i, j) = sum over k and l of B(i, k, l) x C(k, j) x D(l, j), with B stored
 as three compressed levels and C and D dense. This mapping uses two clusters
 joined by the ring and the merge-accumulator in dense mode, and lands with
-them. Cluster 0 scans B and, for each (i, k), accumulates the dense row
+the ring. Cluster 0 scans B and, for each (i, k), accumulates the dense row
 sum over l of B(i, k, l) x D(l, :). That row, with its k coordinate and the
 i coordinates, goes over the ring to cluster 1, which multiplies it by row k
 of C and accumulates the rows of each i into row i of A. The deepest stream
@@ -858,6 +1106,12 @@ which is at most six in this mapping.
      - Repeater 0
      - 1
      - 7
+   * - Row-wise: scanner 2 out0 and out1
+     - value unit 0 b
+     - repeater signal, repeater, value unit 0 a
+     - Value unit 0
+     - 1
+     - 6
    * - SDDMM: scanner 0 out0 and out1
      - repeater ref
      - scanner 1, repeater signal
@@ -882,6 +1136,14 @@ which is at most six in this mapping.
      - Writer 1
      - 1
      - 7
+
+The row-wise rows hold for SpMSpM and SpMM alike. The merge-accumulator
+takes its coordinate and value inputs as pairs, one token of each, so it
+waits on the value branch only for the partner of the coordinate it already
+holds. What else holds its inputs back (a pass waiting for a free bank, a
+dense row waiting to leave) depends only on the merge's own tree and on
+writer 1 taking its output, never on either input branch, so the lead stays
+at one token.
 
 A gather fork (the same references to a gather stream and to the scanner
 that reads the gathered rows) cannot deadlock, because the gather stream
@@ -1041,7 +1303,9 @@ data returns three cycles after the grant, in order per client.
 A read of an input region is eligible only below the region's fill pointer,
 so a job starts while its inputs load. An output region is circular: a
 writer's append is eligible only while the region has room, and a drain pop
-only while it holds a word.
+only while it holds a word. A SPILL region belongs to the merge-accumulator,
+which reads and writes it at any offset inside the region. Its pointers
+are not used.
 
 Scanner rate
 ------------
@@ -1115,13 +1379,12 @@ output arrays, well within the 32 regions and 16 read streams of a cluster.
 Features not yet built
 ======================
 
-The interface lists the registers and encodings of the first three items.
+The interface lists the registers and encodings of the first two items.
 Until they land, a descriptor that enables them is rejected.
 
-* Merge-accumulator, and with it row-wise SpMSpM and the row-wise SpMM.
 * Ring stop, and with it fused MTTKRP over two clusters.
-* Gather streams, the scanner's GATHER mode, GATHER and SPILL regions, and
-  the gather sink.
+* Gather streams, the scanner's GATHER mode, GATHER regions, and the gather
+  sink.
 * Later formats and functions: a bitvector level format, multi-element and
   three-input intersection, the outer-product dataflow with spill to memory,
   FP8 values, and SECDED on the level buffers.

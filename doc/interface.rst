@@ -758,7 +758,8 @@ Job status
      - ``err_unit``, ``err_info``
    * - 6
      - STATUS_OVERFLOW
-     - A writer's array passed its capacity
+     - A writer's array passed its capacity, or a merge-accumulator's spill
+       its SPILL region
      - ``err_unit``, ``err_info``
    * - 7
      - STATUS_TIMEOUT
@@ -792,7 +793,7 @@ Stream error codes
    * - 1
      - SERR_RESERVED
      - A token with control code 3, or an EMPTY token on a coordinate input of
-       an intersect unit or the dropper
+       an intersect unit, the dropper or the merge-accumulator
    * - 2
      - SERR_STOP
      - Stops that disagree in level between paired inputs, a stop against a
@@ -800,14 +801,18 @@ Stream error codes
        structure differs from its partner's (a value unit's operands, a
        writer's values against its coordinates, a reference against its
        coordinate), or a higher stop or done inside an open fiber where the
-       unit needs its S0 first (dropper inner input, reducer)
+       unit needs its S0 first (dropper inner input, reducer). At the
+       merge-accumulator, an S1 inside an open fiber, or S2, S3 or done
+       inside an open group
    * - 3
      - SERR_REGION
-     - A read at or past the end of its region
+     - A read at or past the end of its region, or a merge-accumulator
+       coordinate at or above ``columns`` in dense mode
    * - 4
      - SERR_ORDER
      - A coordinate not above its predecessor in the same fiber, at an
-       intersect or union input or a writer's coordinate input
+       intersect or union input, a writer's coordinate input or the
+       merge-accumulator's coordinate input
    * - 5
      - SERR_TYPE
      - A value unit whose operand types mix float and integer, an EMPTY
@@ -815,7 +820,13 @@ Stream error codes
        mode that the unit does not support
    * - 6
      - SERR_OVERFLOW
-     - A writer array past its capacity
+     - A writer array past its capacity, or a merge-accumulator spill past
+       the room of its SPILL region
+   * - 7
+     - SERR_PAIR
+     - A merge-accumulator coordinate token whose value token differs in kind
+       (DATA or EMPTY against a stop or done, stops of different levels, done
+       against anything but done)
 
 A unit that reports a stream error stops consuming, and the job ends with
 STATUS_STREAM, or STATUS_OVERFLOW for code 6. The output arrays of a job that
@@ -1098,7 +1109,7 @@ region.
      - ``empty_zero``: an empty fiber gives +0, else nothing
    * - Merge CTRL
      - [0]
-     - ``enable``. Lands later: 1 is a descriptor error
+     - ``enable``
    * -
      - [1]
      - ``mode``: SORTED 0, DENSE 1
@@ -1107,10 +1118,13 @@ region.
      - ``int``: INT32 arithmetic, else FP32
    * -
      - [13:3]
-     - ``columns``: row length in dense mode, at most 1024
+     - ``columns``: row length in dense mode, 1 to 1024
+   * -
+     - [14], [15]
+     - ``crd_en``, ``val_en``: outputs used
    * - Merge SPILL
      - [4:0]
-     - Array location of the spill region
+     - Array location of the SPILL region (sorted mode)
    * - Crossbar d
      - [5:0]
      - Source index (0 to 31), 0x3F for unrouted. 32 to 62 are a
@@ -1123,8 +1137,8 @@ region.
      - Region size in lines, up to 1024
    * -
      - [18:16]
-     - ``kind``: OFF 0, INPUT 1, OUTPUT 2, GATHER 3 (lands later), SPILL 4
-       (lands later). 5 to 7 are a descriptor error
+     - ``kind``: OFF 0, INPUT 1, OUTPUT 2, GATHER 3 (lands later), SPILL 4.
+       5 to 7 are a descriptor error
    * - Cluster SINKS
      - [1:0]
      - Bit w: writer w is a sink of the job
@@ -1232,7 +1246,7 @@ destinations is a fork.
    * - 20 + u
      - Reducer u
    * - 22, 23
-     - Merge-accumulator: coordinate, value (lands later)
+     - Merge-accumulator: coordinate, value
    * - 24 to 31
      - Ring eject lanes 0 to 7 (lands later)
 
@@ -1257,14 +1271,14 @@ destinations is a fork.
    * - 26 + u
      - Reducer u
    * - 28, 29
-     - Merge-accumulator: coordinate, value (lands later)
+     - Merge-accumulator: coordinate, value
    * - 30 to 37
      - Ring inject lanes 0 to 7 (lands later)
    * - 38, 39
      - DMA gather inputs 0, 1 (lands later)
 
-Until the ring and the merge-accumulator land, a route from or to them is a
-descriptor error. Ring lanes 0 to 3 run toward the next higher cluster and
+Until the ring lands, a route from or to a ring lane is a descriptor
+error. Ring lanes 0 to 3 run toward the next higher cluster and
 lanes 4 to 7 toward the next lower one.
 
 Configuration checks
@@ -1292,14 +1306,14 @@ lowest code is reported.
      - An enabled unit with an input that it uses set to unrouted. A scanner
        uses its input unless its root mode is ONCE. A writer uses its
        coordinate input unless its mode is WRITE_DENSE, and its value input
-       unless its mode is WRITE_CRD. Other units use all their inputs
+       unless its mode is WRITE_CRD. Other units, the merge-accumulator
+       included, use all their inputs
    * - 5
      - An enabled unit output that no destination selects. The outputs of
        the repeater, value unit and reducer are always enabled, the others
        have enable bits
    * - 6
-     - A route from or to the merge-accumulator or a ring lane, or from a
-       source number above 31
+     - A route from or to a ring lane, or from a source number above 31
    * - 7
      - A fill stream whose length exceeds its region's size in bytes
    * - 8
@@ -1307,10 +1321,9 @@ lowest code is reported.
    * - 9
      - An enabled write stream whose region is not an OUTPUT region
    * - 10
-     - An enabled merge-accumulator, a write to the ring stop, or an enabled
-       gather function (GATHER scanner mode, GATHER or SPILL region, gather
-       read stream, gather sink, route to a DMA gather input), until they
-       land
+     - A write to the ring stop, or an enabled gather function (GATHER
+       scanner mode, GATHER region, gather read stream, gather sink, route to
+       a DMA gather input), until they land
    * - 11
      - A reserved value marked in the tables above
    * - 12
@@ -1318,6 +1331,10 @@ lowest code is reported.
        region that is not an OUTPUT region, or such an array in an OUTPUT
        region under 8 lines whose capacity times element size exceeds the
        region
+   * - 13
+     - An enabled merge-accumulator in dense mode with ``columns`` of 0 or
+       above 1024, or in sorted mode with a SPILL location that is not a
+       SPILL region of size 1 or more
 
 Tokens
 ======
@@ -1406,6 +1423,9 @@ Where requests meet
      - The reader stalls until the word has been filled
    * - A writer finds its output region full
      - The writer stalls until the DMA has drained a word
+   * - A merge-accumulator pass reads the spill that the previous pass wrote
+     - The reads start only after the last write of that spill has been
+       granted, so they return the written words
    * - Completion ring full
      - Record writing of both classes stops. Jobs still end and free their
        clusters until their class's pending buffer is full, and a full

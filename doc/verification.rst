@@ -34,8 +34,11 @@ results as hex files. Small hand-made inputs sit beside
 the generated ones.
 
 Unit testbenches cover the hardest units alone: the FP32 cells, the common
-cells, the crossbar, the intersect/union unit, the scanner, the other
-primitives, the cluster, the DMA and the command processor.
+cells, the crossbar, the intersect/union unit, the scanner, the
+merge-accumulator, the other primitives, the cluster, the DMA and the
+command processor. The merge-accumulator's testbench drives both inputs with
+random backpressure, serves its tile client from a tile model and compares
+both outputs and the error code with the model.
 
 Reference model
 ===============
@@ -46,7 +49,8 @@ Reference model
 
    * - Class
      - Role
-   * - Scanner, writer, intersect, repeater, dropper, value unit, reducer
+   * - Scanner, writer, intersect, repeater, dropper, value unit, reducer,
+       merge-accumulator
      - One class per primitive. Each takes token queues and returns token
        queues (or, for the writer, arrays and counts), following the rules
        and examples of the architecture, stream errors included
@@ -115,7 +119,9 @@ Corner cases
    * - Coordinate 0xFFFFFFFF
      - Top-level ``max_coord``. Scanner and intersect unit tests
    * - Fibers that end at a region's edge
-     - Top-level ``region_edge``. Scanner unit test
+     - Top-level ``region_edge``. Scanner unit test. Merge-accumulator unit
+       test (a spill that ends at the SPILL region's last word, and one that
+       wraps)
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``wdog`` and ``axi_err``. Cluster unit test (flush and
        start at once, late fills dropped)
@@ -184,6 +190,18 @@ Cover points
        set in the same cycle, a doorbell and a head advance in the same
        cycle, a job waiting at allocation when URGENT_CLUSTERS changes, a
        watchdog stopped on a held job
+   * - Merge-accumulator
+     - In both modes: each pairing of token kinds, each stream error code,
+       empty fibers and bare S1, back-to-back stops of each level,
+       coordinate 0 and 0xFFFFFFFF in one group, equal coordinates in every
+       number of leaves from 1 to 8, -0 and subnormal values in one leaf and
+       in several. Sorted mode: groups of 8, 9, 64 and 300 fibers, a fiber of
+       more than 512 elements, a bank that fills exactly at a fiber's end, a
+       spill that ends exactly at the region's last word and one past its
+       room, the tile client waiting on other clients. Dense mode:
+       ``columns`` of 1, 64, 128, 512 and 1024, an update of the column
+       updated two and three cycles before, an empty group, a coordinate
+       equal to ``columns``. A flush during a spill and during a row
    * - Arithmetic
      - Subnormal inputs and results, results that round to the largest
        subnormal or the smallest normal, ties to even, overflow to infinity,
