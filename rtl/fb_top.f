@@ -24,6 +24,12 @@ rtl/cluster/fb_crd_drop.sv
 rtl/cluster/fb_value_unit_alu.sv
 rtl/cluster/fb_value_unit.sv
 rtl/cluster/fb_reducer.sv
+rtl/cluster/fb_merge_node.sv
+rtl/cluster/fb_merge_tree.sv
+rtl/cluster/fb_merge_ingest.sv
+rtl/cluster/fb_merge_spill.sv
+rtl/cluster/fb_merge_dense.sv
+rtl/cluster/fb_merge_acc.sv
 rtl/cluster/fb_xbar.sv
 rtl/cluster/fb_cluster_cfg_check.sv
 rtl/cluster/fb_cluster_cfg.sv

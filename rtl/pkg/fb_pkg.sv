@@ -222,8 +222,68 @@ package fb_pkg;
     fb_merge_mode_e mode;
     logic           int_mode;
     logic [10:0]    columns;
+    logic           crd_en;
+    logic           val_en;
     fb_array_loc_t  spill;
   } fb_merge_cfg_t;
+
+  // merge-accumulator
+  localparam int unsigned MERGE_LEAVES = 8;
+  localparam int unsigned MERGE_LEAF_W = 3;
+  localparam int unsigned MERGE_BANK_WORDS = 512;
+  localparam int unsigned MERGE_ADDR_W = 9;
+  // element counts of a bank, 0 to 512
+  localparam int unsigned MERGE_COUNT_W = MERGE_ADDR_W + 1;
+  localparam int unsigned MERGE_COLUMNS_MAX = 1024;
+  localparam int unsigned MERGE_COLUMN_W = 10;
+
+  // an element of a leaf or node stream; last marks the end of a pass
+  typedef struct packed {
+    logic              last;
+    logic [DATA_W-1:0] crd;
+    logic [DATA_W-1:0] val;
+  } fb_merge_elem_t;
+
+  typedef enum logic [1:0] {
+    MERGE_IN_ELEM = 2'd0,
+    MERGE_IN_STOP = 2'd1,
+    MERGE_IN_DONE = 2'd2
+  } fb_merge_in_e;
+
+  // a decoded input pair
+  typedef struct packed {
+    fb_merge_in_e      kind;
+    logic [1:0]        level;
+    logic [DATA_W-1:0] crd;
+    logic [DATA_W-1:0] val;
+  } fb_merge_in_t;
+
+  // a closed pass, as the leaf fetcher needs it
+  typedef struct packed {
+    logic                                         bank;
+    logic                                         spill_in;
+    logic [MERGE_LEAF_W:0]                        bank_leaves;
+    logic [MERGE_LEAVES-1:0][MERGE_COUNT_W-1:0]   leaf_end;
+  } fb_merge_pass_t;
+
+  typedef enum logic [1:0] {
+    SEQ_FINAL = 2'd0,
+    SEQ_SPILL = 2'd1,
+    SEQ_STOP  = 2'd2,
+    SEQ_DONE  = 2'd3
+  } fb_merge_seq_e;
+
+  // output order of passes and stops
+  typedef struct packed {
+    fb_merge_seq_e kind;
+    logic [1:0]    level;
+    logic          spill_in;
+  } fb_merge_seq_t;
+
+  typedef struct packed {
+    fb_token_t crd;
+    fb_token_t val;
+  } fb_token_pair_t;
 
   // crossbar
   localparam int unsigned XBAR_SRCS = 32;
@@ -432,7 +492,8 @@ package fb_pkg;
     SERR_REGION   = 3'd3,
     SERR_ORDER    = 3'd4,
     SERR_TYPE     = 3'd5,
-    SERR_OVERFLOW = 3'd6
+    SERR_OVERFLOW = 3'd6,
+    SERR_PAIR     = 3'd7
   } fb_stream_err_e;
 
   typedef struct packed {
