@@ -178,6 +178,7 @@ typedef struct {
 #define FB_SERR_ORDER    4u
 #define FB_SERR_TYPE     5u
 #define FB_SERR_OVERFLOW 6u
+#define FB_SERR_PAIR     7u
 
 /* configuration check codes, err_info[31:24] of STATUS_DESCRIPTOR */
 #define FB_ERR_INFO_CHECK_SHIFT   24
@@ -192,6 +193,8 @@ typedef struct {
 #define FB_CHECK_WRITE_REGION     9u
 #define FB_CHECK_NOT_BUILT        10u
 #define FB_CHECK_ENCODING         11u
+#define FB_CHECK_OUTPUT_REGION    12u
+#define FB_CHECK_MERGE            13u
 
 /* classes */
 #define FB_CLASS_NORMAL 0u
@@ -328,6 +331,8 @@ typedef struct {
 #define FB_MERGE_INT           0x4u
 #define FB_MERGE_COLUMNS_SHIFT 3
 #define FB_MERGE_COLUMNS_MASK  0x3FF8u
+#define FB_MERGE_CRD_EN        0x4000u
+#define FB_MERGE_VAL_EN        0x8000u
 
 /* crossbar: register d holds the source of destination d */
 #define FB_XBAR_NONE 0x3Fu

@@ -28,11 +28,10 @@ module fb_cluster
 );
 
   localparam int unsigned STREAM_UNITS = NUM_SCANNERS + NUM_WRITERS + NUM_ISECTS + NUM_REPEATS
-      + NUM_DROPS + NUM_VALUES + NUM_REDUCERS;
-  localparam int unsigned MERGE_SRCS = SRC_RING - SRC_MERGE;
+      + NUM_DROPS + NUM_VALUES + NUM_REDUCERS + NUM_MERGES;
   localparam int unsigned RING_SRCS = XBAR_SRCS - SRC_RING;
-  localparam int unsigned UNBUILT_SRCS = MERGE_SRCS + RING_SRCS;
-  localparam int unsigned UNBUILT_DSTS = DST_GATHER - DST_MERGE;
+  localparam int unsigned UNBUILT_SRCS = RING_SRCS;
+  localparam int unsigned UNBUILT_DSTS = DST_GATHER - DST_RING;
 
   // configuration
   fb_scanner_cfg_t [NUM_SCANNERS-1:0]                  scanner_cfg;
@@ -42,9 +41,7 @@ module fb_cluster
   fb_drop_cfg_t                                        drop_cfg;
   fb_value_cfg_t   [  NUM_VALUES-1:0]                  value_cfg;
   fb_reducer_cfg_t [NUM_REDUCERS-1:0]                  reducer_cfg;
-  /* verilator lint_off UNUSEDSIGNAL */  // the merge-accumulator is not built yet
   fb_merge_cfg_t                                       merge_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] xbar_sel;
   fb_region_cfg_t  [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_cfg;
   fb_cluster_cfg_t                                     cluster_cfg;
@@ -94,10 +91,10 @@ module fb_cluster
     .active_o   (active_o)
   );
 
-  // merge-accumulator and ring ports, not built yet
-  assign src_valid[SRC_MERGE+:UNBUILT_SRCS] = '0;
-  assign src_token[SRC_MERGE+:UNBUILT_SRCS] = '0;
-  assign dst_ready[DST_MERGE+:UNBUILT_DSTS] = '0;
+  // ring ports, not built yet
+  assign src_valid[SRC_RING+:UNBUILT_SRCS] = '0;
+  assign src_token[SRC_RING+:UNBUILT_SRCS] = '0;
+  assign dst_ready[DST_RING+:UNBUILT_DSTS] = '0;
 
   // gather outputs
   assign gather_valid_o = dst_valid[DST_GATHER+:NUM_GATHERS];
@@ -111,8 +108,11 @@ module fb_cluster
   fb_tile_req_t [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_req;
   logic         [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_gnt;
   fb_tile_rsp_t [ NUM_WRITERS-1:0][   NUM_TILES-1:0] writer_rsp;
+  fb_tile_req_t [   NUM_TILES-1:0]                   merge_req;
+  logic         [   NUM_TILES-1:0]                   merge_gnt;
+  fb_tile_rsp_t [   NUM_TILES-1:0]                   merge_rsp;
   fb_tile_req_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_req;
-  /* verilator lint_off UNUSEDSIGNAL */  // merge grants and fill responses have no taker
+  /* verilator lint_off UNUSEDSIGNAL */  // fill responses have no taker
   logic         [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_gnt;
   fb_tile_rsp_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -129,7 +129,9 @@ module fb_cluster
         writer_gnt[w][t] = tile_gnt[t][CLIENT_WRITER0+w];
         writer_rsp[w][t] = tile_rsp[t][CLIENT_WRITER0+w];
       end
-      tile_req[t][CLIENT_MERGE] = '0;
+      tile_req[t][CLIENT_MERGE] = merge_req[t];
+      merge_gnt[t] = tile_gnt[t][CLIENT_MERGE];
+      merge_rsp[t] = tile_rsp[t][CLIENT_MERGE];
       tile_req[t][CLIENT_FILL] = fill_req_i[t];
       tile_req[t][CLIENT_DRAIN] = drain_req_i[t];
       fill_gnt_o[t] = tile_gnt[t][CLIENT_FILL];
@@ -278,6 +280,25 @@ module fb_cluster
     );
   end
 
+  // merge-accumulator
+  fb_merge_acc u_merge (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush_i),
+    .cfg_i         (merge_cfg),
+    .spill_size_i  (region_cfg[merge_cfg.spill.tile][merge_cfg.spill.region].size),
+    .in_valid_i    (dst_valid[DST_MERGE+:2]),
+    .in_token_i    (dst_token[DST_MERGE+:2]),
+    .in_ready_o    (dst_ready[DST_MERGE+:2]),
+    .out_valid_o   (src_valid[SRC_MERGE+:2]),
+    .out_token_o   (src_token[SRC_MERGE+:2]),
+    .out_ready_i   (src_ready[SRC_MERGE+:2]),
+    .err_o         (unit_err[UNIT_MERGE]),
+    .tile_req_o    (merge_req),
+    .tile_gnt_i    (merge_gnt),
+    .tile_rsp_i    (merge_rsp)
+  );
+
   // first stream error of the job
   fb_cluster_err_t err_d, err_q;
 
@@ -346,7 +367,7 @@ module fb_cluster
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
   `FB_ASSERT(err_sticky, err_q.valid && !flush_i |=> $stable(err_q))
   `FB_ASSERT(flush_clears_err, flush_i |=> !err_q.valid)
-  `FB_ASSERT(unbuilt_routes_idle, dst_valid[DST_MERGE+:UNBUILT_DSTS] == '0)
+  `FB_ASSERT(unbuilt_routes_idle, dst_valid[DST_RING+:UNBUILT_DSTS] == '0)
   for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather_assert
     `FB_ASSERT(gather_stable,
                gather_valid_o[g] && !gather_ready_i[g] && !flush_i |=> gather_valid_o[g] && $stable(

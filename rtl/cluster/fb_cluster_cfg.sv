@@ -178,6 +178,8 @@ module fb_cluster_cfg
           shadow_d.merge.mode = fb_merge_mode_e'(data[1]);
           shadow_d.merge.int_mode = data[2];
           shadow_d.merge.columns = data[13:3];
+          shadow_d.merge.crd_en = data[14];
+          shadow_d.merge.val_en = data[15];
         end else begin
           shadow_d.merge.spill = location(data[4:0]);
         end
@@ -302,7 +304,7 @@ module fb_cluster_cfg
     .drop_i        (shadow_q.drop),
     .value_i       (shadow_q.value),
     .reducer_i     (shadow_q.reducer),
-    .merge_enable_i(shadow_q.merge.enable),
+    .merge_i       (shadow_q.merge),
     .sel_i         (shadow_q.sel),
     .region_i      (shadow_q.region),
     .rd_stream_i   (shadow_q.rd_stream),

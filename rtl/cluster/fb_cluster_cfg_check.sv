@@ -10,7 +10,9 @@ module fb_cluster_cfg_check
   input  fb_drop_cfg_t                                          drop_i,
   input  fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_i,
   input  fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_i,
-  input  logic                                                  merge_enable_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // the arithmetic type needs no check
+  input  fb_merge_cfg_t                                         merge_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] sel_i,
   input  fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_i,
   input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
@@ -41,6 +43,7 @@ module fb_cluster_cfg_check
   localparam logic [CODE_W-1:0] CHECK_NOT_BUILT = 8'd10;
   localparam logic [CODE_W-1:0] CHECK_ENCODING = 8'd11;
   localparam logic [CODE_W-1:0] CHECK_OUTPUT_REGION = 8'd12;
+  localparam logic [CODE_W-1:0] CHECK_MERGE = 8'd13;
 
   // slot offsets, in priority order
   localparam int unsigned AT_PAST_TILE = 0;
@@ -51,8 +54,7 @@ module fb_cluster_cfg_check
   localparam int unsigned AT_FILL_LENGTH = AT_ROUTE + XBAR_DSTS;
   localparam int unsigned AT_FILL_REGION = AT_FILL_LENGTH + RD_STREAMS;
   localparam int unsigned AT_WRITE_REGION = AT_FILL_REGION + RD_STREAMS;
-  localparam int unsigned AT_NOT_BUILT = AT_WRITE_REGION + WR_STREAMS;
-  localparam int unsigned AT_GATHER_SCANNER = AT_NOT_BUILT + 1;
+  localparam int unsigned AT_GATHER_SCANNER = AT_WRITE_REGION + WR_STREAMS;
   localparam int unsigned AT_GATHER_REGION = AT_GATHER_SCANNER + NUM_SCANNERS;
   localparam int unsigned AT_GATHER_RD = AT_GATHER_REGION + NUM_TILES * NUM_REGIONS;
   localparam int unsigned AT_GATHER_SINK = AT_GATHER_RD + RD_STREAMS;
@@ -65,7 +67,8 @@ module fb_cluster_cfg_check
   localparam int unsigned AT_ENC_WR = AT_ENC_RD + RD_STREAMS;
   localparam int unsigned AT_OUT_REGION = AT_ENC_WR + WR_STREAMS;
   localparam int unsigned AT_OUT_WRITER = AT_OUT_REGION + NUM_TILES * NUM_REGIONS;
-  localparam int unsigned SLOTS_USED = AT_OUT_WRITER + NUM_WRITERS * WRITER_ARRAYS;
+  localparam int unsigned AT_MERGE = AT_OUT_WRITER + NUM_WRITERS * WRITER_ARRAYS;
+  localparam int unsigned SLOTS_USED = AT_MERGE + 1;
   localparam int unsigned LEVELS = $clog2(SLOTS_USED);
   localparam int unsigned SLOTS = 1 << LEVELS;
 
@@ -186,10 +189,21 @@ module fb_cluster_cfg_check
       output_used[SRC_REDUCER+u] = reducer_i[u].enable;
       output_unit[SRC_REDUCER+u] = UNIT_REDUCER + CFG_UNIT_W'(u);
     end
+
+    for (int k = 0; k < 2; k++) begin
+      input_used[DST_MERGE+k]  = merge_i.enable;
+      input_unit[DST_MERGE+k]  = UNIT_MERGE;
+      input_port[DST_MERGE+k]  = 2'(k);
+      output_unit[SRC_MERGE+k] = UNIT_MERGE;
+      output_port[SRC_MERGE+k] = 2'(k);
+    end
+    output_used[SRC_MERGE]   = merge_i.enable && merge_i.crd_en;
+    output_used[SRC_MERGE+1] = merge_i.enable && merge_i.val_en;
   end
 
   // findings in priority order
   finding_t [SLOTS-1:0] slot;
+  finding_t             merge_finding;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) slot[i] = '0;
@@ -234,8 +248,8 @@ module fb_cluster_cfg_check
         int'(input_port[d])
       );
       slot[AT_ROUTE+d] = finding(
-        !dst_unrouted[d] && (sel_i[d] >= XBAR_SEL_W'(SRC_MERGE)
-                               || (d >= DST_MERGE && d < DST_GATHER)),
+        !dst_unrouted[d] && (sel_i[d] >= XBAR_SEL_W'(SRC_RING)
+                               || (d >= DST_RING && d < DST_GATHER)),
         UNIT_XBAR,
         CHECK_ROUTE,
         int'(sel_i[d]),
@@ -287,8 +301,7 @@ module fb_cluster_cfg_check
       );
     end
 
-    // merge and gather functions land later
-    slot[AT_NOT_BUILT] = finding(merge_enable_i, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+    // gather functions land later
     for (int u = 0; u < NUM_SCANNERS; u++) begin
       slot[AT_GATHER_SCANNER+u] = finding(
         scanner_i[u].enable && scanner_i[u].mode == SCAN_GATHER,
@@ -301,7 +314,7 @@ module fb_cluster_cfg_check
     for (int t = 0; t < NUM_TILES; t++) begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
         slot[AT_GATHER_REGION+t*NUM_REGIONS+r] = finding(
-          region_i[t][r].kind inside {REGION_GATHER, REGION_SPILL},
+          region_i[t][r].kind == REGION_GATHER,
           UNIT_TILE + CFG_UNIT_W'(t),
           CHECK_NOT_BUILT,
           0,
@@ -403,6 +416,27 @@ module fb_cluster_cfg_check
         );
       end
     end
+
+    slot[AT_MERGE] = merge_finding;
+  end
+
+  // merge-accumulator: a row length in dense mode, a spill region in sorted mode
+  always_comb begin
+    fb_region_kind_e spill_kind;
+    logic [LINE_SIZE_W-1:0] spill_size;
+    logic bad_columns;
+    logic bad_spill;
+    spill_kind = region_i[merge_i.spill.tile][merge_i.spill.region].kind;
+    spill_size = region_i[merge_i.spill.tile][merge_i.spill.region].size;
+    bad_columns = merge_i.columns == '0 || merge_i.columns > 11'(MERGE_COLUMNS_MAX);
+    bad_spill = spill_kind != REGION_SPILL || spill_size == '0;
+    merge_finding = finding(
+      merge_i.enable && (merge_i.mode == MERGE_DENSE ? bad_columns : bad_spill),
+      UNIT_MERGE,
+      CHECK_MERGE,
+      0,
+      int'(merge_i.spill)
+    );
   end
 
   // first finding, balanced tree

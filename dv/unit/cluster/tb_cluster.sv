@@ -19,6 +19,7 @@ module tb_cluster;
   localparam int unsigned CHECK_WRITE_REGION = 9;
   localparam int unsigned CHECK_NOT_BUILT = 10;
   localparam int unsigned CHECK_ENCODING = 11;
+  localparam int unsigned CHECK_MERGE = 13;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -648,7 +649,10 @@ module tb_cluster;
                   DST_RING + 2);
     pulse(cfg_clear);
     cfg_write(UNIT_MERGE, 0, 1);
-    expect_shadow("merge enabled", 1'b1, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+    expect_shadow("merge without inputs", 1'b1, UNIT_MERGE, CHECK_INPUT_UNROUTED, DST_MERGE, 0);
+    route(DST_MERGE, SRC_SCANNER + 0);
+    route(DST_MERGE + 1, SRC_SCANNER + 1);
+    expect_shadow("merge without a spill region", 1'b1, UNIT_MERGE, CHECK_MERGE, 0, 0);
     cfg_write(UNIT_RING, 3, 1);
     expect_shadow("ring write", 1'b1, UNIT_RING, CHECK_NOT_BUILT, 0, (UNIT_RING << CFG_REG_W) | 3);
     pulse(cfg_clear);
