@@ -618,7 +618,10 @@ first word. The region holds C = 4 x size words. The spill of a pass may
 hold at most C - n elements, where n is the length of the previous spill of
 the same group (0 for the first), because that spill is read while the new
 one is written. The element that would pass this limit is a stream error
-(SERR_OVERFLOW), and nothing is written past it. The tile arbiter serves
+(SERR_OVERFLOW), and nothing is written past it. The overflow is found as
+the spill is written, when the unit may already have taken tokens of later
+passes, so if one of those is a stream error too, which of the two the job
+reports is free. The tile arbiter serves
 the spill reads and writes like any other client, so a spilling group runs
 below the unit's full rate.
 
