@@ -45,6 +45,7 @@ module fb_merge_tree
   logic                                                 claimed_q;
   logic           [MERGE_LEAVES-1:0][MERGE_COUNT_W-1:0] ptr_q;
   logic           [MERGE_LEAVES-1:0][MERGE_COUNT_W-1:0] end_q;
+  logic           [MERGE_LEAVES-1:0]                    unread_q;
   logic           [MERGE_LEAVES-1:0]                    sent_q;
   logic           [MERGE_LEAVES-1:0]                    sent_d;
   logic           [ SPILL_LEN_W-1:0]                    spill_left_q;
@@ -85,6 +86,7 @@ module fb_merge_tree
       claimed_q <= 1'b0;
       ptr_q <= '0;
       end_q <= '0;
+      unread_q <= '0;
       sent_q <= '0;
       spill_left_q <= '0;
     end else if (flush_i) begin
@@ -94,6 +96,7 @@ module fb_merge_tree
       claimed_q <= 1'b0;
       ptr_q <= '0;
       end_q <= '0;
+      unread_q <= '0;
       sent_q <= '0;
       spill_left_q <= '0;
     end else if (load) begin
@@ -109,12 +112,14 @@ module fb_merge_tree
         if (pass_i.spill_in && l == 0) begin
           ptr_q[l] <= '0;
           end_q[l] <= '0;
+          unread_q[l] <= 1'b0;
         end else begin
           if (j != '0) begin
             start = pass_i.leaf_end[j-1'b1];
           end
           ptr_q[l] <= start;
           end_q[l] <= {1'b0, j} < pass_i.bank_leaves ? pass_i.leaf_end[j] : start;
+          unread_q[l] <= {1'b0, j} < pass_i.bank_leaves && pass_i.leaf_end[j] != start;
         end
       end
     end else begin
@@ -131,6 +136,7 @@ module fb_merge_tree
       for (int l = 0; l < MERGE_LEAVES; l++) begin
         if (grant[l]) begin
           ptr_q[l] <= ptr_q[l] + 1'b1;
+          unread_q[l] <= ptr_q[l] + 1'b1 != end_q[l];
         end
       end
     end
@@ -141,7 +147,8 @@ module fb_merge_tree
     for (int l = 0; l < MERGE_LEAVES; l++) begin
       bank_leaf[l] = !(spill_in_q && l == 0);
       room[l] = reserved_q[l] < RESERVED_W'((l == 0) ? SPILL_LEAF_DEPTH : LEAF_DEPTH);
-      want[l] = active_q && bank_leaf[l] && ptr_q[l] != end_q[l] && room[l];
+      // the pointer comparison is kept in a flop, off the read address path
+      want[l] = active_q && bank_leaf[l] && unread_q[l] && room[l];
     end
   end
 
@@ -203,7 +210,7 @@ module fb_merge_tree
   always_comb begin
     for (int l = 0; l < MERGE_LEAVES; l++) begin
       if (bank_leaf[l]) begin
-        end_push[l] = active_q && !sent_q[l] && room[l] && ptr_q[l] == end_q[l]
+        end_push[l] = active_q && !sent_q[l] && room[l] && !unread_q[l]
             && !(read_valid_q && read_leaf_q == MERGE_LEAF_W'(l));
       end else begin
         end_push[l] = active_q && !sent_q[l] && room[l] && claimed_q && spill_left_q == '0
@@ -344,6 +351,7 @@ module fb_merge_tree
     `FB_ASSERT(leaf_push_room, leaf_push[l] |-> leaf_ready[l])
     `FB_ASSERT(leaf_pop_data, leaf_pop[l] |-> leaf_valid[l])
     `FB_ASSERT(ptr_bounded, active_q |-> ptr_q[l] <= end_q[l])
+    `FB_ASSERT(unread_exact, active_q && bank_leaf[l] |-> unread_q[l] == (ptr_q[l] != end_q[l]))
   end
 
 endmodule
