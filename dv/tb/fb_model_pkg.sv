@@ -12,6 +12,9 @@ package fb_model_pkg;
 
   typedef fb_token_t fb_tokq_t[$];
 
+  // scanners, writers, intersect units, repeaters, dropper, value units, reducers, merge
+  localparam int NUM_MODEL_UNITS = 16;
+
   function automatic fb_token_t fb_tok(fb_ctl_e ctl, logic [31:0] data = '0);
     fb_token_t t;
     t.ctl = ctl;
@@ -684,6 +687,8 @@ package fb_model_pkg;
     endfunction
   endclass
 
+  `include "fb_model_merge.svh"
+
   // configuration image of one cluster, decoded from configuration writes
 
   class fb_model_config;
@@ -808,6 +813,8 @@ package fb_model_pkg;
           merge.mode = fb_merge_mode_e'(data[1]);
           merge.int_mode = data[2];
           merge.columns = data[13:3];
+          merge.crd_en = data[14];
+          merge.val_en = data[15];
         end else if (r == 1) merge.spill = loc;
         else flag_bad(addr);
       end else if (unit == 16) begin
@@ -912,6 +919,12 @@ package fb_model_pkg;
         en = reducer[u-13].enable;
         ins.push_back(DST_REDUCER + u - 13);
         outs.push_back(SRC_REDUCER + u - 13);
+      end else if (u == 15) begin
+        en = merge.enable;
+        ins.push_back(DST_MERGE);
+        ins.push_back(DST_MERGE + 1);
+        if (merge.crd_en) outs.push_back(SRC_MERGE);
+        if (merge.val_en) outs.push_back(SRC_MERGE + 1);
       end
     endfunction
 
@@ -988,7 +1001,7 @@ package fb_model_pkg;
       end
 
       // 4 and 5: enabled units with an unrouted input or an unused output
-      for (int u = 0; u < 15; u++) begin
+      for (int u = 0; u < NUM_MODEL_UNITS; u++) begin
         int ins[$];
         int outs[$];
         bit en;
@@ -1000,7 +1013,7 @@ package fb_model_pkg;
           end
         end
       end
-      for (int u = 0; u < 15; u++) begin
+      for (int u = 0; u < NUM_MODEL_UNITS; u++) begin
         int ins[$];
         int outs[$];
         bit en;
@@ -1013,10 +1026,10 @@ package fb_model_pkg;
         end
       end
 
-      // 6: routes from or to the merge-accumulator or a ring lane, or from above 31
+      // 6: routes from or to a ring lane, or from above 31
       foreach (sel[d]) begin
         if (sel[d] == XBAR_NONE) continue;
-        if (sel[d] >= SRC_MERGE || (d >= DST_MERGE && d < DST_GATHER)) begin
+        if (sel[d] >= SRC_RING || (d >= DST_RING && d < DST_GATHER)) begin
           return flag(6, UNIT_XBAR, $sformatf("route %0d from %0d", d, sel[d]));
         end
       end
@@ -1041,13 +1054,12 @@ package fb_model_pkg;
       end
 
       // 10: functions that have not landed
-      if (merge.enable) return flag(10, UNIT_MERGE, "merge enabled");
       if (ring_written) return flag(10, UNIT_RING, "ring stop written");
       foreach (scanner[u]) begin
         if (scanner[u].enable && scanner[u].mode == SCAN_GATHER) return flag(10, u, "gather scanner");
       end
       foreach (region[t, r]) begin
-        if (region[t][r].kind inside {REGION_GATHER, REGION_SPILL}) return flag(10, UNIT_TILE + t, "gather or spill region");
+        if (region[t][r].kind == REGION_GATHER) return flag(10, UNIT_TILE + t, "gather region");
       end
       foreach (rd[s]) if (rd[s].kind == RD_GATHER) return flag(10, UNIT_RDSTREAM, "gather read stream");
       if (cluster.gather_sink) return flag(10, UNIT_CLUSTER, "gather sink");
@@ -1084,6 +1096,15 @@ package fb_model_pkg;
           end
         end
       end
+
+      // 13: merge-accumulator row length or SPILL region
+      if (merge.enable && merge.mode == MERGE_DENSE && (merge.columns == 0 || merge.columns > MERGE_COLUMNS_MAX)) begin
+        return flag(13, UNIT_MERGE, $sformatf("merge columns %0d", merge.columns));
+      end
+      if (merge.enable && merge.mode == MERGE_SORTED) begin
+        fb_region_cfg_t rc = region[merge.spill.tile][merge.spill.region];
+        if (rc.kind != REGION_SPILL || rc.size == 0) return flag(13, UNIT_MERGE, "merge SPILL location not a SPILL region");
+      end
       return 0;
     endfunction
 
@@ -1104,11 +1125,13 @@ package fb_model_pkg;
     fb_tokq_t        src_q[XBAR_SRCS];
     bit              src_ready[XBAR_SRCS];
     fb_model_writer  writer[NUM_WRITERS];
+    fb_model_merge   merge;
     int unsigned     tokens;
 
     function new();
       tiles = new();
       res = new();
+      merge = new();
       foreach (writer[i]) writer[i] = new();
     endfunction
 
@@ -1138,7 +1161,7 @@ package fb_model_pkg;
     endfunction
 
     function void run(fb_sparse_mem mem);
-      bit done_unit[15];
+      bit done_unit[NUM_MODEL_UNITS];
       bit progress = 1;
       fill(mem);
       foreach (src_q[i]) begin
@@ -1148,7 +1171,7 @@ package fb_model_pkg;
       foreach (done_unit[u]) done_unit[u] = 0;
       while (progress && !res.err) begin
         progress = 0;
-        for (int u = 0; u < 15; u++) begin
+        for (int u = 0; u < NUM_MODEL_UNITS; u++) begin
           int ins[$];
           int outs[$];
           bit en;
@@ -1230,13 +1253,22 @@ package fb_model_pkg;
         m.unit = u;
         m.run(res, in_q(DST_VALUE + 2 * (u - 11)), in_q(DST_VALUE + 2 * (u - 11) + 1), o);
         set_src(SRC_VALUE + u - 11, o);
-      end else begin
+      end else if (u < 15) begin
         fb_model_reducer m = new();
         fb_tokq_t o;
         m.cfg = cfg.reducer[u-13];
         m.unit = u;
         m.run(res, in_q(DST_REDUCER + u - 13), o);
         set_src(SRC_REDUCER + u - 13, o);
+      end else begin
+        fb_tokq_t c;
+        fb_tokq_t v;
+        fb_array_loc_t l = cfg.merge.spill;
+        merge.cfg = cfg.merge;
+        merge.spill_lines = cfg.region[l.tile][l.region].size;
+        merge.run(res, in_q(DST_MERGE), in_q(DST_MERGE + 1), c, v);
+        set_src(SRC_MERGE, c);
+        set_src(SRC_MERGE + 1, v);
       end
     endfunction
 
