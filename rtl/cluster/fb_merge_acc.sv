@@ -58,6 +58,9 @@ module fb_merge_acc
   logic                                          pass_valid;
   fb_merge_pass_t                                pass_head;
   logic                                          pass_pop;
+  logic                                          pass_bypass;
+  logic                                          pass_next_valid;
+  fb_merge_pass_t                                pass_next;
   logic                                          seq_push;
   fb_merge_seq_t                                 seq_in;
   logic                                          seq_ready;
@@ -191,7 +194,11 @@ module fb_merge_acc
       .seq_ready_i   (seq_ready)
   );
 
-  // at most two closed passes, one per bank
+  // at most two closed passes, one per bank; an idle fetcher takes a pass as it closes
+  assign pass_next_valid = pass_valid || pass_push;
+  assign pass_next = pass_valid ? pass_head : pass_in;
+  assign pass_bypass = !pass_valid && pass_pop;
+
   fb_fifo #(
       .WIDTH($bits(fb_merge_pass_t)),
       .DEPTH(2)
@@ -199,12 +206,12 @@ module fb_merge_acc
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (pass_push),
+      .in_valid_i (pass_push && !pass_bypass),
       .in_data_i  (pass_in),
       .in_ready_o (pass_ready),
       .out_valid_o(pass_valid),
       .out_data_o (pass_head),
-      .out_ready_i(pass_pop),
+      .out_ready_i(pass_pop && pass_valid),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -233,8 +240,8 @@ module fb_merge_acc
       .rst_ni            (rst_ni),
       .flush_i           (flush_i),
       .int_i             (cfg_i.int_mode),
-      .pass_valid_i      (pass_valid),
-      .pass_i            (pass_head),
+      .pass_valid_i      (pass_next_valid),
+      .pass_i            (pass_next),
       .pass_pop_o        (pass_pop),
       .bank_release_o    (bank_release),
       .read_en_o         (tree_read_en),
