@@ -21,7 +21,7 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
    | cluster 0 .. 3                                                                 |   |
    |  4 level-buffer tiles (4096 x 64 SRAM, 8 regions, 9-client round robin)        |   |
    |  4 scanners, 2 writers, 2 intersect/union, 2 repeaters, 1 dropper,             |<--+
-   |  2 value units, 2 reducers, merge-accumulator (not built yet)                  |
+   |  2 value units, 2 reducers, merge-accumulator                                  |
    |  36-bit crossbar, 32 sources x 40 destinations, one registered hop             |
    |  shadow and active configuration                                               |
    +--------------------------------------------------------------------------------+
@@ -35,6 +35,10 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
   once per token), level writer, intersect and union, repeater, coordinate dropper, value unit
   (BF16, INT16, FP32, INT32; multiply, add, max, min) and reducer with four interleaved FP32
   accumulators and a fixed combine order.
+- Merge-accumulator with an eight-leaf merge tree in sorted mode, which adds equal coordinates in a
+  fixed tree order and spills groups of more than eight fibers or 512 elements into a SPILL region
+  of a tile, and a dense mode that accumulates rows of up to 1024 columns at one update a cycle.
+  It serves row-wise SpMSpM and the row-wise SpMM.
 - IEEE binary32 arithmetic with round to nearest even and full subnormal support.
 - Level-buffer tiles with input regions filled in order by the DMA, circular output regions
   drained by it, and readers that stall at the fill pointer.
@@ -98,8 +102,6 @@ round-robin arbiter and the crossbar fork with SymbiYosys (full proofs, listed i
 
 Features not built yet:
 
-- The merge-accumulator, so row-wise SpMSpM and the dense accumulation of SpMM do not run. Its
-  crossbar ports and tile client exist and a descriptor that enables it is rejected.
 - The ring stop and the links between clusters, so fused 3-D MTTKRP does not run and the ring hop
   (target three cycles) is not measured. A descriptor that writes the ring is rejected.
 - Gather streams and the scanner's gathered-rows mode, so SpMM and SDDMM with dense operands in
@@ -110,12 +112,21 @@ Features not built yet:
 
 Open items:
 
+- In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
+  takes about k cycles. In dense mode both banks hold one row, so the next group's elements wait
+  while a row leaves.
+- The merge-accumulator's leaf read arbiter keeps its round-robin place across a flush, as the
+  tile arbiter does. Results do not depend on it.
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
   estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
   multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
   78 ps). The paths left are the value unit's FP32 multiply (78 ps), the reducer's ALU (51 ps),
   the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
-  its fiber end (29 ps). Each unit meets the clock when synthesized alone.
+  its fiber end (29 ps). Each unit meets the clock when synthesized alone. These figures were
+  taken before the merge-accumulator was added, and the whole block has not been synthesized
+  with it. The merge-accumulator alone meets the clock by 3 ps by the same estimate (`make synth`
+  given a file list of the unit and a wrapper that registers its inputs, neither kept in the
+  project), its tightest paths being the FP32 and INT32 adds of the tree nodes.
 - Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
   runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
