@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Inputs and SciPy results of the top-level inner-product tests, as hex files."""
+"""Inputs and SciPy results of the top-level tests, as hex files."""
 
 import argparse
 import os
@@ -17,6 +17,8 @@ VT_INT16 = 1
 KERNEL_INNER = 0
 KERNEL_ADD = 1
 KERNEL_MUL = 2
+KERNEL_ROW = 3
+KERNEL_SPMM = 4
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
@@ -198,6 +200,73 @@ def write_elementwise(out, index, job):
     return meta
 
 
+def write_rowwise(out, index, job):
+    """Row-wise SpMSpM (C by rows) or SpMM (C dense, row-major); the C arrays sit in the c_j slots."""
+    b = job.b.tocsr()
+    c = job.c.tocsr()
+    b.sort_indices()
+    c.sort_indices()
+    b_lv = levels(b, job.keep_rows, None, None)
+    empty = np.zeros(0, dtype=np.int64)
+    if job.kernel == KERNEL_SPMM:
+        c_seg, c_crd, c_vals = empty, empty, c.toarray().reshape(-1)
+    else:
+        c_seg, c_crd, c_vals = c.indptr.astype(np.int64), c.indices.astype(np.int64), c.data
+    arrays = {
+        "b_i_seg": b_lv[0], "b_i_crd": b_lv[1], "b_k_seg": b_lv[2], "b_k_crd": b_lv[3],
+        "b_val": value_bits(b_lv[4], job.vtype),
+        "c_j_seg": c_seg, "c_j_crd": c_crd, "c_k_seg": empty, "c_k_crd": empty,
+        "c_val": value_bits(c_vals, job.vtype),
+    }
+    prefix = os.path.join(out, "j%d_" % index)
+    for name in ARRAYS:
+        write_words(prefix + name + ".hex", arrays[name], 4 if name.endswith("val") else 8)
+
+    # scipy's product, the magnitude and the product count; SpMM lists every column of a stored row
+    if job.vtype == VT_BF16:
+        x = (b @ c).toarray()
+    else:
+        x = (sp.csr_matrix(b, dtype=np.int64) @ sp.csr_matrix(c, dtype=np.int64)).toarray()
+    mag = (abs(b) @ abs(c)).toarray()
+    ones_b = sp.csr_matrix((np.ones(b.nnz, dtype=np.int64), b.indices, b.indptr), shape=b.shape)
+    ones_c = sp.csr_matrix((np.ones(c.nnz, dtype=np.int64), c.indices, c.indptr), shape=c.shape)
+    cnt = (ones_b @ ones_c).tocsr()
+    cnt.sort_indices()
+    cnt_dense = cnt.toarray()
+    words = []
+    for i in b_lv[1]:
+        cols = range(c.shape[1]) if job.kernel == KERNEL_SPMM else cnt.indices[cnt.indptr[i]:cnt.indptr[i + 1]]
+        for j in cols:
+            if job.vtype == VT_BF16:
+                vbits = np.array([x[i, j]], dtype=np.float64).view(np.int64)[0]
+            else:
+                vbits = int(x[i, j])
+            mbits = np.array([mag[i, j]], dtype=np.float64).view(np.int64)[0]
+            words += [i, j, vbits, mbits, cnt_dense[i, j]]
+    write_words(prefix + "ref.hex", words, 16)
+    meta = [job.vtype] + [len(arrays[n]) for n in ARRAYS] + [len(words) // 5,
+                                                             b.shape[0], b.shape[1], c.shape[1],
+                                                             job.kernel]
+    return meta
+
+
+def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_ROW):
+    """B (m x k) sparse with rows listed in heavy given that many nonzeros; C (k x n) sparse or dense."""
+    m, k, n = size
+    b = draw_matrix(rng, m, k, density, vtype, skew).tolil()
+    for row, count in heavy:
+        cols = np.sort(rng.choice(k, count, replace=False))
+        b[row, :] = 0
+        b[row, cols] = draw_values(rng, count, vtype)
+    b = b.tocsr()
+    b.eliminate_zeros()
+    if kernel == KERNEL_SPMM:
+        c = sp.csr_matrix(draw_values(rng, k * n, vtype).reshape(k, n))
+    else:
+        c = draw_matrix(rng, k, n, max(density, 0.05), vtype, skew)
+    return Job(vtype, b, c, keep, keep, kernel=kernel)
+
+
 def elementwise_job(rng, kernel, vtype, size, density, keep, wide_int=False):
     m, n = size
     b = draw_matrix(rng, m, n, density, vtype, bool(rng.integers(2)), wide_int)
@@ -315,6 +384,28 @@ def build_case(name, rng):
                 elementwise_job(rng, kernel, VT_INT16, (30, 50), 0.15, True, wide_int=True),
                 elementwise_job(rng, kernel, VT_BF16, (16, 300), 0.05, True),
                 elementwise_job(rng, kernel, VT_INT16, (40, 20), 0.01, False)]
+    if name in ("rw_bf16", "rw_int"):
+        # some output rows sum more than 8 and more than 64 partial fibers
+        vt = VT_BF16 if name == "rw_bf16" else VT_INT16
+        jobs = [rowwise_job(rng, vt, (24, 160, 40), 0.05, True, True, heavy=((3, 12), (7, 100)))]
+        jobs += [rowwise_job(rng, vt, (16, 200, 64), d, bool(rng.integers(2)), bool(rng.integers(2)))
+                 for d in (0.0005, 0.005, 0.05, 0.3)]
+        jobs += [rowwise_job(rng, vt, (12, 96, 300), 0.1, True, False, heavy=((0, 70), (5, 9)))]
+        return jobs
+    if name == "rw_zero":
+        z = rowwise_job(rng, VT_BF16, (12, 40, 10), 0.2, False, True)
+        return [Job(VT_BF16, sp.csr_matrix((12, 40)), z.c, True, True, kernel=KERNEL_ROW),
+                Job(VT_BF16, z.b, sp.csr_matrix((40, 10)), True, True, kernel=KERNEL_ROW),
+                Job(VT_INT16, sp.csr_matrix((12, 40)), sp.csr_matrix((40, 10)), False, False,
+                    kernel=KERNEL_ROW),
+                Job(VT_BF16, sp.csr_matrix((12, 40)), z.c, False, False, kernel=KERNEL_ROW)]
+    if name.startswith("spmm_"):
+        # C in the level buffer: K x N BF16 values in half a tile
+        n = int(name.split("_")[1])
+        k = {64: 128, 128: 64, 512: 16}[n]
+        return [rowwise_job(rng, VT_BF16, (20, k, n), 0.1, True, True, heavy=((2, k),),
+                            kernel=KERNEL_SPMM),
+                rowwise_job(rng, VT_INT16, (12, k, n), 0.05, False, False, kernel=KERNEL_SPMM)]
     if name == "urgent":
         # long fills and short compute keep the read engine busy, then one small urgent job
         return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)
@@ -335,6 +426,8 @@ def main():
     for idx, job in enumerate(jobs):
         if job.kernel == KERNEL_INNER:
             m = write_job(args.out, idx, job)
+        elif job.kernel in (KERNEL_ROW, KERNEL_SPMM):
+            m = write_rowwise(args.out, idx, job)
         else:
             m = write_elementwise(args.out, idx, job)
         meta += m + [0] * (META_WORDS - len(m))

@@ -20,8 +20,12 @@ package fb_tb_pkg;
   typedef enum int {
     KERNEL_INNER,
     KERNEL_ADD,
-    KERNEL_MUL
+    KERNEL_MUL,
+    KERNEL_ROW,
+    KERNEL_SPMM
   } fb_kernel_e;
+
+  typedef class fb_rowwise;
 
   // fork waits seen by the crossbar monitors
   longint unsigned fork_wait_max;
@@ -422,6 +426,7 @@ package fb_tb_pkg;
       end
       out_elems[2] = out_elems[1] + 1;
       out_elems[4] = out_elems[3];
+      if (fb_rowwise::is_rowwise(this)) fb_rowwise::size_outputs(this, out_elems);
       for (int o = 0; o < 5; o++) begin
         int a = A_X_I_SEG + o;
         cap[a] = out_elems[o] + cap_slack;
@@ -445,6 +450,7 @@ package fb_tb_pkg;
       desc.vtype = 2'(data.vtype);
       desc.summary_addr = summary_addr;
       if (data.kernel == KERNEL_INNER) build_inner();
+      else if (fb_rowwise::is_rowwise(this)) fb_rowwise::build_graph(this);
       else build_elementwise(data.kernel == KERNEL_ADD);
 
       // writers
@@ -453,7 +459,8 @@ package fb_tb_pkg;
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_CRD, 32'(loc(A_X_I_CRD)));
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_SEG_CAP, cap[A_X_I_SEG]);
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_CRD_CAP, cap[A_X_I_CRD]);
-      desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+      desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (32'(data.kernel == KERNEL_SPMM ?
+               WRITE_DENSE : WRITE_CRD_VAL) << 1) | (1 << 3));
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_SEG, 32'(loc(A_X_J_SEG)));
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_CRD, 32'(loc(A_X_J_CRD)));
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL, 32'(loc(A_X_VAL)));
@@ -483,6 +490,7 @@ package fb_tb_pkg;
         int a = A_X_I_SEG + o;
         int w = (o < 2) ? 0 : 1;
         fb_array_e arr = (o == 0 || o == 2) ? ARRAY_SEG : (o == 4) ? ARRAY_VAL : ARRAY_CRD;
+        if (data.kernel == KERNEL_SPMM && (o == 2 || o == 3)) continue;
         desc.add(0, UNIT_WRSTREAM, 4 * o + 0, addr[a][31:0]);
         desc.add(0, UNIT_WRSTREAM, 4 * o + 1, 32'(addr[a][47:32]));
         desc.add(0, UNIT_WRSTREAM, 4 * o + 2, 32'h1 | (32'(w) << 1) | (32'(arr) << 2) |
@@ -732,6 +740,10 @@ package fb_tb_pkg;
       fb_model_writer wj;
       int unsigned e = 0;
       if (j.model == null || j.model.res.err || j.model.res.hang) return;
+      if (j.data.kernel == KERNEL_SPMM) begin
+        fb_rowwise::check_dense(this, j);
+        return;
+      end
       wi = j.model.writer[0];
       wj = j.model.writer[1];
       for (int r = 0; r < wi.arr[ARRAY_CRD].size(); r++) begin
@@ -779,5 +791,7 @@ package fb_tb_pkg;
                                                    j.data.ref_count));
     endfunction
   endclass
+
+  `include "fb_tb_rowwise.svh"
 
 endpackage
