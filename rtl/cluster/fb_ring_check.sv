@@ -16,7 +16,7 @@ module fb_ring_check
 );
 
   localparam int unsigned INDEX_W = 16;
-  localparam logic [7:0] CHECK_RING = 8'd13;
+  localparam logic [7:0] CHECK_RING = 8'd14;
 
   function automatic logic sends(fb_lane_mode_e mode);
     return mode == LANE_PASS || mode == LANE_INJECT;

@@ -19,7 +19,8 @@ module tb_cluster;
   localparam int unsigned CHECK_WRITE_REGION = 9;
   localparam int unsigned CHECK_NOT_BUILT = 10;
   localparam int unsigned CHECK_ENCODING = 11;
-  localparam int unsigned CHECK_RING = 13;
+  localparam int unsigned CHECK_MERGE = 13;
+  localparam int unsigned CHECK_RING = 14;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -659,7 +660,10 @@ module tb_cluster;
     expect_shadow("ring lane behind a lower code", 1'b1, UNIT_REDUCER + 1, CHECK_ENCODING, 0, 0);
     pulse(cfg_clear);
     cfg_write(UNIT_MERGE, 0, 1);
-    expect_shadow("merge enabled", 1'b1, UNIT_MERGE, CHECK_NOT_BUILT, 0, 0);
+    expect_shadow("merge without inputs", 1'b1, UNIT_MERGE, CHECK_INPUT_UNROUTED, DST_MERGE, 0);
+    route(DST_MERGE, SRC_SCANNER + 0);
+    route(DST_MERGE + 1, SRC_SCANNER + 1);
+    expect_shadow("merge without a spill region", 1'b1, UNIT_MERGE, CHECK_MERGE, 0, 0);
     pulse(cfg_clear);
     route(DST_SCANNER + 1, 35);
     expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35,
