@@ -10,3 +10,4 @@ dv/tb/fb_xbar_mon.sv
 dv/tb/fb_tb_bind.sv
 dv/tb/tb_top.sv
 dv/tb/fb_fp32_dpi.c
+dv/tb/fb_regs_dpi.c
