@@ -488,6 +488,8 @@ module tb_top;
     if (axil.irq !== 1'b0) $error("irq_o high with nothing pending");
   endtask
 
+  `include "tb_top_regs.svh"
+
   task automatic run_case(int first_slot = 0, bit exact = 0, bit shuffle = 0);
     for (int i = 0; i < num_case_jobs(); i++) begin
       fb_job j = new_job($sformatf("%s%0d", test_name, i), first_slot + i, case_job(i));
@@ -884,7 +886,7 @@ module tb_top;
     fork
       irq_mon.run();
     join_none
-    if (test_name != "regs") load_meta();
+    if (test_name != "regs" && !regs_test_without_case(test_name)) load_meta();
 
     // the model test runs before the first clock edge and needs no block
     if (test_name == "model") begin
@@ -901,6 +903,10 @@ module tb_top;
       test_regs();
       finish();
     end
+    if (regs_test_without_case(test_name)) begin
+      regs_run_test(test_name);
+      finish();
+    end
     setup();
     case (test_name)
       "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise": run_case();
@@ -915,6 +921,8 @@ module tb_top;
       "fork_stall": test_fork_stall();
       "fill_in_flight": test_fill_in_flight();
       "urgent": test_urgent();
+      "reg_irq": test_reg_irq();
+      "reg_reset": test_reg_reset();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();
