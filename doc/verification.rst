@@ -134,16 +134,21 @@ Corner cases
        top-level test with subnormal-range values is not written yet
    * - Reset alone, in mid-traffic, and an access in the first cycle after
        release
-     - Top-level ``reset``. Command processor and common cell unit tests
+     - Top-level ``reset`` and ``reg_reset`` (jobs of both classes running,
+       then a read and a doorbell in the first cycle). Top-level
+       ``reg_timing`` and ``reg_irq``. Command processor and common cell unit
+       tests
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``
    * - Record write error (fatal)
-     - Command processor unit test
+     - Top-level ``reg_irq``. Command processor unit test
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
-       full completion ring). Top-level ``regs`` and ``multi``. DMA unit test
+       full completion ring). Top-level ``regs``, ``multi``, ``reg_irq`` (W1C
+       and a hardware set in the same cycle) and ``reg_timing`` (read and
+       write of one register together). DMA unit test
        (class priority, reorder-buffer drain). Cluster unit test (tile
        clients, fill pointer, full output region)
 
@@ -152,6 +157,59 @@ All tests run on fixed seeds with backpressure on all AXI channels, and
 ``ew_add`` and ``ew_mul`` run element-wise add (union) and multiply
 (intersection), and ``regs`` and ``smoke`` also run from a random two-state
 start of every register of the block.
+
+Registers and interrupts
+========================
+
+These top-level tests take the register table, the field table and the
+slave's timing from *Finback-SpTA interface* and check them at the ports.
+The expected values are typed into the testbench from those tables. A C
+function built into the testbench through DPI-C includes the software
+register header and compares its offsets, reset values, field masks and
+memory layouts with the same values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``reg_map``
+     - The software header. Reset value of every register. Every register
+       written with ones, zeros, alternating and random patterns, and read
+       back through its access type (RO, RW, W1C) and reserved bits. SLVERR
+       with read data 0 on every unmapped word offset below 0x100 and on
+       sampled higher addresses, with no effect of the writes. Address bits
+       [1:0] and the strobes ignored. Ring sizes clamped at 16, HEAD and TAIL
+       modulo the size and cleared by a SIZE write, the busy flags of STATUS,
+       and BASE and SIZE writes ignored while CONTROL.enable is set
+   * - ``reg_timing``
+     - A read and a write offered in the first cycle after reset, both taken
+       at the edge after the synchronized release. Address and data in
+       either order, write response valid from the later handshake, held
+       responses, a second read or write held until the first response is
+       taken, a read and a write of one register together. CYCLES advances by
+       the edges between two reads
+   * - ``reg_size_field``
+     - SIZE writes with bits above [4:0] set, which must not change the size
+   * - ``reg_read_latency``
+     - Read data valid from the second edge after the address handshake
+   * - ``reg_irq``
+     - Each INT_STATUS cause alone and together, from jobs without entries
+       and rejected descriptors of both classes. ``irq_o`` against all 16
+       INT_ENABLE values, one cycle after each write, and after each W1C. A
+       W1C landing from zero to six edges after a record's write response,
+       so that one lands in the cycle of the hardware set. A record write
+       error: STATUS.fatal, INT_STATUS.fatal set again after a W1C,
+       FATAL_ADDR, CQ_TAIL held, no entry read and no write until reset, then
+       reset and two jobs checked against the model
+   * - ``reg_reset``
+     - Reset with normal and urgent jobs running and reads in flight. Every
+       ready and valid output low in reset and until the synchronized
+       release, the master's RREADY and BREADY high in the cycle after it.
+       A read and a doorbell in the first cycle, every register at its reset
+       value, no master transfer until the rings are enabled again, then jobs
+       of both classes checked against the model
 
 Cover points
 ============
