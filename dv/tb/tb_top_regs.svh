@@ -1241,14 +1241,23 @@
       submit(j);
     end
     for (int k = 0; k < 1000 && !(normal_busy && urgent_busy); k++) begin
+      normal_busy = 0;
+      urgent_busy = 0;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        drv.rd(SPEC_CLUSTER_STATUS + 16'(4 * c), v);
+        regs_read(SPEC_CLUSTER_STATUS + 16'(4 * c), v, resp);
         if (v[0] && v[1]) urgent_busy = 1;
         if (v[0] && !v[1]) normal_busy = 1;
+
+        // cluster 3 alone is urgent, and an idle cluster reads 0
+        if ((v & ~32'hF3) != 0 || (!v[0] && v != 0) || (v[0] && v[1] != (c == 3))) begin
+          regs_fail($sformatf("CLUSTER_STATUS%0d %h with URGENT_CLUSTERS 8", c, v));
+        end
       end
       repeat (10) @(posedge clk);
     end
     if (!(normal_busy && urgent_busy)) regs_fail("jobs of both classes were never running at once");
+    regs_read(SPEC_STATUS, v, resp);
+    if (v != 32'h6) regs_fail($sformatf("STATUS %h with jobs of both classes running", v));
     repeat ($urandom_range(200)) @(posedge clk);
     $display("MEASURE reg_reset_reads_in_flight=%0d", u_mem.rd_outstanding);
     if (u_mem.rd_outstanding == 0) regs_fail("no read in flight when reset was applied");
