@@ -1,4 +1,4 @@
-  // registers, interrupts and reset at the ports, from the interface tables
+  // register and interrupt tests
 
   import "DPI-C" function int fb_regs_header_check(
     input string name,
@@ -68,11 +68,7 @@
   // last handshakes of the slave, by clock edge
   longint unsigned        regs_aw_edge;
   longint unsigned        regs_w_edge;
-  longint unsigned        regs_bvalid_edge;
-  longint unsigned        regs_b_edge;
   longint unsigned        regs_ar_edge;
-  longint unsigned        regs_rvalid_edge;
-  longint unsigned        regs_r_edge;
 
   // master traffic seen since the last clear
   int unsigned            regs_master_ar;
@@ -109,7 +105,7 @@
     regs_map.push_back(r);
   endfunction
 
-  // the register table of the interface, typed in
+  // register table of the interface
   function automatic void regs_build_map();
     string ring_names[3] = '{"NQ", "UQ", "CQ"};
     logic [15:0] ring_base[3] = '{SPEC_NQ, SPEC_UQ, SPEC_CQ};
@@ -195,7 +191,7 @@
     regs_model[SPEC_STATUS][2] = regs_model[SPEC_UQ+SPEC_RING_HEAD] != regs_model[SPEC_UQ+SPEC_RING_TAIL];
   endfunction
 
-  // slave transfers, checked edge by edge; inputs change at the falling edge
+  // slave transfers checked edge by edge, inputs driven at the falling edge
 
   task automatic regs_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp, input int aw_delay = 0, input int w_delay = 0,
@@ -224,7 +220,6 @@
       if (axil.bvalid && !b_seen) begin
         b_seen = 1;
         first_resp = axil.bresp;
-        regs_bvalid_edge = regs_edge;
         if (regs_edge != ((regs_aw_edge > regs_w_edge) ? regs_aw_edge : regs_w_edge)) begin
           regs_fail($sformatf(
                     "write %s: bvalid from edge %0d, the later handshake was at edge %0d",
@@ -252,7 +247,6 @@
         regs_w_edge = regs_edge + 1;
       end
       if (b_seen && axil.bvalid && axil.bready) begin
-        regs_b_edge = regs_edge + 1;
         resp = axil.bresp;
         @(negedge clk);
         axil.awvalid = 0;
@@ -289,9 +283,8 @@
         regs_fail($sformatf("read %s: rvalid before the address was accepted", regs_name(addr)));
       if (axil.rvalid && !r_seen) begin
         r_seen = 1;
-        data = axil.rdata;
-        resp = axil.rresp;
-        regs_rvalid_edge = regs_edge;
+        data   = axil.rdata;
+        resp   = axil.rresp;
         if (regs_check_read_timing && regs_edge != regs_ar_edge + 2) begin
           regs_fail($sformatf(
                     "read %s: rvalid from edge %0d, address accepted at edge %0d (expected %0d)",
@@ -328,7 +321,6 @@
         regs_ar_edge = regs_edge + 1;
       end
       if (r_seen && axil.rvalid && axil.rready) begin
-        regs_r_edge = regs_edge + 1;
         @(negedge clk);
         axil.arvalid = 0;
         axil.rready  = 0;
@@ -481,7 +473,7 @@
       regs_fail($sformatf("%s: first write of %s resp %0d", what, regs_name(write_addr), wresp));
   endtask
 
-  // the software header against the interface tables
+  // software header
 
   function automatic void regs_header(string name, logic [31:0] spec);
     int r = fb_regs_header_check(name, spec);
@@ -615,7 +607,7 @@
     regs_check_all("after writes to unmapped addresses");
   endtask
 
-  // every register written with patterns; CONTROL.enable only ever set while every ring is empty
+  // patterns through every register, enabling only with every ring empty
   task automatic regs_patterns();
     logic [31:0] patterns[5] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0000_0000, 32'h0};
     patterns[4] = $urandom() & ~32'h1;
@@ -675,7 +667,7 @@
       regs_check_all("ring base");
     end
 
-    // empty rings, then enable: base and size writes are ignored, the consumer index is not
+    // base and size writes ignored while enabled
     foreach (rings[q]) regs_expect_write(rings[q] + SPEC_RING_SIZE, 3);
     ar_before = regs_master_ar;
     regs_expect_write(SPEC_CONTROL, 1);
@@ -779,7 +771,7 @@
     if (regs_ar_edge <= first_r) regs_fail("second read taken before the first data");
     if (v !== 32'h6) regs_fail($sformatf("URGENT_CLUSTERS %h, expected 6", v));
 
-    // a read and a write of one register together: the old or the new value
+    // a read and a write of one register together
     @(negedge clk);
     fork
       regs_read(SPEC_INT_ENABLE, v, resp, 0, 1);
@@ -810,8 +802,6 @@
   endtask
 
   task automatic test_reg_map();
-    logic [31:0] v;
-    logic [ 1:0] resp;
     regs_sync_check = 1;
     regs_build_map();
     regs_header_check();
@@ -875,7 +865,7 @@
     regs_sync_check = 1;
     regs_build_map();
 
-    // a read and a write in the first cycle after reset; the write has no strobes set
+    // first-cycle read and write, the write without strobes
     regs_apply_reset(12);
     regs_first_cycle(SPEC_ID, SPEC_ID_VALUE, SPEC_INT_ENABLE | 16'h2, 32'h5, 4'h0, "reg_timing");
     regs_read(SPEC_CYCLES, v, resp);
@@ -891,7 +881,7 @@
     sb.errors += regs_errors;
   endtask
 
-  // jobs without entries: a started job ends at once and writes only its summary and record
+  // jobs without entries
 
   typedef struct {
     logic [31:0] tag;
