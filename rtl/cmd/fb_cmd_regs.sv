@@ -122,7 +122,8 @@ module fb_cmd_regs
   endfunction
 
   function automatic logic [RING_LOG2_W-1:0] clamp_size(logic [31:0] value);
-    return (value > RING_SIZE_MAX_LOG2) ? RING_LOG2_W'(RING_SIZE_MAX_LOG2) : value[RING_LOG2_W-1:0];
+    return (value[RING_LOG2_W-1:0] > RING_LOG2_W'(RING_SIZE_MAX_LOG2)) ? RING_LOG2_W'(RING_SIZE_MAX_LOG2)
+        : value[RING_LOG2_W-1:0];
   endfunction
 
   // address decode of writable and read-only registers
