@@ -204,8 +204,8 @@ AXI4-Lite slave
 The slave serves one read and one write at a time. A write takes effect at
 the clock edge at which the later of its address and data is accepted (they
 may come in either order or together), and its response is valid from that
-edge. Read data is valid from the second edge after the read address
-handshake. The next write or read is accepted after the response handshake.
+edge. Read data is valid from the first edge after the read address
+handshake, one edge later than a write response. The next write or read is accepted after the response handshake.
 Address bits [1:0] and ``s_axil_wstrb_i`` are ignored. Registers have no read
 side effects.
 

@@ -285,7 +285,7 @@
         r_seen = 1;
         data   = axil.rdata;
         resp   = axil.rresp;
-        if (regs_check_read_timing && regs_edge != regs_ar_edge + 2) begin
+        if (regs_check_read_timing && regs_edge != regs_ar_edge + 1) begin
           regs_fail($sformatf(
                     "read %s: rvalid from edge %0d, address accepted at edge %0d (expected %0d)",
                     regs_name(
@@ -293,7 +293,7 @@
                     ),
                     regs_edge,
                     regs_ar_edge,
-                    regs_ar_edge + 2
+                    regs_ar_edge + 1
                     ));
         end
         if (regs_read_latency == 0) regs_read_latency = regs_edge - regs_ar_edge;
@@ -834,7 +834,7 @@
     sb.errors += regs_errors;
   endtask
 
-  // read data from the second edge after the address handshake
+  // read data from the first edge after the address handshake
   task automatic test_reg_read_latency();
     regs_sync_check = 1;
     regs_check_read_timing = 1;
