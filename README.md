@@ -133,11 +133,6 @@ Open items:
 - The tile arbiter's round-robin pointer keeps its place across a flush.
 - No top-level test drives operands whose products fall into the FP32 subnormal range. The FP32
   and primitive unit tests cover it.
-- The register slave gives read data one edge after the read address handshake, where the
-  interface specifies the second edge. The top-level test `reg_read_latency` fails on it.
-- A ring SIZE write is clamped on the whole written word, so a write with bits above [4:0] set
-  gives a ring of 2^16 entries. The interface has those bits ignore writes. The top-level test
-  `reg_size_field` fails on it.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
   eqy. Two drawn rows left the table because their lines were rewritten, and two rows were drawn
