@@ -250,7 +250,7 @@ def write_rowwise(out, index, job):
     return meta
 
 
-def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_ROW):
+def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_ROW, c_density=None):
     """B (m x k) sparse with rows listed in heavy given that many nonzeros; C (k x n) sparse or dense."""
     m, k, n = size
     b = draw_matrix(rng, m, k, density, vtype, skew).tolil()
@@ -263,7 +263,8 @@ def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_R
     if kernel == KERNEL_SPMM:
         c = sp.csr_matrix(draw_values(rng, k * n, vtype).reshape(k, n))
     else:
-        c = draw_matrix(rng, k, n, max(density, 0.05), vtype, skew)
+        c = draw_matrix(rng, k, n, max(density, 0.05) if c_density is None else c_density, vtype,
+                        skew)
     return Job(vtype, b, c, keep, keep, kernel=kernel)
 
 
@@ -387,10 +388,11 @@ def build_case(name, rng):
     if name in ("rw_bf16", "rw_int"):
         # some output rows sum more than 8 and more than 64 partial fibers
         vt = VT_BF16 if name == "rw_bf16" else VT_INT16
-        jobs = [rowwise_job(rng, vt, (24, 160, 40), 0.05, True, True, heavy=((3, 12), (7, 100)))]
-        jobs += [rowwise_job(rng, vt, (16, 200, 64), d, bool(rng.integers(2)), bool(rng.integers(2)))
+        jobs = [rowwise_job(rng, vt, (16, 160, 24), 0.02, True, True, heavy=((3, 12), (7, 100)),
+                            c_density=0.25)]
+        jobs += [rowwise_job(rng, vt, (12, 120, 32), d, bool(rng.integers(2)), bool(rng.integers(2)))
                  for d in (0.0005, 0.005, 0.05, 0.3)]
-        jobs += [rowwise_job(rng, vt, (12, 96, 300), 0.1, True, False, heavy=((0, 70), (5, 9)))]
+        jobs += [rowwise_job(rng, vt, (6, 96, 300), 0.02, True, False, heavy=((0, 70), (5, 9)))]
         return jobs
     if name == "rw_zero":
         z = rowwise_job(rng, VT_BF16, (12, 40, 10), 0.2, False, True)
