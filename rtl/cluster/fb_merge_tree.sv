@@ -58,6 +58,7 @@ module fb_merge_tree
   logic           [MERGE_LEAVES-1:0]                    bank_leaf;
   logic           [MERGE_LEAVES-1:0]                    want;
   logic           [MERGE_LEAVES-1:0]                    grant;
+  logic           [MERGE_LEAVES-1:0]                    mask_q;
   logic           [MERGE_LEAVES-1:0]                    end_push;
   logic           [MERGE_LEAVES-1:0]                    leaf_push;
   fb_merge_elem_t [MERGE_LEAVES-1:0]                    leaf_push_elem;
@@ -152,15 +153,37 @@ module fb_merge_tree
     end
   end
 
-  fb_rr_arb #(
-      .N(MERGE_LEAVES)
-  ) u_read_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (want),
-      .gnt_o (grant),
-      .take_i(|grant)
-  );
+  // round robin that restarts at leaf 0 with every pass, so leaves fill in coordinate order
+  // and a pass takes the same cycles whatever ran before it
+  always_comb begin
+    logic [MERGE_LEAVES-1:0] masked;
+    masked = want & mask_q;
+    grant  = '0;
+    for (int l = 0; l < MERGE_LEAVES; l++) begin
+      if (masked[l] && !(|grant)) begin
+        grant[l] = 1'b1;
+      end
+    end
+    if (!(|masked)) begin
+      for (int l = 0; l < MERGE_LEAVES; l++) begin
+        if (want[l] && !(|grant)) begin
+          grant[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (flush_i || load) begin
+      mask_q <= '1;
+    end else if (|grant) begin
+      for (int l = 0; l < MERGE_LEAVES; l++) begin
+        mask_q[l] <= MERGE_LEAF_W'(l) > grant_leaf;
+      end
+    end
+  end
 
   always_comb begin
     grant_leaf = '0;

@@ -115,8 +115,6 @@ Open items:
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
   takes about k cycles. In dense mode both banks hold one row, so the next group's elements wait
   while a row leaves.
-- The merge-accumulator's leaf read arbiter keeps its round-robin place across a flush, as the
-  tile arbiter does. Results do not depend on it.
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
   estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
   multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
