@@ -103,6 +103,32 @@ class fb_rowwise;
     j.place.used_lines[best] += lines;
   endfunction
 
+  // an enabled merge that check 13 rejects, its inputs routed so that no lower check fires
+  static function void bad_merge(fb_job j, string kind);
+    fb_array_loc_t spill;
+    int t = 0;
+    while (t < NUM_TILES - 1 && j.place.used_regions[t] == NUM_REGIONS) t++;
+    spill.tile   = TILE_SEL_W'(t);
+    spill.region = REGION_W'(j.place.used_regions[t]);
+    j.route(DST_MERGE + 0, SRC_SCANNER + 0);
+    j.route(DST_MERGE + 1, SRC_SCANNER + 1);
+    case (kind)
+      "merge_columns0": j.desc.add(0, UNIT_MERGE, 0, 32'h1 | (32'(MERGE_DENSE) << 1));
+      "merge_columns_big":
+      j.desc.add(0, UNIT_MERGE, 0, 32'h1 | (32'(MERGE_DENSE) << 1) | (32'(1025) << 3));
+      "merge_spill_input": begin
+        j.desc.add(0, UNIT_MERGE, 0, 32'h1);
+        j.desc.add(0, UNIT_MERGE, 1, 32'(j.loc(A_B_VAL)));
+      end
+      default: begin
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region), 32'(j.place.used_lines[t]));
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region) + 1, 32'(REGION_SPILL) << 16);
+        j.desc.add(0, UNIT_MERGE, 0, 32'h1);
+        j.desc.add(0, UNIT_MERGE, 1, 32'(spill));
+      end
+    endcase
+  endfunction
+
   // SpMM against SciPy: every column of every stored row of B
   static function void check_dense(fb_scoreboard sb, fb_job j);
     fb_model_writer wi = j.model.writer[0];
