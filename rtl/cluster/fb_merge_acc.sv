@@ -172,7 +172,7 @@ module fb_merge_acc
   assign take = taking && pair_valid && pair_err == SERR_NONE
       && (sorted ? ingest_take : dense_take);
 
-  // sorted mode: ingest, leaf fetch and tree, order of results and spill
+  // sorted mode
   fb_merge_ingest u_ingest (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -194,7 +194,7 @@ module fb_merge_acc
       .seq_ready_i   (seq_ready)
   );
 
-  // at most two closed passes, one per bank; an idle fetcher takes a pass as it closes
+  // at most two closed passes, one per bank, and an idle fetcher takes a pass as it closes
   assign pass_next_valid = pass_valid || pass_push;
   assign pass_next = pass_valid ? pass_head : pass_in;
   assign pass_bypass = !pass_valid && pass_pop;

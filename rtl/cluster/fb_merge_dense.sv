@@ -37,7 +37,7 @@ module fb_merge_dense
     DENSE_CLOSE
   } fb_merge_dense_e;
 
-  // one update in flight; column c lives in bank c[0] at word c[9:1]
+  // one update in flight, for column c in bank c[0] at word c[9:1]
   typedef struct packed {
     logic                      valid;
     logic [MERGE_COLUMN_W-1:0] col;
@@ -133,7 +133,7 @@ module fb_merge_dense
     end
   end
 
-  // row emission: a column read is issued only when the output has room for it
+  // a column is read only when the output has room for it
   assign issue = active_i && state_q == DENSE_EMIT
       && OUT_COUNT_W'(out_count_i + OUT_COUNT_W'(pending_q)) < OUT_COUNT_W'(OUT_DEPTH);
   assign close = active_i && state_q == DENSE_CLOSE && !pending_q && out_ready_i;
@@ -200,7 +200,7 @@ module fb_merge_dense
     end
   end
 
-  // column flags: set by the first update, cleared as the row leaves
+  // column flags, set by the first update and cleared as the row leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flag_q <= '0;
@@ -302,7 +302,7 @@ module fb_merge_dense
     write_data_o = {{(WORD_W - DATA_W) {1'b0}}, result};
   end
 
-  // output pairs: row values, then S0; higher stops and done pass in order
+  // output pairs, the row and its S0, or a higher stop or done
   assign pending_val = pending_flag_q ? read_data_i[pending_col_q[0]][DATA_W-1:0] : '0;
 
   always_comb begin

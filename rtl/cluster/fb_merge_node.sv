@@ -23,7 +23,7 @@ module fb_merge_node
     input  logic           out_pop_i
 );
 
-  // one stage to decide, two for the adder; results stay in order through the stages
+  // a decide stage, then two adder stages that keep results in order
   typedef struct packed {
     logic              valid;
     logic              last;
@@ -48,7 +48,7 @@ module fb_merge_node
   fb_merge_elem_t               push_elem;
   logic                         fifo_ready;
 
-  // decide: the smaller coordinate leaves, equal ones are added, a pass ends when both sides end
+  // the smaller coordinate leaves first and equal ones are added
   always_comb begin
     take_a = 1'b0;
     take_b = 1'b0;
@@ -90,7 +90,7 @@ module fb_merge_node
     end
   end
 
-  // adders; the integer sum rides in the second operand's place
+  // the integer sum rides in the second operand's place
   assign int_sum_d = decide_q.first + decide_q.second;
   assign fp_valid  = decide_q.valid && decide_q.add && !int_i;
 

@@ -225,7 +225,7 @@ module fb_merge_tree
           val: spill_rsp_data_i[WORD_W-1:DATA_W]
       };
 
-  // spill leaf: claim the previous pass's spill, then read it through the tile client
+  // the spill leaf claims the previous pass's spill, then reads it through the tile client
   assign spill_claim_o = active_q && spill_in_q && !claimed_q && spill_ready_i;
   assign spill_read_want_o = active_q && spill_in_q && claimed_q && spill_left_q != '0 && room[0];
 
@@ -296,7 +296,7 @@ module fb_merge_tree
     );
   end
 
-  // tree: leaf pairs, then pairs of pairs, then the root
+  // leaf pairs, then pairs of pairs, then the root
   logic           [PAIRS-1:0] pair_valid;
   fb_merge_elem_t [PAIRS-1:0] pair_elem;
   logic           [PAIRS-1:0] pair_pop;
