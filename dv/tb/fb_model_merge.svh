@@ -35,6 +35,12 @@ class fb_model_merge;
   int unsigned                 spill_wraps;
   int unsigned                 spill_edge_ends;
   int unsigned                 dense_updates;
+  // output coordinates by the number of leaves that hold them
+  int unsigned                 leaf_hits        [ 9];
+  int unsigned                 bank_full_ends;
+  int unsigned                 long_fibers;
+  // dense updates of a column updated two or three pairs before
+  int unsigned                 dense_close      [ 4];
 
   // pass and group state
   local fb_model_leaf_t        leaves           [ $];
@@ -47,6 +53,8 @@ class fb_model_merge;
   local int unsigned           spill_start;
   local int unsigned           spill_len;
   local int unsigned           group_passes;
+  local int unsigned           fiber_len;
+  local int                    column_pair      [];
   local logic           [31:0] row              [];
   local bit                    row_set          [];
 
@@ -107,6 +115,7 @@ class fb_model_merge;
         end
       end
       if (count == 8) full_tree_crds++;
+      leaf_hits[count]++;
       void'(tree_sum(has, val, sum));
       e.crd = low;
       e.val = sum;
@@ -181,8 +190,11 @@ class fb_model_merge;
     return 1;
   endfunction
 
-  function void put_dense(logic [31:0] crd, logic [31:0] val);
+  function void put_dense(logic [31:0] crd, logic [31:0] val, int pair);
     dense_updates++;
+    if (row_set[crd] && pair - column_pair[crd] inside {[2 : 3]})
+      dense_close[pair-column_pair[crd]]++;
+    column_pair[crd] = pair;
     if (row_set[crd]) row[crd] = add(row[crd], val);
     else row[crd] = val;
     row_set[crd] = 1;
@@ -242,6 +254,12 @@ class fb_model_merge;
     spill_wraps = 0;
     spill_edge_ends = 0;
     dense_updates = 0;
+    foreach (leaf_hits[i]) leaf_hits[i] = 0;
+    bank_full_ends = 0;
+    long_fibers = 0;
+    foreach (dense_close[i]) dense_close[i] = 0;
+    fiber_len = 0;
+    column_pair = new[MERGE_COLUMNS_MAX];
     row = new[MERGE_COLUMNS_MAX];
     row_set = new[MERGE_COLUMNS_MAX];
     clear_group();
@@ -286,12 +304,16 @@ class fb_model_merge;
         fiber_open = 1;
         group_open = 1;
         last_crd   = c.data;
-        if (cfg.mode == MERGE_DENSE) put_dense(c.data, val);
+        fiber_len++;
+        if (cfg.mode == MERGE_DENSE) put_dense(c.data, val, pair);
         else if (!put_sorted(c.data, val)) begin
           fail(res, SERR_OVERFLOW, pair, "spill past its region's room");
           return;
         end
       end else if (c.ctl == CTL_S0) begin
+        if (cfg.mode == MERGE_SORTED && fiber_leaf && stored == MERGE_BANK_WORDS) bank_full_ends++;
+        if (fiber_len > MERGE_BANK_WORDS) long_fibers++;
+        fiber_len  = 0;
         fiber_open = 0;
         fiber_leaf = 0;
         group_open = 1;

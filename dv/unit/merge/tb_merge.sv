@@ -422,6 +422,15 @@ module tb_merge;
   int unsigned cov_flush_spill;
   int unsigned cov_flush_row;
   int unsigned cov_top_crd;
+  int unsigned cov_leaf_hits[9];
+  int unsigned cov_bank_full_end;
+  int unsigned cov_long_fiber;
+  int unsigned cov_dense_close[4];
+  int unsigned cov_tile_wait;
+
+  always @(posedge clk) begin
+    if (merge_req[SPILL_TILE].valid && !merge_gnt[SPILL_TILE]) cov_tile_wait++;
+  end
 
   fb_model_merge model = new();
 
@@ -516,6 +525,10 @@ module tb_merge;
     cov_cut += model.cut_fibers;
     cov_wrap += model.spill_wraps;
     cov_edge += model.spill_edge_ends;
+    foreach (cov_leaf_hits[i]) cov_leaf_hits[i] += model.leaf_hits[i];
+    cov_bank_full_end += model.bank_full_ends;
+    cov_long_fiber += model.long_fibers;
+    foreach (cov_dense_close[i]) cov_dense_close[i] += model.dense_close[i];
     note_cover(c, crd);
     @(negedge clk);
     cfg = c;
@@ -729,6 +742,20 @@ module tb_merge;
       tok(CTL_DONE)
     };
     run_case("example_dense", c, 8, crd, val);
+
+    // a column updated again two and three pairs later
+    c   = merge_config(MERGE_DENSE, 1'b0, 8);
+    crd = {};
+    val = {};
+    put_fiber(crd, val, '{5}, 32'h3F80_0000);
+    put_fiber(crd, val, '{5}, 32'h4000_0000);
+    put_fiber(crd, val, '{4, 5}, 32'h4040_0000);
+    put_fiber(crd, val, '{5}, 32'hBF80_0000);
+    put_fiber(crd, val, '{3, 4, 5}, 32'h0000_0001);
+    put_fiber(crd, val, '{5, 7}, 32'h8000_0000);
+    put_stop(crd, val, CTL_S1);
+    put_stop(crd, val, CTL_DONE);
+    run_case("dense_close_updates", c, 8, crd, val);
 
     // eight leaves holding the same coordinates, then nine
     c = merge_config(MERGE_SORTED, 1'b0);
@@ -1210,6 +1237,18 @@ module tb_merge;
              cov_flush_row);
     $display("cover: stream errors 1..7 %0d %0d %0d %0d %0d %0d %0d", cov_serr[1], cov_serr[2],
              cov_serr[3], cov_serr[4], cov_serr[5], cov_serr[6], cov_serr[7]);
+    $display("cover: coordinates held by 1..8 leaves %0d %0d %0d %0d %0d %0d %0d %0d",
+             cov_leaf_hits[1], cov_leaf_hits[2], cov_leaf_hits[3], cov_leaf_hits[4],
+             cov_leaf_hits[5], cov_leaf_hits[6], cov_leaf_hits[7], cov_leaf_hits[8]);
+    $display(
+        "cover: bank full at a fiber end %0d, fibers past a bank %0d, dense updates 2 and 3 apart %0d %0d, spill waits %0d",
+        cov_bank_full_end, cov_long_fiber, cov_dense_close[2], cov_dense_close[3], cov_tile_wait);
+    for (int n = 1; n <= 8; n++)
+    if (cov_leaf_hits[n] == 0) fail($sformatf("no coordinate held by %0d leaves", n));
+    if (cov_bank_full_end == 0 || cov_long_fiber == 0 || cov_dense_close[2] == 0 ||
+        cov_dense_close[3] == 0 || cov_tile_wait == 0) begin
+      fail("a cover point was not hit");
+    end
     if (cov_group_9 == 0 || cov_group_64 == 0 || cov_group_300 == 0 || cov_empty_group == 0 ||
         cov_full_tree == 0 || cov_cut == 0 || cov_wrap == 0 || cov_edge == 0 || cov_top_crd == 0 ||
         cov_flush_spill == 0 || cov_flush_row == 0) begin
