@@ -37,8 +37,15 @@ Unit testbenches cover the hardest units alone: the FP32 cells, the common
 cells, the crossbar, the intersect/union unit, the scanner, the
 merge-accumulator, the other primitives, the cluster, the DMA and the
 command processor. The merge-accumulator's testbench drives both inputs with
-random backpressure, serves its tile client from a tile model and compares
-both outputs and the error code with the model.
+random gaps and both outputs with random ready and stalls of up to 3,000
+cycles. Its tile client is served by a level-buffer tile on which a second
+client streams reads. Both outputs, the error code and every word written
+into the SPILL region (offset and contents) are compared with the model.
+The stimulus is constrained-random groups of up to several hundred fibers in
+both modes and all four value kinds (moderate FP32, FP32 with signed zeros,
+subnormals, infinities and NaNs, small INT32 and INT32 near the wrap), with
+directed cases for the architecture's examples, each stream error, spill
+edges and overflow, flushes and a reset in mid-traffic.
 
 Reference model
 ===============
@@ -62,7 +69,9 @@ Reference model
        configuration checks, giving the expected STATUS_DESCRIPTOR cases
    * - Cluster
      - Connects the primitive models by the crossbar routes and runs the
-       graph to done, fork by fork
+       graph to done, fork by fork. The merge-accumulator also gives the
+       words it writes into its SPILL region, so that the unit testbench can
+       check them
    * - Job
      - Header checks, cluster allocation, summary and record contents
    * - FP32
@@ -108,23 +117,27 @@ Corner cases
    * - Case
      - Test
    * - Back-to-back stops from empty fibers
-     - Top-level ``empty_fibers``. Scanner and intersect unit tests
+     - Top-level ``empty_fibers``. Scanner, intersect and merge-accumulator
+       unit tests
    * - An entirely zero operand
-     - Top-level ``zero``
+     - Top-level ``zero`` and ``rowwise_zero``
    * - A union where one input is empty for a whole level
      - Intersect unit test. Top-level ``ew_add``
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
      - Top-level ``fork_stall``. Crossbar unit test
    * - Coordinate 0xFFFFFFFF
-     - Top-level ``max_coord``. Scanner and intersect unit tests
+     - Top-level ``max_coord``. Scanner, intersect and merge-accumulator unit
+       tests
    * - Fibers that end at a region's edge
      - Top-level ``region_edge``. Scanner unit test. Merge-accumulator unit
        test (a spill that ends at the SPILL region's last word, and one that
        wraps)
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``wdog`` and ``axi_err``. Cluster unit test (flush and
-       start at once, late fills dropped)
+       start at once, late fills dropped). Merge-accumulator unit test (flush
+       during a spill and during a dense row, each followed in the next cycle
+       by a new group)
    * - A normal end with reads still in flight, then a new job (R2-1)
      - Top-level ``fill_in_flight``
    * - Cluster count above the class's longest run, and URGENT_CLUSTERS
@@ -140,7 +153,8 @@ Corner cases
        top-level test with subnormal-range values is not written yet
    * - Reset alone, in mid-traffic, and an access in the first cycle after
        release
-     - Top-level ``reset``. Command processor and common cell unit tests
+     - Top-level ``reset``. Command processor, common cell and
+       merge-accumulator unit tests
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``
@@ -158,6 +172,16 @@ All tests run on fixed seeds with backpressure on all AXI channels, and
 ``ew_add`` and ``ew_mul`` run element-wise add (union) and multiply
 (intersection), and ``regs`` and ``smoke`` also run from a random two-state
 start of every register of the block.
+
+``rowwise_bf16`` and ``rowwise_int`` run row-wise SpMSpM in BF16 and INT16
+at densities from 0.05 % to 30 %, with skewed rows and rows given 9 to 100
+nonzeros, so that some output rows sum more than 8 and more than 64 partial
+fibers and the merge spills. ``rowwise_zero`` runs it with B, C or both
+entirely zero. ``spmm_64``, ``spmm_128`` and ``spmm_512`` run SpMM in the
+row-wise form with C in the level buffer (K of 128, 64 and 16), including a
+row of B with every k. ``model_rowwise``, ``model_rowwise_int`` and
+``model_spmm`` run the same inputs through the model alone and compare it
+with SciPy.
 
 Cover points
 ============
@@ -191,17 +215,17 @@ Cover points
        cycle, a job waiting at allocation when URGENT_CLUSTERS changes, a
        watchdog stopped on a held job
    * - Merge-accumulator
-     - In both modes: each pairing of token kinds, each stream error code,
-       empty fibers and bare S1, back-to-back stops of each level,
-       coordinate 0 and 0xFFFFFFFF in one group, equal coordinates in every
-       number of leaves from 1 to 8, -0 and subnormal values in one leaf and
-       in several. Sorted mode: groups of 8, 9, 64 and 300 fibers, a fiber of
-       more than 512 elements, a bank that fills exactly at a fiber's end, a
-       spill that ends exactly at the region's last word and one past its
-       room, the tile client waiting on other clients. Dense mode:
-       ``columns`` of 1, 64, 128, 512 and 1024, an update of the column
-       updated two and three cycles before, an empty group, a coordinate
-       equal to ``columns``. A flush during a spill and during a row
+     - Each stream error code the unit can report (all but SERR_TYPE), empty
+       fibers and empty groups, coordinate 0xFFFFFFFF. Sorted mode: groups
+       of 9 or more, 64 or more and 300 or more fibers, output coordinates
+       held by each number of leaves from 1 to 8, a fiber cut by a full
+       bank, a bank full exactly at a fiber's end, a fiber of more than 512
+       elements, a spill that ends exactly at the region's last word, one
+       that wraps and one past its room, the tile client waiting on another
+       client. Dense mode: ``columns`` of 64, 128, 512 and 1024, an update of
+       a column updated two and three pairs before. A flush during a spill
+       and during a row. The unit testbench counts these from the model and
+       fails when one is missed
    * - Arithmetic
      - Subnormal inputs and results, results that round to the largest
        subnormal or the smallest normal, ties to even, overflow to infinity,
@@ -247,6 +271,25 @@ Measured targets
      - Scanner unit test (``scanner_rate_a``, ``scanner_rate_b``): fibers of
        16 coordinates at the two placements of the architecture, with a
        second reader streaming from the coordinate tile
+   * - Merge output rate
+     - 1 coordinate a cycle
+     - Merge-accumulator unit test (``merge_crd_rate``): groups of eight
+       interleaved fibers of 64, output ready, from the first to the last
+       coordinate of a group. The test requires 0.99
+   * - Merge first coordinate
+     - 24 cycles
+     - Merge-accumulator unit test (``merge_first_latency``): from the
+       group's S1 taken at the input to the first coordinate taken at the
+       output, tree idle and output ready
+   * - Dense update rate
+     - 1 a cycle
+     - Merge-accumulator unit test (``merge_dense_rate``): 3,000 updates of
+       a 1,024-column row in fibers of 500, from the first element taken to
+       the last. The test requires 0.98, which the S0 of each fiber allows
+   * - Dense first value
+     - 12 cycles
+     - Merge-accumulator unit test (``merge_dense_first_latency``), measured
+       as for the sorted mode
    * - Reads in flight
      - 64
      - Top-level tests (``rd_outstanding_max``), counted by the memory model
