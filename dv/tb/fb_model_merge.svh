@@ -15,35 +15,31 @@ typedef struct {
 
 class fb_model_merge;
   fb_merge_cfg_t               cfg;
-  int                          unit                   = int'(UNIT_MERGE);
+  int                          unit                  = int'(UNIT_MERGE);
   // SPILL region size in lines
   int unsigned                 spill_lines;
 
   fb_stream_err_e              serr;
   // input pair at which the error was found, counted from 0
   int                          err_pair;
-  fb_spill_write_t             spill_log        [ $];
+  fb_spill_write_t             spill_log       [ $];
 
   // cover data of the last run
-  int unsigned                 groups;
   int unsigned                 passes;
   int unsigned                 spills;
-  int unsigned                 max_leaves;
-  int unsigned                 max_group_passes;
   int unsigned                 cut_fibers;
   int unsigned                 full_tree_crds;
   int unsigned                 spill_wraps;
   int unsigned                 spill_edge_ends;
-  int unsigned                 dense_updates;
   // output coordinates by the number of leaves that hold them
-  int unsigned                 leaf_hits        [ 9];
+  int unsigned                 leaf_hits       [ 9];
   int unsigned                 bank_full_ends;
   int unsigned                 long_fibers;
   // dense updates of a column updated two or three pairs before
-  int unsigned                 dense_close      [ 4];
+  int unsigned                 dense_close     [ 4];
 
   // pass and group state
-  local fb_model_leaf_t        leaves           [ $];
+  local fb_model_leaf_t        leaves          [ $];
   local int unsigned           stored;
   local bit                    spill_in;
   local bit                    fiber_open;
@@ -52,11 +48,10 @@ class fb_model_merge;
   local logic           [31:0] last_crd;
   local int unsigned           spill_start;
   local int unsigned           spill_len;
-  local int unsigned           group_passes;
   local int unsigned           fiber_len;
-  local int                    column_pair      [];
-  local logic           [31:0] row              [];
-  local bit                    row_set          [];
+  local int                    column_pair     [];
+  local logic           [31:0] row             [];
+  local bit                    row_set         [];
 
   function logic [31:0] add(logic [31:0] a, logic [31:0] b);
     return fb_alu(OP_ADD, cfg.int_mode, a, b);
@@ -87,7 +82,6 @@ class fb_model_merge;
   function void merge_leaves(output fb_model_leaf_t result);
     int pos[8];
     result = {};
-    if (leaves.size() > max_leaves) max_leaves = leaves.size();
     foreach (pos[i]) pos[i] = 0;
     while (1) begin
       bit                    has       [8];
@@ -131,7 +125,6 @@ class fb_model_merge;
     int unsigned    start;
     merge_leaves(merged);
     passes++;
-    group_passes++;
     spills++;
     start = (spill_in && words > 0) ? (spill_start + spill_len) % words : 0;
     room  = words - (spill_in ? spill_len : 0);
@@ -165,7 +158,6 @@ class fb_model_merge;
     fiber_open = 0;
     fiber_leaf = 0;
     group_open = 0;
-    group_passes = 0;
     foreach (row_set[c]) row_set[c] = 0;
   endfunction
 
@@ -191,7 +183,6 @@ class fb_model_merge;
   endfunction
 
   function void put_dense(logic [31:0] crd, logic [31:0] val, int pair);
-    dense_updates++;
     if (row_set[crd] && pair - column_pair[crd] inside {[2 : 3]})
       dense_close[pair-column_pair[crd]]++;
     column_pair[crd] = pair;
@@ -207,7 +198,6 @@ class fb_model_merge;
   endfunction
 
   function void close_group(ref fb_tokq_t crd_out, ref fb_tokq_t val_out);
-    groups++;
     if (cfg.mode == MERGE_DENSE) begin
       for (int c = 0; c < int'(cfg.columns); c++) begin
         emit(crd_out, val_out, fb_tok(CTL_DATA, 32'(c)), fb_tok(
@@ -217,11 +207,9 @@ class fb_model_merge;
       fb_model_leaf_t merged;
       merge_leaves(merged);
       passes++;
-      group_passes++;
       foreach (merged[i])
       emit(crd_out, val_out, fb_tok(CTL_DATA, merged[i].crd), fb_tok(CTL_DATA, merged[i].val));
     end
-    if (group_passes > max_group_passes) max_group_passes = group_passes;
     emit(crd_out, val_out, fb_tok(CTL_S0), fb_tok(CTL_S0));
     clear_group();
   endfunction
@@ -244,16 +232,12 @@ class fb_model_merge;
     serr = SERR_NONE;
     err_pair = -1;
     spill_log = {};
-    groups = 0;
     passes = 0;
     spills = 0;
-    max_leaves = 0;
-    max_group_passes = 0;
     cut_fibers = 0;
     full_tree_crds = 0;
     spill_wraps = 0;
     spill_edge_ends = 0;
-    dense_updates = 0;
     foreach (leaf_hits[i]) leaf_hits[i] = 0;
     bank_full_ends = 0;
     long_fibers = 0;

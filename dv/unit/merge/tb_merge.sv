@@ -99,7 +99,6 @@ module tb_merge;
   tokq_t in_q[2];
   int unsigned in_gap_pct = 0;
   bit restart[2];
-  longint unsigned pairs_taken;
   longint unsigned first_elem_cycle;
   longint unsigned last_elem_cycle;
   longint unsigned elems_taken;
@@ -135,7 +134,6 @@ module tb_merge;
   // element rate of the inputs
   always @(posedge clk) begin
     if (&(in_valid & in_ready) && !flush) begin
-      pairs_taken <= pairs_taken + 1;
       if (in_token[0].ctl == CTL_S1) s1_cycle <= cycle;
       if (in_token[0].ctl == CTL_DATA) begin
         if (elems_taken == 0) first_elem_cycle <= cycle;
@@ -154,7 +152,7 @@ module tb_merge;
 
   for (genvar k = 0; k < 2; k++) begin : gen_out
     initial begin
-      int unsigned stall = 0;
+      static int unsigned stall = 0;
       out_ready[k] = 1'b1;
       forever begin
         @(posedge clk);
@@ -175,9 +173,8 @@ module tb_merge;
     end
   end
 
-  // spill writes, and reads of words never written in the group
+  // spill writes, checked against the model after each case
   fb_spill_write_t spill_got[$];
-  int unsigned spill_reads;
 
   always @(posedge clk) begin
     for (int t = 0; t < NUM_TILES; t++) begin
@@ -187,9 +184,7 @@ module tb_merge;
         end
         if (merge_req[t].op == TILE_WRITE) begin
           spill_got.push_back('{offset: merge_req[t].offset, word: merge_req[t].wdata});
-        end else if (merge_req[t].op == TILE_READ) begin
-          spill_reads++;
-        end else begin
+        end else if (merge_req[t].op != TILE_READ) begin
           fail($sformatf("merge tile op %0d", merge_req[t].op));
         end
       end
@@ -203,8 +198,8 @@ module tb_merge;
   bit reader_on = 1'b0;
 
   initial begin
-    int unsigned filled = 0;
-    int unsigned offset = 0;
+    static int unsigned filled = 0;
+    static int unsigned offset = 0;
     for (int t = 0; t < NUM_TILES; t++) tb_req[t] = '0;
     forever begin
       @(posedge clk);
@@ -475,8 +470,6 @@ module tb_merge;
     got_cycle[0] = {};
     got_cycle[1] = {};
     spill_got = {};
-    spill_reads = 0;
-    pairs_taken = 0;
     elems_taken = 0;
   endtask
 
@@ -1000,7 +993,7 @@ module tb_merge;
     ready_pct = '{100, 100};
   endtask
 
-  // flush, and in the very next cycle a new case of one dense and one sorted group
+  // flush, and in the very next cycle a new random case
   task automatic do_flush_then(string name);
     merge_case mc = new();
     tokq_t exp_crd;
@@ -1197,7 +1190,6 @@ module tb_merge;
   initial begin
     cfg = '0;
     spill_size = '0;
-    pairs_taken = 0;
     elems_taken = 0;
     for (int t = 0; t < NUM_TILES; t++) region_cfg[t] = '0;
     region_cfg[SPILL_TILE][READ_REGION] = '{
