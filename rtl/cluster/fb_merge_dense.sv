@@ -288,13 +288,13 @@ module fb_merge_dense
 
   // bank ports
   always_comb begin
+    // the address is chosen by flops alone, and only the enables wait for the emission decision
     read_en_o   = '0;
-    read_addr_o = take_q.col[MERGE_COLUMN_W-1:1];
+    read_addr_o = take_q.valid ? take_q.col[MERGE_COLUMN_W-1:1] : emit_col_q[MERGE_COLUMN_W-1:1];
     if (take_q.valid) begin
       read_en_o[take_q.col[0]] = 1'b1;
     end else if (issue) begin
       read_en_o[emit_col_q[0]] = 1'b1;
-      read_addr_o = emit_col_q[MERGE_COLUMN_W-1:1];
     end
     write_en_o = '0;
     write_en_o[sum_q.col[0]] = sum_q.valid;

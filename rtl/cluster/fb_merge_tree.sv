@@ -54,7 +54,9 @@ module fb_merge_tree
 
   // leaves
   logic           [MERGE_LEAVES-1:0][   RESERVED_W-1:0] reserved_q;
+  logic           [MERGE_LEAVES-1:0][   RESERVED_W-1:0] reserved_d;
   logic           [MERGE_LEAVES-1:0]                    room;
+  logic           [MERGE_LEAVES-1:0]                    room_q;
   logic           [MERGE_LEAVES-1:0]                    bank_leaf;
   logic           [MERGE_LEAVES-1:0]                    want;
   logic           [MERGE_LEAVES-1:0]                    grant;
@@ -147,7 +149,7 @@ module fb_merge_tree
   always_comb begin
     for (int l = 0; l < MERGE_LEAVES; l++) begin
       bank_leaf[l] = !(spill_in_q && l == 0);
-      room[l] = reserved_q[l] < RESERVED_W'((l == 0) ? SPILL_LEAF_DEPTH : LEAF_DEPTH);
+      room[l] = room_q[l];
       // the pointer comparison is kept in a flop, off the read address path
       want[l] = active_q && bank_leaf[l] && unread_q[l] && room[l];
     end
@@ -194,7 +196,11 @@ module fb_merge_tree
     end
     read_en_o = '0;
     read_en_o[bank_q] = |grant;
-    read_addr_o = ptr_q[grant_leaf][MERGE_ADDR_W-1:0];
+    // an and-or of the one-hot grant, which is shorter than an index mux
+    read_addr_o = '0;
+    for (int l = 0; l < MERGE_LEAVES; l++) begin
+      read_addr_o = read_addr_o | (ptr_q[l][MERGE_ADDR_W-1:0] & {MERGE_ADDR_W{grant[l]}});
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,16 +268,26 @@ module fb_merge_tree
     end
   end
 
+  // the room flags are formed from the next counts, so the read arbiter starts from flops
+  always_comb begin
+    for (int l = 0; l < MERGE_LEAVES; l++) begin
+      reserved_d[l] = reserved_q[l]
+          + RESERVED_W'(grant[l] || end_push[l] || (l == 0 && spill_read_take_i))
+          - RESERVED_W'(leaf_pop[l]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
+      room_q <= '1;
     end else if (flush_i) begin
       reserved_q <= '0;
+      room_q <= '1;
     end else begin
+      reserved_q <= reserved_d;
       for (int l = 0; l < MERGE_LEAVES; l++) begin
-        reserved_q[l] <= reserved_q[l]
-            + RESERVED_W'(grant[l] || end_push[l] || (l == 0 && spill_read_take_i))
-            - RESERVED_W'(leaf_pop[l]);
+        room_q[l] <= reserved_d[l] < RESERVED_W'((l == 0) ? SPILL_LEAF_DEPTH : LEAF_DEPTH);
       end
     end
   end
@@ -372,6 +388,8 @@ module fb_merge_tree
 
   for (genvar l = 0; l < MERGE_LEAVES; l++) begin : gen_leaf_assert
     `FB_ASSERT(leaf_push_room, leaf_push[l] |-> leaf_ready[l])
+    `FB_ASSERT(room_exact,
+               room_q[l] == (reserved_q[l] < RESERVED_W'((l == 0) ? SPILL_LEAF_DEPTH : LEAF_DEPTH)))
     `FB_ASSERT(leaf_pop_data, leaf_pop[l] |-> leaf_valid[l])
     `FB_ASSERT(ptr_bounded, active_q |-> ptr_q[l] <= end_q[l])
     `FB_ASSERT(unread_exact, active_q && bank_leaf[l] |-> unread_q[l] == (ptr_q[l] != end_q[l]))

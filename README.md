@@ -122,7 +122,7 @@ Open items:
   the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
   its fiber end (29 ps). Each unit meets the clock when synthesized alone. These figures were
   taken before the merge-accumulator was added, and the whole block has not been synthesized
-  with it. The merge-accumulator alone meets the clock by 1 ps by the same estimate (`make synth`
+  with it. The merge-accumulator alone meets the clock by 12 ps by the same estimate (`make synth`
   given a file list of the unit and a wrapper that registers its inputs, neither kept in the
   project), its tightest paths being the FP32 and INT32 adds of the tree nodes.
 - Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
