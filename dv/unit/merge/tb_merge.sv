@@ -540,11 +540,14 @@ module tb_merge;
                           tokq_t val);
     tokq_t exp_crd;
     tokq_t exp_val;
-    longint unsigned start;
-    bit expect_err;
     start_case(c, lines, crd, val, exp_crd, exp_val);
-    expect_err = model.serr != SERR_NONE;
-    start = cycle;
+    finish_case(name, crd.size(), exp_crd, exp_val);
+  endtask
+
+  // waits for the case loaded by start_case, checks it against the model, then flushes
+  task automatic finish_case(string name, int unsigned pairs, tokq_t exp_crd, tokq_t exp_val);
+    longint unsigned start = cycle;
+    bit expect_err = model.serr != SERR_NONE;
     while (cycle - start < CASE_CYCLES) begin
       @(posedge clk);
       if (err.valid) break;
@@ -572,7 +575,7 @@ module tb_merge;
     compare({name, " val"}, got[1], exp_val, expect_err);
     compare_spill(name, expect_err);
     $display("case %s: %0d pairs, %0d tokens out, %0d passes, %0d spills, error %0d, %0d cycles",
-             name, crd.size(), exp_crd.size() > exp_val.size() ? exp_crd.size() : exp_val.size(),
+             name, pairs, exp_crd.size() > exp_val.size() ? exp_crd.size() : exp_val.size(),
              model.passes, model.spills, model.serr, cycle - start);
     do_flush();
   endtask
@@ -1153,9 +1156,26 @@ module tb_merge;
     do_flush();
   endtask
 
-  // reset in mid-traffic, then a case in the first cycle after it
+  // no output, error or tile request while in reset; input ready is left out, because the
+  // block resets as a whole and the specification constrains only its own ports then
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2 && (out_valid !== '0 || err.valid !== 1'b0 ||
+                                merge_req[SPILL_TILE].valid !== 1'b0)) begin
+      fail($sformatf(
+           "an output is valid during reset: out_valid %b err %b tile %b at %0d",
+           out_valid,
+           err.valid,
+           merge_req[SPILL_TILE].valid,
+           cycle
+           ));
+    end
+  end
+
+  // reset in mid-traffic, with the next case offered during the reset and taken after it
   task automatic case_reset();
     merge_case mc = new();
+    tokq_t exp_crd;
+    tokq_t exp_val;
     if (!mc.randomize() with {
           dense == 0;
           groups inside {[3 : 6]};
@@ -1177,14 +1197,13 @@ module tb_merge;
     in_q[1] = {};
     restart[0] = 1'b1;
     restart[1] = 1'b1;
-    @(negedge clk);
+    start_case(mc.cfg, mc.spill_lines, mc.crd, mc.val, exp_crd, exp_val);
     @(negedge clk);
     got[0] = {};
     got[1] = {};
     spill_got = {};
     rst_n = 1'b1;
-    if (out_valid !== '0 || err.valid !== 1'b0) fail("reset: outputs or error valid after reset");
-    run_case("after_reset", mc.cfg, mc.spill_lines, mc.crd, mc.val);
+    finish_case("after_reset", mc.crd.size(), exp_crd, exp_val);
   endtask
 
   initial begin
