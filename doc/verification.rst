@@ -157,7 +157,9 @@ Corner cases
        merge-accumulator unit tests
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
-     - Top-level ``desc_err`` and ``axi_err``
+     - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13
+       with a dense row of 0 and of 1,025 columns, a SPILL location in an
+       input region and a SPILL region of size 0
    * - Record write error (fatal)
      - Command processor unit test
    * - Where requests meet, as tabled in the interface
