@@ -183,7 +183,10 @@ entirely zero. ``spmm_64``, ``spmm_128`` and ``spmm_512`` run SpMM in the
 row-wise form with C in the level buffer (K of 128, 64 and 16), including a
 row of B with every k. ``model_rowwise``, ``model_rowwise_int`` and
 ``model_spmm`` run the same inputs through the model alone and compare it
-with SciPy.
+with SciPy. ``rowwise_overflow`` runs the BF16 row-wise inputs with a SPILL
+region of one line, so that the four jobs whose spills pass its room end
+with STATUS_OVERFLOW from the merge-accumulator and the other two end
+normally.
 
 Cover points
 ============

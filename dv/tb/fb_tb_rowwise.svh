@@ -78,11 +78,13 @@ class fb_rowwise;
     j.route(DST_WRITER + 3, SRC_MERGE + 1);
   endfunction
 
-  // a SPILL region in the tile with the most free lines; two spills of a full row must fit
+  // a SPILL region in the tile with the most free lines; two spills of a full row must fit,
+  // unless +spill_lines sets a size
   static function void add_spill(fb_job j);
     int best = 0;
     int lines = (2 * int'(j.data.cols) + LINE_WORDS - 1) / LINE_WORDS + 8;
     fb_array_loc_t spill;
+    void'($value$plusargs("spill_lines=%d", lines));
     for (int t = 1; t < NUM_TILES; t++) begin
       if (j.place.used_regions[t] < NUM_REGIONS &&
           (j.place.used_regions[best] == NUM_REGIONS ||
