@@ -78,11 +78,13 @@ class fb_rowwise;
     j.route(DST_WRITER + 3, SRC_MERGE + 1);
   endfunction
 
-  // a SPILL region in the tile with the most free lines; two spills of a full row must fit
+  // a SPILL region in the tile with the most free lines; two spills of a full row must fit,
+  // unless +spill_lines sets a size
   static function void add_spill(fb_job j);
     int best = 0;
     int lines = (2 * int'(j.data.cols) + LINE_WORDS - 1) / LINE_WORDS + 8;
     fb_array_loc_t spill;
+    void'($value$plusargs("spill_lines=%d", lines));
     for (int t = 1; t < NUM_TILES; t++) begin
       if (j.place.used_regions[t] < NUM_REGIONS &&
           (j.place.used_regions[best] == NUM_REGIONS ||
@@ -101,6 +103,32 @@ class fb_rowwise;
     j.desc.add(0, UNIT_MERGE, 1, 32'(spill));
     j.place.used_regions[best]++;
     j.place.used_lines[best] += lines;
+  endfunction
+
+  // an enabled merge that check 13 rejects, its inputs routed so that no lower check fires
+  static function void bad_merge(fb_job j, string kind);
+    fb_array_loc_t spill;
+    int t = 0;
+    while (t < NUM_TILES - 1 && j.place.used_regions[t] == NUM_REGIONS) t++;
+    spill.tile   = TILE_SEL_W'(t);
+    spill.region = REGION_W'(j.place.used_regions[t]);
+    j.route(DST_MERGE + 0, SRC_SCANNER + 0);
+    j.route(DST_MERGE + 1, SRC_SCANNER + 1);
+    case (kind)
+      "merge_columns0": j.desc.add(0, UNIT_MERGE, 0, 32'h1 | (32'(MERGE_DENSE) << 1));
+      "merge_columns_big":
+      j.desc.add(0, UNIT_MERGE, 0, 32'h1 | (32'(MERGE_DENSE) << 1) | (32'(1025) << 3));
+      "merge_spill_input": begin
+        j.desc.add(0, UNIT_MERGE, 0, 32'h1);
+        j.desc.add(0, UNIT_MERGE, 1, 32'(j.loc(A_B_VAL)));
+      end
+      default: begin
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region), 32'(j.place.used_lines[t]));
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region) + 1, 32'(REGION_SPILL) << 16);
+        j.desc.add(0, UNIT_MERGE, 0, 32'h1);
+        j.desc.add(0, UNIT_MERGE, 1, 32'(spill));
+      end
+    endcase
   endfunction
 
   // SpMM against SciPy: every column of every stored row of B

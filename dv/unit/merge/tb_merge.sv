@@ -99,7 +99,6 @@ module tb_merge;
   tokq_t in_q[2];
   int unsigned in_gap_pct = 0;
   bit restart[2];
-  longint unsigned pairs_taken;
   longint unsigned first_elem_cycle;
   longint unsigned last_elem_cycle;
   longint unsigned elems_taken;
@@ -135,7 +134,6 @@ module tb_merge;
   // element rate of the inputs
   always @(posedge clk) begin
     if (&(in_valid & in_ready) && !flush) begin
-      pairs_taken <= pairs_taken + 1;
       if (in_token[0].ctl == CTL_S1) s1_cycle <= cycle;
       if (in_token[0].ctl == CTL_DATA) begin
         if (elems_taken == 0) first_elem_cycle <= cycle;
@@ -154,7 +152,7 @@ module tb_merge;
 
   for (genvar k = 0; k < 2; k++) begin : gen_out
     initial begin
-      int unsigned stall = 0;
+      static int unsigned stall = 0;
       out_ready[k] = 1'b1;
       forever begin
         @(posedge clk);
@@ -175,9 +173,8 @@ module tb_merge;
     end
   end
 
-  // spill writes, and reads of words never written in the group
+  // spill writes, checked against the model after each case
   fb_spill_write_t spill_got[$];
-  int unsigned spill_reads;
 
   always @(posedge clk) begin
     for (int t = 0; t < NUM_TILES; t++) begin
@@ -187,9 +184,7 @@ module tb_merge;
         end
         if (merge_req[t].op == TILE_WRITE) begin
           spill_got.push_back('{offset: merge_req[t].offset, word: merge_req[t].wdata});
-        end else if (merge_req[t].op == TILE_READ) begin
-          spill_reads++;
-        end else begin
+        end else if (merge_req[t].op != TILE_READ) begin
           fail($sformatf("merge tile op %0d", merge_req[t].op));
         end
       end
@@ -203,8 +198,8 @@ module tb_merge;
   bit reader_on = 1'b0;
 
   initial begin
-    int unsigned filled = 0;
-    int unsigned offset = 0;
+    static int unsigned filled = 0;
+    static int unsigned offset = 0;
     for (int t = 0; t < NUM_TILES; t++) tb_req[t] = '0;
     forever begin
       @(posedge clk);
@@ -422,6 +417,15 @@ module tb_merge;
   int unsigned cov_flush_spill;
   int unsigned cov_flush_row;
   int unsigned cov_top_crd;
+  int unsigned cov_leaf_hits[9];
+  int unsigned cov_bank_full_end;
+  int unsigned cov_long_fiber;
+  int unsigned cov_dense_close[4];
+  int unsigned cov_tile_wait;
+
+  always @(posedge clk) begin
+    if (merge_req[SPILL_TILE].valid && !merge_gnt[SPILL_TILE]) cov_tile_wait++;
+  end
 
   fb_model_merge model = new();
 
@@ -466,8 +470,6 @@ module tb_merge;
     got_cycle[0] = {};
     got_cycle[1] = {};
     spill_got = {};
-    spill_reads = 0;
-    pairs_taken = 0;
     elems_taken = 0;
   endtask
 
@@ -516,6 +518,10 @@ module tb_merge;
     cov_cut += model.cut_fibers;
     cov_wrap += model.spill_wraps;
     cov_edge += model.spill_edge_ends;
+    foreach (cov_leaf_hits[i]) cov_leaf_hits[i] += model.leaf_hits[i];
+    cov_bank_full_end += model.bank_full_ends;
+    cov_long_fiber += model.long_fibers;
+    foreach (cov_dense_close[i]) cov_dense_close[i] += model.dense_close[i];
     note_cover(c, crd);
     @(negedge clk);
     cfg = c;
@@ -534,11 +540,14 @@ module tb_merge;
                           tokq_t val);
     tokq_t exp_crd;
     tokq_t exp_val;
-    longint unsigned start;
-    bit expect_err;
     start_case(c, lines, crd, val, exp_crd, exp_val);
-    expect_err = model.serr != SERR_NONE;
-    start = cycle;
+    finish_case(name, crd.size(), exp_crd, exp_val);
+  endtask
+
+  // waits for the case loaded by start_case, checks it against the model, then flushes
+  task automatic finish_case(string name, int unsigned pairs, tokq_t exp_crd, tokq_t exp_val);
+    longint unsigned start = cycle;
+    bit expect_err = model.serr != SERR_NONE;
     while (cycle - start < CASE_CYCLES) begin
       @(posedge clk);
       if (err.valid) break;
@@ -566,7 +575,7 @@ module tb_merge;
     compare({name, " val"}, got[1], exp_val, expect_err);
     compare_spill(name, expect_err);
     $display("case %s: %0d pairs, %0d tokens out, %0d passes, %0d spills, error %0d, %0d cycles",
-             name, crd.size(), exp_crd.size() > exp_val.size() ? exp_crd.size() : exp_val.size(),
+             name, pairs, exp_crd.size() > exp_val.size() ? exp_crd.size() : exp_val.size(),
              model.passes, model.spills, model.serr, cycle - start);
     do_flush();
   endtask
@@ -729,6 +738,20 @@ module tb_merge;
       tok(CTL_DONE)
     };
     run_case("example_dense", c, 8, crd, val);
+
+    // a column updated again two and three pairs later
+    c   = merge_config(MERGE_DENSE, 1'b0, 8);
+    crd = {};
+    val = {};
+    put_fiber(crd, val, '{5}, 32'h3F80_0000);
+    put_fiber(crd, val, '{5}, 32'h4000_0000);
+    put_fiber(crd, val, '{4, 5}, 32'h4040_0000);
+    put_fiber(crd, val, '{5}, 32'hBF80_0000);
+    put_fiber(crd, val, '{3, 4, 5}, 32'h0000_0001);
+    put_fiber(crd, val, '{5, 7}, 32'h8000_0000);
+    put_stop(crd, val, CTL_S1);
+    put_stop(crd, val, CTL_DONE);
+    run_case("dense_close_updates", c, 8, crd, val);
 
     // eight leaves holding the same coordinates, then nine
     c = merge_config(MERGE_SORTED, 1'b0);
@@ -973,7 +996,7 @@ module tb_merge;
     ready_pct = '{100, 100};
   endtask
 
-  // flush, and in the very next cycle a new case of one dense and one sorted group
+  // flush, and in the very next cycle a new random case
   task automatic do_flush_then(string name);
     merge_case mc = new();
     tokq_t exp_crd;
@@ -1133,9 +1156,26 @@ module tb_merge;
     do_flush();
   endtask
 
-  // reset in mid-traffic, then a case in the first cycle after it
+  // no output, error or tile request while in reset; input ready is left out, because the
+  // block resets as a whole and the specification constrains only its own ports then
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2 && (out_valid !== '0 || err.valid !== 1'b0 ||
+                                merge_req[SPILL_TILE].valid !== 1'b0)) begin
+      fail($sformatf(
+           "an output is valid during reset: out_valid %b err %b tile %b at %0d",
+           out_valid,
+           err.valid,
+           merge_req[SPILL_TILE].valid,
+           cycle
+           ));
+    end
+  end
+
+  // reset in mid-traffic, with the next case offered during the reset and taken after it
   task automatic case_reset();
     merge_case mc = new();
+    tokq_t exp_crd;
+    tokq_t exp_val;
     if (!mc.randomize() with {
           dense == 0;
           groups inside {[3 : 6]};
@@ -1157,20 +1197,18 @@ module tb_merge;
     in_q[1] = {};
     restart[0] = 1'b1;
     restart[1] = 1'b1;
-    @(negedge clk);
+    start_case(mc.cfg, mc.spill_lines, mc.crd, mc.val, exp_crd, exp_val);
     @(negedge clk);
     got[0] = {};
     got[1] = {};
     spill_got = {};
     rst_n = 1'b1;
-    if (out_valid !== '0 || err.valid !== 1'b0) fail("reset: outputs or error valid after reset");
-    run_case("after_reset", mc.cfg, mc.spill_lines, mc.crd, mc.val);
+    finish_case("after_reset", mc.crd.size(), exp_crd, exp_val);
   endtask
 
   initial begin
     cfg = '0;
     spill_size = '0;
-    pairs_taken = 0;
     elems_taken = 0;
     for (int t = 0; t < NUM_TILES; t++) region_cfg[t] = '0;
     region_cfg[SPILL_TILE][READ_REGION] = '{
@@ -1210,6 +1248,18 @@ module tb_merge;
              cov_flush_row);
     $display("cover: stream errors 1..7 %0d %0d %0d %0d %0d %0d %0d", cov_serr[1], cov_serr[2],
              cov_serr[3], cov_serr[4], cov_serr[5], cov_serr[6], cov_serr[7]);
+    $display("cover: coordinates held by 1..8 leaves %0d %0d %0d %0d %0d %0d %0d %0d",
+             cov_leaf_hits[1], cov_leaf_hits[2], cov_leaf_hits[3], cov_leaf_hits[4],
+             cov_leaf_hits[5], cov_leaf_hits[6], cov_leaf_hits[7], cov_leaf_hits[8]);
+    $display(
+        "cover: bank full at a fiber end %0d, fibers past a bank %0d, dense updates 2 and 3 apart %0d %0d, spill waits %0d",
+        cov_bank_full_end, cov_long_fiber, cov_dense_close[2], cov_dense_close[3], cov_tile_wait);
+    for (int n = 1; n <= 8; n++)
+    if (cov_leaf_hits[n] == 0) fail($sformatf("no coordinate held by %0d leaves", n));
+    if (cov_bank_full_end == 0 || cov_long_fiber == 0 || cov_dense_close[2] == 0 ||
+        cov_dense_close[3] == 0 || cov_tile_wait == 0) begin
+      fail("a cover point was not hit");
+    end
     if (cov_group_9 == 0 || cov_group_64 == 0 || cov_group_300 == 0 || cov_empty_group == 0 ||
         cov_full_tree == 0 || cov_cut == 0 || cov_wrap == 0 || cov_edge == 0 || cov_top_crd == 0 ||
         cov_flush_spill == 0 || cov_flush_row == 0) begin

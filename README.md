@@ -129,8 +129,6 @@ Open items:
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
   takes about k cycles. In dense mode both banks hold one row, so the next group's elements wait
   while a row leaves.
-- The merge-accumulator's leaf read arbiter keeps its round-robin place across a flush, as the
-  tile arbiter does. Results do not depend on it.
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
   estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
   multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
@@ -138,7 +136,7 @@ Open items:
   the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
   its fiber end (29 ps). Each unit meets the clock when synthesized alone. These figures were
   taken before the merge-accumulator was added, and the whole block has not been synthesized
-  with it. The merge-accumulator alone meets the clock by 3 ps by the same estimate (`make synth`
+  with it. The merge-accumulator alone meets the clock by 12 ps by the same estimate (`make synth`
   given a file list of the unit and a wrapper that registers its inputs, neither kept in the
   project), its tightest paths being the FP32 and INT32 adds of the tree nodes.
 - Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
