@@ -201,6 +201,21 @@ All tests run on fixed seeds with backpressure on all AXI channels, and
 (intersection), and ``regs`` and ``smoke`` also run from a random two-state
 start of every register of the block.
 
+``rowwise_bf16`` and ``rowwise_int`` run row-wise SpMSpM in BF16 and INT16
+at densities from 0.05 % to 30 %, with skewed rows and rows given 9 to 100
+nonzeros, so that some output rows sum more than 8 and more than 64 partial
+fibers and the merge spills. ``rowwise_zero`` runs it with B, C or both
+entirely zero. ``spmm_64``, ``spmm_128`` and ``spmm_512`` run SpMM in the
+row-wise form with C in the level buffer (K of 128, 64 and 16), including a
+row of B with every k. ``model_rowwise``, ``model_rowwise_int`` and
+``model_spmm`` run the same inputs through the model alone and compare it
+with SciPy. ``rowwise_overflow`` runs the BF16 row-wise inputs with a SPILL
+region of one line, so that the four jobs whose spills pass its room end
+with STATUS_OVERFLOW from the merge-accumulator and the other two end
+normally.
+
+Registers and interrupts
+========================
 
 These top-level tests take the register table, the field table and the
 slave's timing from *Finback-SpTA interface* and check them at the ports.
@@ -251,22 +266,7 @@ memory layouts with the same values.
        A read and a doorbell in the first cycle, every register at its reset
        value, no master transfer until the rings are enabled again, then jobs
        of both classes checked against the model
-=======
-``rowwise_bf16`` and ``rowwise_int`` run row-wise SpMSpM in BF16 and INT16
-at densities from 0.05 % to 30 %, with skewed rows and rows given 9 to 100
-nonzeros, so that some output rows sum more than 8 and more than 64 partial
-fibers and the merge spills. ``rowwise_zero`` runs it with B, C or both
-entirely zero. ``spmm_64``, ``spmm_128`` and ``spmm_512`` run SpMM in the
-row-wise form with C in the level buffer (K of 128, 64 and 16), including a
-row of B with every k. ``model_rowwise``, ``model_rowwise_int`` and
-``model_spmm`` run the same inputs through the model alone and compare it
-with SciPy. ``rowwise_overflow`` runs the BF16 row-wise inputs with a SPILL
-region of one line, so that the four jobs whose spills pass its room end
-with STATUS_OVERFLOW from the merge-accumulator and the other two end
-normally.
 
-Registers and interrupts
-=================
 Cover points
 ============
 
