@@ -39,5 +39,6 @@ read_sdc $sdc_file
 synthesize -stages $out_dir/stages
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_design_area > $out_dir/area.txt
 write_netlist $out_dir/fb_top.v
