@@ -249,6 +249,8 @@ module fb_reducer
       .valid_i(acc_alu_valid),
       .a_i    (elem_acc_q),
       .b_i    (elem_value_q),
+      .mul_a_i('0),
+      .mul_b_i('0),
       .valid_o(acc_alu_valid_out),
       .res_o  (acc_alu_result)
   );
@@ -381,6 +383,8 @@ module fb_reducer
       .valid_i(pair_alu_valid),
       .a_i    (pair_alu_a),
       .b_i    (pair_alu_b),
+      .mul_a_i('0),
+      .mul_b_i('0),
       .valid_o(pair_alu_valid_out),
       .res_o  (pair_alu_result)
   );
@@ -397,6 +401,8 @@ module fb_reducer
       .valid_i(last_alu_valid),
       .a_i    (low_pair_q),
       .b_i    (pair_alu_result),
+      .mul_a_i('0),
+      .mul_b_i('0),
       .valid_o(last_alu_valid_out),
       .res_o  (last_alu_result)
   );

@@ -6,7 +6,7 @@ module fb_value_unit
     parameter int unsigned FIFO_DEPTH = IN_FIFO_DEPTH,
     localparam int unsigned N_IN = 2,
     localparam int unsigned N_OUT = 1,
-    localparam int unsigned ALU_LATENCY = 2,
+    localparam int unsigned ALU_LATENCY = 3,
     // issue register and the alu, then the output buffer
     localparam int unsigned PIPE_STAGES = ALU_LATENCY + 1,
     localparam int unsigned OUT_DEPTH = PIPE_STAGES + 1,
@@ -61,6 +61,8 @@ module fb_value_unit
   logic                                         issue_pass_q;
   fb_token_t                                    issue_token_q;
   logic           [     DATA_W-1:0]             issue_b_q;
+  logic           [     DATA_W-1:0]             mul_a_q;
+  logic           [     DATA_W-1:0]             mul_b_q;
   logic           [ALU_LATENCY-1:0]             pass_valid_q;
   logic           [ALU_LATENCY-1:0]             pass_q;
   fb_token_t      [ALU_LATENCY-1:0]             pass_token_q;
@@ -183,6 +185,11 @@ module fb_value_unit
       issue_token_q.data <= element[IN_A] ? operand[IN_A] : head[IN_A].data;
       issue_b_q <= operand[IN_B];
     end
+    // the multiplier's own operand copy cuts the fan-out of the issue register
+    if (take && cfg_i.op == OP_MUL) begin
+      mul_a_q <= operand[IN_A];
+      mul_b_q <= operand[IN_B];
+    end
     pass_token_q <= {pass_token_q[ALU_LATENCY-2:0], issue_token_q};
   end
 
@@ -199,6 +206,8 @@ module fb_value_unit
       .valid_i(alu_valid),
       .a_i    (issue_token_q.data),
       .b_i    (issue_b_q),
+      .mul_a_i(mul_a_q),
+      .mul_b_i(mul_b_q),
       .valid_o(alu_valid_out),
       .res_o  (alu_result)
   );

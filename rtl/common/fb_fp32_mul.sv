@@ -18,6 +18,8 @@ module fb_fp32_mul
   localparam int unsigned FRAC_W = 23;
   localparam int unsigned MANT_W = FRAC_W + 1;
   localparam int unsigned PROD_W = 2 * MANT_W;
+  localparam int unsigned SPLIT_W = MANT_W / 2;
+  localparam int unsigned PART_W = MANT_W + SPLIT_W;
   localparam int unsigned ZEROS_W = 5;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SEXP_W = 11;
@@ -116,22 +118,33 @@ module fb_fp32_mul
     end
   end
 
-  // stage one: product
-  logic [PROD_W-1:0] product_d;
+  // stage one: two partial products, because a whole 24 x 24 multiply does not fit one cycle
+  logic [PART_W-1:0] part_low_q;
+  logic [PART_W-1:0] part_high_q;
+  scale_t part_scale_q;
+  logic part_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      part_low_q <= mant_a * mant_b[SPLIT_W-1:0];
+      part_high_q <= mant_a * mant_b[MANT_W-1:SPLIT_W];
+      part_scale_q <= scale_d;
+    end
+  end
+
+  // stage two: product
   logic [PROD_W-1:0] product_q;
   scale_t product_scale_q;
   logic product_valid_q;
 
-  assign product_d = mant_a * mant_b;
-
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      product_q <= product_d;
-      product_scale_q <= scale_d;
+    if (part_valid_q) begin
+      product_q <= PROD_W'(part_low_q) + {part_high_q, SPLIT_W'(0)};
+      product_scale_q <= part_scale_q;
     end
   end
 
-  // stage two: normalize, round, pack
+  // stage three: normalize, round, pack
   logic [PROD_W-1:0] normalized;
   logic right_lost;
   logic [MANT_W-1:0] mant;
@@ -209,10 +222,12 @@ module fb_fp32_mul
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      part_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
       prod_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= valid_i;
+      part_valid_q <= valid_i;
+      product_valid_q <= part_valid_q;
       prod_valid_q <= product_valid_q;
     end
   end

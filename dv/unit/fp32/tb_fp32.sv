@@ -26,7 +26,7 @@ module tb_fp32;
   );
 
   localparam int unsigned ADD_LATENCY = 2;
-  localparam int unsigned MUL_LATENCY = 2;
+  localparam int unsigned MUL_LATENCY = 3;
   localparam int unsigned RANDOM_VECTORS = 240000;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned MAX_REPORTS = 20;
