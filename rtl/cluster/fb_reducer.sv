@@ -10,8 +10,8 @@ module fb_reducer
     localparam int unsigned SLOT_W = $clog2(ACCS),
     localparam int unsigned SEEN_W = $clog2(ACCS + 1),
     // consume to output buffer: two stages to capture, two to issue the first level,
-    // two for its second add and two for the last add
-    localparam int unsigned PIPE_STAGES = 8,
+    // two for its second add, one to register that sum and two for the last add
+    localparam int unsigned PIPE_STAGES = 9,
     localparam int unsigned OUT_DEPTH = PIPE_STAGES + 1,
     localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1)
 ) (
@@ -87,20 +87,19 @@ module fb_reducer
   logic             [         1:0][SEEN_W-1:0] wait_seen_q;
   logic             [         1:0]             wait_fiber_q;
   fb_reducer_slot_t                            capture_q;
-  logic             [  DATA_W-1:0]             capture_v1_q;
   logic             [  DATA_W-1:0]             capture_v2_q;
   logic             [  DATA_W-1:0]             capture_v3_q;
   fb_reducer_slot_t                            level1_q;
-  logic             [  DATA_W-1:0]             level1_v2_q;
-  logic             [  DATA_W-1:0]             level1_v3_q;
-  fb_reducer_slot_t [         3:0]             tail_q;
+  fb_reducer_slot_t [         4:0]             tail_q;
+  logic             [  DATA_W-1:0]             pair_a_q;
+  logic             [  DATA_W-1:0]             pair_b_q;
   logic             [  DATA_W-1:0]             low_pair_q;
+  logic             [  DATA_W-1:0]             high_pair_q;
   logic             [    ACCS-1:0][DATA_W-1:0] final_acc;
   fb_reducer_slot_t                            capture_d;
+  logic                                        wait_tree;
 
   logic                                        pair_alu_valid;
-  logic             [  DATA_W-1:0]             pair_alu_a;
-  logic             [  DATA_W-1:0]             pair_alu_b;
   logic                                        pair_alu_valid_out;
   logic             [  DATA_W-1:0]             pair_alu_result;
   logic                                        last_alu_valid;
@@ -297,12 +296,14 @@ module fb_reducer
     end
   end
 
+  assign wait_tree = wait_q[1].valid && wait_fiber_q[1] && wait_seen_q[1] >= SEEN_W'(2);
+
   always_comb begin
     capture_d = wait_q[1];
     if (wait_q[1].valid && wait_fiber_q[1]) begin
       capture_d.token.ctl = CTL_DATA;
       capture_d.token.data = final_acc[0];
-      capture_d.tree = wait_seen_q[1] >= SEEN_W'(2);
+      capture_d.tree = wait_tree;
     end
   end
 
@@ -338,40 +339,38 @@ module fb_reducer
       wait_fiber_q[1] <= wait_fiber_q[0];
       capture_q <= capture_d;
       level1_q <= capture_q;
-      tail_q <= {tail_q[2:0], level1_q};
+      tail_q <= {tail_q[3:0], level1_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (wait_q[1].valid) begin
-      capture_v1_q <= final_acc[1];
       capture_v2_q <= final_acc[2];
       capture_v3_q <= final_acc[3];
-    end
-    if (capture_q.valid) begin
-      level1_v2_q <= capture_v2_q;
-      level1_v3_q <= capture_v3_q;
     end
     if (tail_q[0].valid && tail_q[0].tree) begin
       low_pair_q <= pair_alu_result;
     end
+    if (tail_q[1].valid && tail_q[1].tree) begin
+      high_pair_q <= pair_alu_result;
+    end
   end
 
   // tree
-  // one alu takes acc0 + acc1 and then acc2 + acc3 on the next cycle; fibers that reach the
-  // tree are at least three tokens apart, so the two uses never overlap
-  always_comb begin
-    pair_alu_valid = 1'b0;
-    pair_alu_a = capture_q.token.data;
-    pair_alu_b = capture_v1_q;
+  // One alu takes acc0 + acc1 and then acc2 + acc3 on the next cycle. Fibers that reach the
+  // tree are at least three tokens apart, so the two uses never overlap. Its operands are
+  // picked a cycle ahead, to keep the pick off the adder's first stage.
+  always_ff @(posedge clk_i) begin
     if (capture_q.valid && capture_q.tree) begin
-      pair_alu_valid = 1'b1;
-    end else if (level1_q.valid && level1_q.tree) begin
-      pair_alu_valid = 1'b1;
-      pair_alu_a = level1_v2_q;
-      pair_alu_b = level1_v3_q;
+      pair_a_q <= capture_v2_q;
+      pair_b_q <= capture_v3_q;
+    end else if (wait_tree) begin
+      pair_a_q <= final_acc[0];
+      pair_b_q <= final_acc[1];
     end
   end
+
+  assign pair_alu_valid = (capture_q.valid && capture_q.tree) || (level1_q.valid && level1_q.tree);
 
   fb_value_unit_alu #(
       .MUL_EN(1'b0)
@@ -381,15 +380,15 @@ module fb_reducer
       .op_i   (op),
       .int_i  (cfg_i.int_mode),
       .valid_i(pair_alu_valid),
-      .a_i    (pair_alu_a),
-      .b_i    (pair_alu_b),
+      .a_i    (pair_a_q),
+      .b_i    (pair_b_q),
       .mul_a_i('0),
       .mul_b_i('0),
       .valid_o(pair_alu_valid_out),
       .res_o  (pair_alu_result)
   );
 
-  assign last_alu_valid = tail_q[1].valid && tail_q[1].tree;
+  assign last_alu_valid = tail_q[2].valid && tail_q[2].tree;
 
   fb_value_unit_alu #(
       .MUL_EN(1'b0)
@@ -400,7 +399,7 @@ module fb_reducer
       .int_i  (cfg_i.int_mode),
       .valid_i(last_alu_valid),
       .a_i    (low_pair_q),
-      .b_i    (pair_alu_result),
+      .b_i    (high_pair_q),
       .mul_a_i('0),
       .mul_b_i('0),
       .valid_o(last_alu_valid_out),
@@ -408,10 +407,10 @@ module fb_reducer
   );
 
   // output buffer
-  assign out_push = tail_q[3].valid;
-  assign out_push_token = tail_q[3].tree ?
+  assign out_push = tail_q[4].valid;
+  assign out_push_token = tail_q[4].tree ?
       '{ctl: CTL_DATA, data: last_alu_result}
-      : tail_q[3].token;
+      : tail_q[4].token;
 
   fb_fifo #(
       .WIDTH(TOKEN_W),
@@ -441,7 +440,8 @@ module fb_reducer
   `FB_ASSERT(acc_result_in_step, acc_busy_q[1] |-> acc_alu_valid_out)
   `FB_ASSERT(pair_alu_free, !(capture_q.valid && capture_q.tree && level1_q.valid && level1_q.tree))
   `FB_ASSERT(pair_result_in_step, tail_q[0].valid && tail_q[0].tree |-> pair_alu_valid_out)
-  `FB_ASSERT(last_result_in_step, tail_q[3].valid && tail_q[3].tree |-> last_alu_valid_out)
+  `FB_ASSERT(pair_operands_free, !(capture_q.valid && capture_q.tree && wait_tree))
+  `FB_ASSERT(last_result_in_step, tail_q[4].valid && tail_q[4].tree |-> last_alu_valid_out)
 
   fb_stream_check #(
       .CRD_STREAM      (1'b0),
