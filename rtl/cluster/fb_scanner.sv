@@ -56,6 +56,11 @@ module fb_scanner
   } task_t;
 
   typedef struct packed {
+    task_t              work;
+    logic [INDEX_W-1:0] range_end;
+  } queued_task_t;
+
+  typedef struct packed {
     task_kind_e        kind;
     logic [1:0]        level;
     logic [DATA_W-1:0] start;
@@ -287,22 +292,44 @@ module fb_scanner
   end
 
   // task queue
-  logic  task_valid;
-  task_t task_head;
-  logic  task_pop;
+  // The end of a dense range is added on the way in, so that no adder sits
+  // between the queue head and the fiber register.
+  logic         task_valid;
+  queued_task_t task_push;
+  queued_task_t task_queued;
+  task_t        task_head;
+  logic         task_pop;
+
+  logic [DATA_W-1:0] dim_q;
+
+  // a local copy of the dimension, so that the sum does not start at the far
+  // configuration register; a task reaches it at least three cycles after a start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dim_q <= '0;
+    end else begin
+      dim_q <= cfg_i.dim;
+    end
+  end
+
+  assign task_push.work = mul3_task_q;
+  assign task_push.range_end = {1'b0, mul3_task_q.index} + {1'b0, dim_q};
+  assign task_head = task_queued.work;
+
+  `FB_ASSERT(dim_settled, mul3_valid_q |-> dim_q == cfg_i.dim)
 
   fb_fifo #(
-      .WIDTH($bits(task_t)),
+      .WIDTH($bits(queued_task_t)),
       .DEPTH(TASK_DEPTH)
   ) u_task_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
       .in_valid_i (mul3_valid_q && run),
-      .in_data_i  (mul3_task_q),
+      .in_data_i  (task_push),
       .in_ready_o (task_in_ready),
       .out_valid_o(task_valid),
-      .out_data_o (task_head),
+      .out_data_o (task_queued),
       .out_ready_i(task_pop),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .count_o    ()
@@ -407,7 +434,7 @@ module fb_scanner
           end
           TASK_RANGE: begin
             fiber_start_q <= task_head.index;
-            fiber_end_q   <= {1'b0, task_head.index} + {1'b0, cfg_i.dim};
+            fiber_end_q   <= task_queued.range_end;
           end
           TASK_EMPTY: begin
             fiber_kind_q  <= TASK_RANGE;
