@@ -295,6 +295,8 @@ module fb_cluster_cfg
   fb_cluster_err_t check_err;
 
   fb_cluster_cfg_check u_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
     .scanner_i     (shadow_q.scanner),
     .writer_i      (shadow_q.writer),
     .isect_i       (shadow_q.isect),

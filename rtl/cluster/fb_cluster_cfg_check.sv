@@ -3,6 +3,8 @@
 module fb_cluster_cfg_check
   import fb_pkg::*;
 (
+  input  logic                                                  clk_i,
+  input  logic                                                  rst_ni,
   input  fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_i,
   input  fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_i,
   input  fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_i,
@@ -405,6 +407,19 @@ module fb_cluster_cfg_check
     end
   end
 
+  // The findings are registered ahead of the tree, because the region sums and
+  // compares and the tree do not fit one cycle together. Most fields are
+  // constants per slot, and synthesis drops those bits.
+  finding_t [SLOTS-1:0] slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < SLOTS; i++) slot_q[i] <= '0;
+    end else begin
+      slot_q <= slot;
+    end
+  end
+
   // first finding, balanced tree
   finding_t [LEVELS:0][SLOTS-1:0] tree;
 
@@ -412,7 +427,7 @@ module fb_cluster_cfg_check
     for (int l = 0; l <= LEVELS; l++) begin
       for (int i = 0; i < SLOTS; i++) tree[l][i] = '0;
     end
-    tree[0] = slot;
+    tree[0] = slot_q;
     for (int l = 0; l < LEVELS; l++) begin
       for (int i = 0; i < (SLOTS >> (l + 1)); i++) begin
         tree[l+1][i] = tree[l][2*i].valid ? tree[l][2*i] : tree[l][2*i+1];

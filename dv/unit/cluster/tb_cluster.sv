@@ -344,6 +344,7 @@ module tb_cluster;
 
   task automatic expect_shadow(string name, logic valid, int unsigned unit, int unsigned code,
                                int unsigned second, int unsigned first);
+    @(negedge clk);
     if (shadow_err.valid !== valid
         || (valid && (shadow_err.status != STATUS_DESCRIPTOR || shadow_err.unit != CFG_UNIT_W'(unit)
                       || shadow_err.info != {8'(code), 8'(second), 16'(first)}))) begin
@@ -600,7 +601,7 @@ module tb_cluster;
       errors++;
     end
 
-    // shadow checks, each seen one cycle after its write
+    // shadow checks, each seen two cycles after its write
     pulse(cfg_clear);
     cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1));
     expect_shadow("unrouted input", 1'b1, UNIT_SCANNER + 2, CHECK_INPUT_UNROUTED, DST_SCANNER + 2,
