@@ -11,7 +11,6 @@ module fb_cmd_jobs
 
     input logic [NUM_CLUSTERS-1:0] urgent_clusters_i,
     input logic [            31:0] wdog_limit_i,
-    input logic [            31:0] cycles_i,
 
     // allocation, per class
     input  logic [1:0]                      alloc_req_i,
@@ -67,7 +66,7 @@ module fb_cmd_jobs
   logic [NUM_CLUSTERS-1:0] run_q;
   fb_cmd_job_t [NUM_CLUSTERS-1:0] run_job_q;
   fb_cmd_err_t [NUM_CLUSTERS-1:0] run_err_q;
-  logic [NUM_CLUSTERS-1:0][31:0] run_start_q;
+  logic [NUM_CLUSTERS-1:0][31:0] run_cycles_q;
   logic [NUM_CLUSTERS-1:0][GUARD_W-1:0] guard_q;
   logic [NUM_CLUSTERS-1:0] start_q;
   logic [NUM_CLUSTERS-1:0] flush_q;
@@ -240,7 +239,7 @@ module fb_cmd_jobs
       run_q <= '0;
       run_job_q <= '0;
       run_err_q <= '0;
-      run_start_q <= '0;
+      run_cycles_q <= '0;
       guard_q <= '0;
       start_q <= '0;
       flush_q <= '0;
@@ -274,6 +273,9 @@ module fb_cmd_jobs
         if (guard_q[b] != '0) begin
           guard_q[b] <= guard_q[b] - 1'b1;
         end
+        if (run_q[b]) begin
+          run_cycles_q[b] <= run_cycles_q[b] + 1'b1;
+        end
         if (run_q[b] && run_err_q[b].status == STATUS_OK) begin
           run_err_q[b] <= new_err[b];
         end
@@ -284,7 +286,7 @@ module fb_cmd_jobs
           run_q[b] <= 1'b1;
           run_job_q[b] <= load_job_q[b];
           run_err_q[b] <= '0;
-          run_start_q[b] <= cycles_i;
+          run_cycles_q[b] <= 32'd1;
           guard_q[b] <= GUARD_W'(GUARD_CYCLES);
           start_q <= load_job_q[b].mask;
           job_start_q.valid <= 1'b1;
@@ -308,7 +310,7 @@ module fb_cmd_jobs
           end_q.job <= run_job_q[b];
           end_q.err <= run_err_q[b];
           end_q.started <= 1'b1;
-          end_q.cycles <= cycles_i - run_start_q[b];
+          end_q.cycles <= run_cycles_q[b];
           for (int l = 0; l < NUM_CLUSTERS; l++) begin
             for (int w = 0; w < NUM_WRITERS; w++) begin
               for (int a = 0; a < 3; a++) begin

@@ -65,7 +65,6 @@ module fb_cmd_proc
   logic enable;
   logic [NUM_CLUSTERS-1:0] urgent_clusters;
   logic [31:0] wdog_limit;
-  logic [31:0] cycles;
   fb_cmd_ring_cfg_t [1:0] ring_cfg;
   logic [1:0][RING_IDX_W-1:0] ring_tail;
   logic [1:0][RING_IDX_W-1:0] ring_head;
@@ -139,7 +138,9 @@ module fb_cmd_proc
       .enable_o         (enable),
       .urgent_clusters_o(urgent_clusters),
       .wdog_limit_o     (wdog_limit),
-      .cycles_o         (cycles),
+      /* verilator lint_off PINCONNECTEMPTY */  // read through REG_CYCLES only
+      .cycles_o         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ring_cfg_o       (ring_cfg),
       .ring_tail_o      (ring_tail),
       .ring_clear_o     (ring_clear),
@@ -218,7 +219,6 @@ module fb_cmd_proc
       .rst_ni           (rst_ni),
       .urgent_clusters_i(urgent_clusters),
       .wdog_limit_i     (wdog_limit),
-      .cycles_i         (cycles),
       .alloc_req_i      (alloc_req),
       .alloc_count_i    (alloc_count),
       .alloc_gnt_o      (alloc_gnt),
