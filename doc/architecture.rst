@@ -142,10 +142,10 @@ FIFO, with the output ready, to the cycle its result is valid at the output.
      - 2
      - One inner token a cycle
    * - Value unit
-     - 5
+     - 6
      - One operand pair a cycle
    * - Reducer
-     - 10 from the closing S0
+     - 11 from the closing S0
      - One input token a cycle, for any mix of fiber lengths
 
 Scanner
@@ -406,8 +406,10 @@ ignored, and two EMPTY operands give op(0, 0).
 With a = ``x1 x2 S0 E S0 S1 D`` and b = ``y1 y2 S0 y3 S0 S1 D`` the output of
 MUL is ``x1*y1 x2*y2 S0 0*y3 S0 S1 D``.
 
-The pipeline has an issue register, two ALU stages and an output buffer that
-holds all tokens in flight, and it delivers one result a cycle.
+The pipeline has an issue register, three ALU stages and an output buffer
+that holds all tokens in flight, and it delivers one result a cycle. Every
+operation takes the three stages that the FP32 multiplier needs, so results
+leave in issue order.
 
 Reducer
 -------
@@ -486,7 +488,8 @@ products and n - 1 correctly rounded additions with gradual underflow, the
 sum of n products meets the error bound of the test plan whatever the order
 of the additions. Flushing subnormals would break both properties (a single
 product 2^-70 x 2^-70 = 2^-140 would become 0), so the FP32 cells carry the
-extra normalization shifts within their two stages.
+extra normalization shifts within their pipelines (two stages for the adder,
+three for the multiplier).
 
 Operation order
 ---------------
@@ -1022,7 +1025,7 @@ Configuration
 
 The shadow copy takes one configuration write a cycle and is reset to the
 idle image in one cycle at the start of each load, so nothing of an earlier
-job survives. Its checks are evaluated continuously and reported one cycle
+job survives. Its checks are evaluated continuously and reported two cycles
 after the write that caused them. A start copies shadow to active in one
 cycle in all clusters of the job. A flush resets the active copy, each
 unit, FIFO, crossbar stage, tile client and region pointer of the job's
