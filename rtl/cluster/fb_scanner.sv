@@ -257,6 +257,21 @@ module fb_scanner
     end
   end
 
+  // A local copy of the dimension keeps the far configuration register off
+  // the multiply. A task reaches the multiply two cycles after a start at the
+  // earliest, when the copy has settled.
+  logic [DATA_W-1:0] dim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dim_q <= '0;
+    end else begin
+      dim_q <= cfg_i.dim;
+    end
+  end
+
+  `FB_ASSERT(dim_settled, mul0_valid_q |-> dim_q == cfg_i.dim)
+
   // The ref times dim product keeps its low 32 bits. A dense value index
   // beyond a tile is flagged here, since the high product bits are dropped.
   always_ff @(posedge clk_i) begin
@@ -267,15 +282,15 @@ module fb_scanner
       // The partial products are at most 16 x 8, because a whole 16 x 16
       // multiply does not fit one cycle at the slow corner.
       mul1_task_q <= mul0_task_q;
-      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[QUARTER_W-1:0];
-      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[HALF_W-1:QUARTER_W];
+      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[QUARTER_W-1:0];
+      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W-1:QUARTER_W];
       mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0]
-          * cfg_i.dim[HALF_W+QUARTER_W-1:HALF_W]);
+          * dim_q[HALF_W+QUARTER_W-1:HALF_W]);
       mul1_cross_b_q <= QUARTER_W'(mul0_task_q.index[QUARTER_W-1:0]
-          * cfg_i.dim[DATA_W-1:HALF_W+QUARTER_W]);
-      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * cfg_i.dim[QUARTER_W-1:0]);
+          * dim_q[DATA_W-1:HALF_W+QUARTER_W]);
+      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * dim_q[QUARTER_W-1:0]);
       mul1_cross_d_q <= QUARTER_W'(mul0_task_q.index[HALF_W+QUARTER_W-1:HALF_W]
-          * cfg_i.dim[HALF_W-1:QUARTER_W]);
+          * dim_q[HALF_W-1:QUARTER_W]);
 
       // partial sums
       mul2_task_q <= mul1_task_q;
@@ -300,23 +315,10 @@ module fb_scanner
   task_t        task_head;
   logic         task_pop;
 
-  logic [DATA_W-1:0] dim_q;
-
-  // a local copy of the dimension, so that the sum does not start at the far
-  // configuration register; a task reaches it at least three cycles after a start
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dim_q <= '0;
-    end else begin
-      dim_q <= cfg_i.dim;
-    end
-  end
-
   assign task_push.work = mul3_task_q;
   assign task_push.range_end = {1'b0, mul3_task_q.index} + {1'b0, dim_q};
   assign task_head = task_queued.work;
 
-  `FB_ASSERT(dim_settled, mul3_valid_q |-> dim_q == cfg_i.dim)
 
   fb_fifo #(
       .WIDTH($bits(queued_task_t)),
