@@ -284,8 +284,7 @@ module fb_scanner
       mul1_task_q <= mul0_task_q;
       mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[QUARTER_W-1:0];
       mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W-1:QUARTER_W];
-      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0]
-          * dim_q[HALF_W+QUARTER_W-1:HALF_W]);
+      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W+QUARTER_W-1:HALF_W]);
       mul1_cross_b_q <= QUARTER_W'(mul0_task_q.index[QUARTER_W-1:0]
           * dim_q[DATA_W-1:HALF_W+QUARTER_W]);
       mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * dim_q[QUARTER_W-1:0]);

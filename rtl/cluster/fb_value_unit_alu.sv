@@ -113,9 +113,9 @@ module fb_value_unit_alu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
-      stage1_src_q <= SRC_OWN;
+      stage1_src_q   <= SRC_OWN;
       stage2_valid_q <= 1'b0;
-      stage2_src_q <= SRC_OWN;
+      stage2_src_q   <= SRC_OWN;
     end else begin
       stage1_valid_q <= valid_i;
       stage2_valid_q <= stage1_valid_q;
@@ -165,8 +165,8 @@ module fb_value_unit_alu
 
     always_ff @(posedge clk_i) begin
       if (valid_i) begin
-        stage1_low_a_q <= mul_a_i[HALF_W-1:0] * mul_b_i[QUARTER_W-1:0];
-        stage1_low_b_q <= mul_a_i[HALF_W-1:0] * mul_b_i[HALF_W-1:QUARTER_W];
+        stage1_low_a_q   <= mul_a_i[HALF_W-1:0] * mul_b_i[QUARTER_W-1:0];
+        stage1_low_b_q   <= mul_a_i[HALF_W-1:0] * mul_b_i[HALF_W-1:QUARTER_W];
         stage1_cross_a_q <= mul_a_i[DATA_W-1:HALF_W] * mul_b_i[HALF_W-1:0];
         stage1_cross_b_q <= mul_a_i[HALF_W-1:0] * mul_b_i[DATA_W-1:HALF_W];
       end
@@ -200,7 +200,7 @@ module fb_value_unit_alu
       end
     end
 
-    assign res_o = (stage3_src_q == SRC_FP_MUL) ? fp_mul_prod : stage3_result_q;
+    assign res_o   = (stage3_src_q == SRC_FP_MUL) ? fp_mul_prod : stage3_result_q;
     assign valid_o = stage3_valid_q;
 
     `FB_ASSERT(mul_operands, valid_i && op_i == OP_MUL |-> mul_a_i == a_i && mul_b_i == b_i)
@@ -213,7 +213,7 @@ module fb_value_unit_alu
       end
     end
 
-    assign res_o = (stage2_src_q == SRC_FP_ADD) ? fp_add_sum : stage2_result_q;
+    assign res_o   = (stage2_src_q == SRC_FP_ADD) ? fp_add_sum : stage2_result_q;
     assign valid_o = stage2_valid_q;
 
     `FB_ASSERT(no_mul, !(valid_i && op_i == OP_MUL))

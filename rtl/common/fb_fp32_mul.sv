@@ -126,8 +126,8 @@ module fb_fp32_mul
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      part_low_q <= mant_a * mant_b[SPLIT_W-1:0];
-      part_high_q <= mant_a * mant_b[MANT_W-1:SPLIT_W];
+      part_low_q   <= mant_a * mant_b[SPLIT_W-1:0];
+      part_high_q  <= mant_a * mant_b[MANT_W-1:SPLIT_W];
       part_scale_q <= scale_d;
     end
   end
