@@ -111,21 +111,20 @@ Features not built yet:
 Open items:
 
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 338 ps by the synthesis tool's
-  estimate of the layout (`make synth`), and the tool calls the clock out of reach. The paths
-  named earlier were cut in the RTL: the value unit's FP32 multiply (now three stages, with its own
+  estimate of the layout (`make synth`), and the tool calls the clock out of reach. The paths named
+  earlier were cut in the RTL: the value unit's FP32 multiply (now three stages, with its own
   operand copy), the reducer's ALU (operands picked a cycle ahead, integer add and compare by
-  halves), the cluster shadow check (findings registered ahead of the priority tree), the
-  scanner's task queue into its fiber end (range end summed on the way into the queue) and the
-  job cycle count of the completion record (a counter per run slot). The whole-block estimate
-  did not follow: over four runs of these changes it moved between 144 and 338 ps, and paths whose RTL did not
-  change moved by up to 200 ps from run to run (the DMA's read request pick from the cluster
-  class went from 39 to 234 ps). The worst paths of the last run are the DMA reorder buffer's
-  credit count (235 ps), the DMA read request's stream pick into its beat counts (234 ps) and
-  the value unit's integer multiply partial products from the operand copy (232 ps), where the
-  estimate charges a single flip-flop driving 30 loads. Inside the cluster, the scanner's queue
-  head into its fiber end still misses by 44 ps and the value unit's FP32 adder input by 34 ps.
-  In the tool's own build of each unit,
-  every unit meets the clock. The FP32 adder's second stage is at the limit there (8 ps).
+  halves), the cluster shadow check (findings registered ahead of the priority tree), the scanner's
+  task queue into its fiber end (range end summed on the way into the queue) and the job cycle count
+  of the completion record (a counter per run slot). The whole-block estimate did not follow: over
+  four runs of these changes it moved between 144 and 338 ps, and paths whose RTL did not change
+  moved by up to 200 ps from run to run (the DMA's read request pick from the cluster class went
+  from 39 to 234 ps). The worst paths of the last run are the DMA reorder buffer's credit count (235
+  ps), the DMA read request's stream pick into its beat counts (234 ps) and the value unit's integer
+  multiply partial products from the operand copy (232 ps), where the estimate charges a single
+  flip-flop driving 30 loads. Inside the cluster, the scanner's queue head into its fiber end still
+  misses by 44 ps and the value unit's FP32 adder input by 34 ps. In the tool's own build of each
+  unit, every unit meets the clock. The FP32 adder's second stage is at the limit there (8 ps).
 - Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
   runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
