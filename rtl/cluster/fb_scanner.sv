@@ -56,6 +56,11 @@ module fb_scanner
   } task_t;
 
   typedef struct packed {
+    task_t              work;
+    logic [INDEX_W-1:0] range_end;
+  } queued_task_t;
+
+  typedef struct packed {
     task_kind_e        kind;
     logic [1:0]        level;
     logic [DATA_W-1:0] start;
@@ -252,6 +257,21 @@ module fb_scanner
     end
   end
 
+  // A local copy of the dimension keeps the far configuration register off
+  // the multiply. A task reaches the multiply two cycles after a start at the
+  // earliest, when the copy has settled.
+  logic [DATA_W-1:0] dim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dim_q <= '0;
+    end else begin
+      dim_q <= cfg_i.dim;
+    end
+  end
+
+  `FB_ASSERT(dim_settled, mul0_valid_q |-> dim_q == cfg_i.dim)
+
   // The ref times dim product keeps its low 32 bits. A dense value index
   // beyond a tile is flagged here, since the high product bits are dropped.
   always_ff @(posedge clk_i) begin
@@ -262,15 +282,14 @@ module fb_scanner
       // The partial products are at most 16 x 8, because a whole 16 x 16
       // multiply does not fit one cycle at the slow corner.
       mul1_task_q <= mul0_task_q;
-      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[QUARTER_W-1:0];
-      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * cfg_i.dim[HALF_W-1:QUARTER_W];
-      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0]
-          * cfg_i.dim[HALF_W+QUARTER_W-1:HALF_W]);
+      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[QUARTER_W-1:0];
+      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W-1:QUARTER_W];
+      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W+QUARTER_W-1:HALF_W]);
       mul1_cross_b_q <= QUARTER_W'(mul0_task_q.index[QUARTER_W-1:0]
-          * cfg_i.dim[DATA_W-1:HALF_W+QUARTER_W]);
-      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * cfg_i.dim[QUARTER_W-1:0]);
+          * dim_q[DATA_W-1:HALF_W+QUARTER_W]);
+      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * dim_q[QUARTER_W-1:0]);
       mul1_cross_d_q <= QUARTER_W'(mul0_task_q.index[HALF_W+QUARTER_W-1:HALF_W]
-          * cfg_i.dim[HALF_W-1:QUARTER_W]);
+          * dim_q[HALF_W-1:QUARTER_W]);
 
       // partial sums
       mul2_task_q <= mul1_task_q;
@@ -287,22 +306,31 @@ module fb_scanner
   end
 
   // task queue
-  logic  task_valid;
-  task_t task_head;
-  logic  task_pop;
+  // The end of a dense range is added on the way in, so that no adder sits
+  // between the queue head and the fiber register.
+  logic         task_valid;
+  queued_task_t task_push;
+  queued_task_t task_queued;
+  task_t        task_head;
+  logic         task_pop;
+
+  assign task_push.work = mul3_task_q;
+  assign task_push.range_end = {1'b0, mul3_task_q.index} + {1'b0, dim_q};
+  assign task_head = task_queued.work;
+
 
   fb_fifo #(
-      .WIDTH($bits(task_t)),
+      .WIDTH($bits(queued_task_t)),
       .DEPTH(TASK_DEPTH)
   ) u_task_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
       .in_valid_i (mul3_valid_q && run),
-      .in_data_i  (mul3_task_q),
+      .in_data_i  (task_push),
       .in_ready_o (task_in_ready),
       .out_valid_o(task_valid),
-      .out_data_o (task_head),
+      .out_data_o (task_queued),
       .out_ready_i(task_pop),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .count_o    ()
@@ -407,7 +435,7 @@ module fb_scanner
           end
           TASK_RANGE: begin
             fiber_start_q <= task_head.index;
-            fiber_end_q   <= {1'b0, task_head.index} + {1'b0, cfg_i.dim};
+            fiber_end_q   <= task_queued.range_end;
           end
           TASK_EMPTY: begin
             fiber_kind_q  <= TASK_RANGE;
