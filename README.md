@@ -38,10 +38,12 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 - IEEE binary32 arithmetic with round to nearest even and full subnormal support.
 - Level-buffer tiles with input regions filled in order by the DMA, circular output regions
   drained by it, and readers that stall at the fill pointer.
-- Fiber DMA with 64 read tags, a 512-beat reorder buffer, per-stream in-order delivery, urgent
-  priority, whole-burst write staging and job-tagged discard at every job end.
-- Command processor with an AXI4-Lite register file, submission rings for both classes, a
-  completion ring, interrupt, descriptor checks and cluster allocation.
+- Fiber DMA with 64 read tags shared by two classes of at most 56 each, one tag kept for urgent
+  ring-entry reads, urgent first on every freed tag, a 512-beat reorder buffer, per-stream in-order
+  delivery, whole-burst write staging and job-tagged discard at every job end.
+- Command processor with an AXI4-Lite register file, submission rings for both classes read up to
+  four entries ahead of the descriptor load, a completion ring, interrupt, descriptor checks and
+  cluster allocation.
 
 The specification is in `doc/`: *Finback-SpTA interface* (ports, registers, memory formats,
 configuration map), *Finback-SpTA architecture* (units, stream semantics, kernel mappings, deadlock
@@ -75,8 +77,16 @@ run) unless another target is named.
 | intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
 | the same, random refs with segments in another tile | at least 0.9 | 0.93 | `make test`, scanner unit test |
-| urgent doorbell to first AR, normal reads saturating | at most 40 cycles | 4 (43 normal reads outstanding) | `make test`, top-level test `urgent` |
-| urgent command read to AR with every other tag held | | 2 | `make test`, DMA unit test |
+| urgent doorbell to first AR, normal reads saturating | at most 40 cycles | 4 (40 normal reads outstanding) | `make test`, top-level test `urgent` |
+| urgent doorbell to first AR, worst of 14 doorbells against 56 held normal tags (single, back to back, during an urgent load, beside 55 urgent fill tags, URGENT_CLUSTERS moves) | at most 40 cycles | 4 | `make test`, top-level test `isolation` |
+| urgent ring-entry read to AR on the kept tag, every other tag held | | 2 | `make test`, DMA unit test |
+| urgent beats out of the reorder buffer in a row past a ready normal beat | at most 15 | 15 | `make test`, DMA unit test |
+| urgent shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
+| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.12 | `make test`, DMA unit test |
+| second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
+| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.43 | `make test`, top-level test `isolation` |
+| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3333 / 2998 | `make test`, top-level test `isolation` |
+| the same, long-fill job alone / under load | | 9503 / 9558 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
 | worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -78 ps (value unit FP32 multiply) | `make synth` |
@@ -86,8 +96,9 @@ run) unless another target is named.
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
 `dv/tests/tests.txt` in the simulator, two of them also from a random two-state start. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
-skewed rows), element-wise add and multiply, and the corner and error cases of the test plan from
-memory to memory, and compare every output bit for bit with the reference model and with SciPy
+skewed rows), element-wise add and multiply, the corner and error cases of the test plan, and
+urgent jobs beside normal jobs that hold every normal read tag (`isolation`) from memory to memory,
+and compare every output bit for bit with the reference model and with SciPy
 within (n-1)·2^-24·Σ|a_k·b_k|. `make mutants` applies the thirty planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
@@ -120,11 +131,13 @@ Open items:
   runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
-- An urgent descriptor loads at 0.08 to 0.64 writes a cycle at 400 cycles of latency, because
-  urgent command reads share the eight urgent read tags with urgent fills. Normal descriptors
-  load at one write a cycle.
-- Each class's front end loads one job at a time, so an urgent doorbell that arrives while the
-  urgent front end is loading an earlier urgent job waits for that load.
+- Whole-block synthesis (`make synth`) has not been run again since the tag classes of the DMA
+  read engine and the entry fetcher of the command front end changed, so the worst slack above
+  predates them.
+- The watchdog bound of the architecture for a normal job under sustained urgent load is worked
+  out on paper and is loose. No test drives that load for longer than one urgent job.
+- The isolation test reads the read engine's tag counts to time its doorbells, because only the
+  DMA knows when all 56 normal tags are held.
 - The write engine drains about one 64-bit word a cycle per class. Write bandwidth is not measured.
 - The scanner rate is measured on compressed fibers of 16 coordinates only, not on shorter fibers
   or value fibers.
