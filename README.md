@@ -82,7 +82,7 @@ run) unless another target is named.
 | urgent ring-entry read to AR on the kept tag, every other tag held | | 2 | `make test`, DMA unit test |
 | urgent beats out of the reorder buffer in a row past a ready normal beat | at most 15 | 15 | `make test`, DMA unit test |
 | urgent shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.12 | `make test`, DMA unit test |
+| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.12 (simulator), 1.08 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
 | urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.43 | `make test`, top-level test `isolation` |
 | urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3333 / 2998 | `make test`, top-level test `isolation` |
