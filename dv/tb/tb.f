@@ -3,10 +3,12 @@
 dv/tb/fb_mem_pkg.sv
 dv/tb/fb_model_pkg.sv
 dv/tb/fb_tb_pkg.sv
+dv/tb/fb_rand_pkg.sv
 dv/tb/fb_axil_if.sv
 dv/tb/fb_axi_mem.sv
 dv/tb/fb_stream_mon.sv
 dv/tb/fb_xbar_mon.sv
 dv/tb/fb_tb_bind.sv
+dv/tb/fb_cov.sv
 dv/tb/tb_top.sv
 dv/tb/fb_fp32_dpi.c

@@ -870,6 +870,10 @@ module tb_top;
     collect();
   endtask
 
+  fb_cov u_cov ();
+
+  `include "fb_rand_test.svh"
+
   initial begin
     automatic int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -884,7 +888,7 @@ module tb_top;
     fork
       irq_mon.run();
     join_none
-    if (test_name != "regs") load_meta();
+    if (!(test_name inside {"regs", "rand"})) load_meta();
 
     // the model test runs before the first clock edge and needs no block
     if (test_name == "model") begin
@@ -915,6 +919,7 @@ module tb_top;
       "fork_stall": test_fork_stall();
       "fill_in_flight": test_fill_in_flight();
       "urgent": test_urgent();
+      "rand": test_rand();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();
