@@ -47,6 +47,19 @@ def draw_values(rng, n, vtype, wide_int=False):
     return v.astype(np.float64)
 
 
+def draw_subnormal(rng, n, kernel):
+    """BF16 values whose FP32 products and sums fall at or below the smallest normal, exactly."""
+    sign = rng.choice([-1.0, 1.0], n)
+    if kernel == KERNEL_ADD:
+        # subnormal BF16 inputs, and the two lowest normal binades
+        sub = rng.random(n) < 0.75
+        v = np.where(sub, rng.integers(1, 128, n), rng.integers(128, 512, n)) * 2.0 ** -133
+    else:
+        # eight-bit integers times 2^-74..2^-69: products are multiples of 2^-148 below 2^-122
+        v = rng.integers(1, 256, n) * 2.0 ** rng.integers(-74, -68, n).astype(np.float64)
+    return (sign * v).astype(bfloat16).astype(np.float64)
+
+
 def draw_matrix(rng, rows, cols, density, vtype, skew=False, wide_int=False):
     target = density * rows * cols
     if skew:
@@ -315,6 +328,15 @@ def build_case(name, rng):
                 elementwise_job(rng, kernel, VT_INT16, (30, 50), 0.15, True, wide_int=True),
                 elementwise_job(rng, kernel, VT_BF16, (16, 300), 0.05, True),
                 elementwise_job(rng, kernel, VT_INT16, (40, 20), 0.01, False)]
+    if name == "subnormal":
+        jobs = [random_job(rng, vtype=VT_BF16, size=(16, 64, 16), density=0.25, keep=False),
+                random_job(rng, vtype=VT_BF16, size=(8, 200, 8), density=0.5, keep=True),
+                elementwise_job(rng, KERNEL_ADD, VT_BF16, (24, 60), 0.25, False),
+                elementwise_job(rng, KERNEL_MUL, VT_BF16, (24, 60), 0.3, True)]
+        for job in jobs:
+            job.b.data = draw_subnormal(rng, job.b.nnz, job.kernel)
+            job.c.data = draw_subnormal(rng, job.c.nnz, job.kernel)
+        return jobs
     if name == "urgent":
         # long fills and short compute keep the read engine busy, then one small urgent job
         return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)

@@ -907,7 +907,7 @@ module tb_top;
     end
     setup();
     case (test_name)
-      "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise": run_case();
+      "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise", "subnormal": run_case();
       "region_edge": run_case(0, 1, 0);
       "shuffle": run_case(0, 0, 1);
       "multi": test_multi();
