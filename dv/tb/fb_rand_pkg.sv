@@ -370,7 +370,8 @@ package fb_rand_pkg;
     }
   endclass
 
-  // a fault planted in one job
+  // a fault planted in one job; hangs and out-of-order coordinates are drawn only by inline constraints
+  // with c_kind off, in abort chains and in their own test
   class fb_rand_inject;
     rand fb_inject_e     kind;
     rand fb_desc_check_e check;
@@ -385,9 +386,7 @@ package fb_rand_pkg;
         INJECT_WRITEBACK  := 2,
         INJECT_SUMMARY    := 2,
         INJECT_DESC_CHECK := 3,
-        INJECT_ORDER      := 2,
-        INJECT_OVERFLOW   := 2,
-        INJECT_HANG       := 1
+        INJECT_OVERFLOW   := 2
       };
     }
   endclass
@@ -418,6 +417,7 @@ package fb_rand_pkg;
     rand logic        [3:0] urgent_clusters;
     rand int unsigned       urgent_percent;
     rand int unsigned       wdog_limit;
+    rand bit                usual_classes;
     rand bit                abort_chain;
     rand bit                mid_reset;
     rand int unsigned       reset_delay;
@@ -426,33 +426,25 @@ package fb_rand_pkg;
     rand int unsigned       cq_log2;
 
     constraint c_jobs {jobs inside {[1 : 6]};}
+    // a draw of dist is solved as a hard choice of bucket by one of the simulators, so no dist
+    // names a variable that another constraint or an inline constraint pins
     constraint c_classes {
       urgent_clusters != 4'h0;
       urgent_clusters != 4'hF;
-      urgent_clusters dist {
-        4'b1000 := 3,
-        4'b1110 := 1,
-        4'b0001 := 1,
-        4'b1100 := 1,
-        [4'h1 : 4'hE] :/ 2
+      usual_classes dist {
+        1 := 1,
+        0 := 1
       };
+      !abort_chain && usual_classes -> urgent_clusters == 4'b1000;
+      abort_chain -> urgent_clusters == 4'b1110;
       urgent_percent inside {[0 : 50]};
     }
     constraint c_abort {
-      abort_chain dist {
-        0 := 5,
-        1 := 1
-      };
-      abort_chain -> urgent_clusters == 4'b1110;
       abort_chain -> !mid_reset;
       abort_chain -> wdog_limit inside {[2500 : 6000]};
       !abort_chain -> wdog_limit inside {[30000 : 60000]};
     }
     constraint c_reset {
-      mid_reset dist {
-        0 := 6,
-        1 := 1
-      };
       reset_delay inside {[0 : 4000]};
       reset_cycles inside {[1 : 40]};
       reset_phase_ps inside {[100 : 1900]};
@@ -465,6 +457,7 @@ package fb_rand_pkg;
     rand bit          urgent;
     rand int unsigned class_draw;
     rand int unsigned clusters;
+    rand bit          several;
     rand bit          exact;
     rand bit          shuffle;
     rand int unsigned out_lines;
@@ -494,12 +487,13 @@ package fb_rand_pkg;
       foreach (region_start[t]) region_start[t] inside {[0 : 2]};
     }
     constraint c_clusters {
+      several dist {
+        0 := 3,
+        1 := 1
+      };
+      !several -> clusters == 1;
       urgent -> clusters inside {[1 : urgent_run]};
       !urgent -> clusters inside {[1 : normal_run]};
-      clusters dist {
-        1 := 4,
-        [2 : 3] :/ 1
-      };
     }
   endclass
 

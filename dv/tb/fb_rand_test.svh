@@ -41,6 +41,8 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
   rj.normal_run = class_run(epoch.urgent_clusters, 0);
   rj.urgent_run = class_run(epoch.urgent_clusters, 1);
   if (!rj.randomize()) $fatal(1, "tb_top: job randomize failed");
+  // the inline draws below replace the weighted kind
+  if (chain || rand_order_only) inject.c_kind.constraint_mode(0);
   if (chain && index == 0) begin
     if (!inject.randomize() with {kind inside {INJECT_HANG, INJECT_FILL, INJECT_WRITEBACK};}) begin
       $fatal(1, "tb_top: inject randomize failed");
@@ -50,9 +52,7 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
   end else if (rand_order_only) begin
     if (!inject.randomize() with {kind == INJECT_ORDER;}) $fatal(1, "tb_top: inject randomize failed");
   end else begin
-    if (!inject.randomize() with {!(kind inside {INJECT_HANG, INJECT_ORDER});}) begin
-      $fatal(1, "tb_top: inject randomize failed");
-    end
+    if (!inject.randomize()) $fatal(1, "tb_top: inject randomize failed");
   end
   if (e.inject.kind == INJECT_ORDER && !rand_break_order(e.tensor.data)) e.inject.kind = INJECT_NONE;
 
