@@ -88,7 +88,14 @@ run) unless another target is named.
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
-within (n-1)·2^-24·Σ|a_k·b_k|. `make mutants` applies the thirty planted faults of
+within (n-1)·2^-24·Σ|a_k·b_k|. `subnormal` runs BF16 jobs of all three kernels whose products
+and sums fall in the FP32 subnormal range. `rand` and `rand_seed2` are the constrained-random
+regression: randomized classes draw the job mix, tensor shapes and densities, placement in tiles and
+regions, doorbell batching, the memory latency profile and backpressure, AXI error responses,
+descriptor errors, watchdog aborts followed by a job on the same cluster, and resets in mid-traffic,
+and every job is checked against the model and an independent float64 result. Covergroups in
+`dv/tb/fb_cov.sv`, `dv/tb/fb_axi_cov.sv` and `dv/tb/fb_xbar_cov.sv` collect the test plan's cover
+points into the coverage data of a Verilator run. `make mutants` applies the thirty planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
 combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
@@ -131,8 +138,13 @@ Open items:
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
-- No top-level test drives operands whose products fall into the FP32 subnormal range. The FP32
-  and primitive unit tests cover it.
+- A coordinate array out of order in memory ends its job with STATUS_OK, where the specification
+  asks for STATUS_STREAM (SERR_ORDER at the intersect input), and the coordinate-order assertions
+  at the scanner outputs fire on it. Top-level test `rand_order` fails on this.
+- The cover points of tile, DMA and command processor internals (FIFO and crossbar stages full,
+  tile clients, tags held by one stream, pending buffers full, same-cycle register events) and the
+  arithmetic corner cases other than result classes are not collected yet, because the testbench
+  sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
   eqy. Two drawn rows left the table because their lines were rewritten, and two rows were drawn
