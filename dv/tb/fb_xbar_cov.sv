@@ -174,7 +174,7 @@ module fb_xbar_cov
       if (src_fire != '0) begin
         for (int s = 0; s < XBAR_SRCS; s++) begin
           if (src_fire[s]) begin
-            fb_token_t t = src_token_i[s];
+            automatic fb_token_t t = src_token_i[s];
             if (fb_is_stop(t.ctl) && last_stop[s] && !stop_seen[last_level[s]][fb_stop_level(t.ctl)]) begin
               stop_seen[last_level[s]][fb_stop_level(t.ctl)] = 1;
               stop_pair_cg.sample(last_level[s], fb_stop_level(t.ctl));
@@ -194,14 +194,14 @@ module fb_xbar_cov
       if (dst_fire != '0) begin
         for (int d = 0; d < XBAR_DSTS; d++) begin
           if (dst_fire[d]) begin
-            fb_input_kind_e kind = input_kind(d);
+            automatic fb_input_kind_e kind = input_kind(d);
             if (!token_seen[kind][dst_token_o[d].ctl]) begin
               token_seen[kind][dst_token_o[d].ctl] = 1;
               token_in_cg.sample(kind, dst_token_o[d].ctl);
             end
             if (d >= DST_ISECT && d < DST_REPEAT && (d - DST_ISECT) % 2 == 0) begin
-              int u = (d - DST_ISECT) / 4;
-              int side = ((d - DST_ISECT) % 4) / 2;
+              automatic int u = (d - DST_ISECT) / 4;
+              automatic int side = ((d - DST_ISECT) % 4) / 2;
               if (dst_token_o[d].ctl == CTL_DATA) union_crd[u][side]++;
               if (dst_token_o[d].ctl == CTL_DONE) union_done[u][side] = 1;
             end
