@@ -179,14 +179,16 @@ Corner cases
    * - An entirely zero operand
      - Top-level ``zero``
    * - A union where one input is empty for a whole level
-     - Intersect unit test. Top-level ``ew_add``
+     - Intersect unit test. Top-level ``ew_add`` and ``rand`` (entirely
+       zero operands)
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
      - Top-level ``fork_stall``. Crossbar unit test
    * - Coordinate 0xFFFFFFFF
-     - Top-level ``max_coord``. Scanner and intersect unit tests
+     - Top-level ``max_coord`` and ``rand``. Scanner and intersect unit
+       tests
    * - Fibers that end at a region's edge
-     - Top-level ``region_edge``. Scanner unit test
+     - Top-level ``region_edge`` and ``rand``. Scanner unit test
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``wdog``, ``axi_err`` and ``rand`` (abort chains). Cluster
        unit test (flush and start at once, late fills dropped)
