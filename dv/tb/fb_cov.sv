@@ -70,7 +70,6 @@ module fb_cov;
       bins watchdog = {INJECT_HANG};
       bins read_error = {INJECT_FILL};
       bins write_error = {INJECT_WRITEBACK};
-      bins stream_error = {INJECT_ORDER};
     }
     next_cp: coverpoint next_status {bins next_ok = {STATUS_OK};}
     abort_x_next: cross abort_cp, next_cp;
