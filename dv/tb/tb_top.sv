@@ -918,6 +918,10 @@ module tb_top;
 
   `include "tb_isolation.svh"
 
+  fb_cov u_cov ();
+
+  `include "fb_rand_test.svh"
+
   initial begin
     automatic int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -932,7 +936,7 @@ module tb_top;
     fork
       irq_mon.run();
     join_none
-    if (test_name != "regs" && !regs_test_without_case(test_name)) load_meta();
+    if (test_name != "regs" && test_name != "rand" && !regs_test_without_case(test_name)) load_meta();
 
     // the model test runs before the first clock edge and needs no block
     if (test_name == "model") begin
@@ -955,7 +959,8 @@ module tb_top;
     end
     setup();
     case (test_name)
-      "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise", "rowwise": run_case();
+      "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise", "rowwise", "subnormal":
+        run_case();
       "region_edge": run_case(0, 1, 0);
       "shuffle": run_case(0, 0, 1);
       "multi": test_multi();
@@ -971,6 +976,7 @@ module tb_top;
       "isolation": test_isolation();
       "reg_irq": test_reg_irq();
       "reg_reset": test_reg_reset();
+      "rand": test_rand();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();

@@ -110,7 +110,14 @@ skewed rows), element-wise add and multiply, two-cluster jobs whose value stream
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
 every normal read tag (`isolation`), and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
-within (n-1)·2^-24·Σ|a_k·b_k|. `make mutants` applies the thirty planted faults of
+within (n-1)·2^-24·Σ|a_k·b_k|. `subnormal` runs BF16 jobs of all three kernels whose products
+and sums fall in the FP32 subnormal range. `rand` and `rand_seed2` are the constrained-random
+regression: randomized classes draw the job mix, tensor shapes and densities, placement in tiles and
+regions, doorbell batching, the memory latency profile and backpressure, AXI error responses,
+descriptor errors, watchdog aborts followed by a job on the same cluster, and resets in mid-traffic,
+and every job is checked against the model and an independent float64 result. Covergroups in
+`dv/tb/fb_cov.sv`, `dv/tb/fb_axi_cov.sv` and `dv/tb/fb_xbar_cov.sv` collect the test plan's cover
+points into the coverage data of a Verilator run. `make mutants` applies the thirty planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
 combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
@@ -172,8 +179,15 @@ Open items:
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
-- No top-level test drives operands whose products fall into the FP32 subnormal range. The FP32
-  and primitive unit tests cover it.
+- A coordinate fiber out of order in memory that reaches an intersect unit in intersection mode
+  (inner-product SpMSpM, element-wise multiply) ends its job with STATUS_OK, where the
+  specification asks for STATUS_STREAM (SERR_ORDER at the intersect input). The coordinate-order
+  assertions at the scanner outputs also fire on it. The same fault in an element-wise add job is
+  reported by the writer as specified. Top-level test `rand_order` fails on this.
+- The cover points of tile, DMA and command processor internals (FIFO and crossbar stages full,
+  tile clients, tags held by one stream, pending buffers full, same-cycle register events) and the
+  arithmetic corner cases other than result classes are not collected yet, because the testbench
+  sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
   eqy. Two drawn rows left the table because their lines were rewritten, and two rows were drawn
