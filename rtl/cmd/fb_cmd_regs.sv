@@ -121,9 +121,8 @@ module fb_cmd_regs
     return RING_IDX_W'((32'd1 << size_log2) - 1);
   endfunction
 
-  function automatic logic [RING_LOG2_W-1:0] clamp_size(logic [31:0] value);
-    return (value[RING_LOG2_W-1:0] > RING_LOG2_W'(RING_SIZE_MAX_LOG2)) ? RING_LOG2_W'(RING_SIZE_MAX_LOG2)
-        : value[RING_LOG2_W-1:0];
+  function automatic logic [RING_LOG2_W-1:0] clamp_size(logic [RING_LOG2_W-1:0] value);
+    return (value > RING_LOG2_W'(RING_SIZE_MAX_LOG2)) ? RING_LOG2_W'(RING_SIZE_MAX_LOG2) : value;
   endfunction
 
   // address decode of writable and read-only registers
@@ -239,21 +238,21 @@ module fb_cmd_regs
             REG_NQ_BASE_LO: ring_base_lo_q[CLASS_NORMAL] <= write_data[31:5];
             REG_NQ_BASE_HI: ring_base_hi_q[CLASS_NORMAL] <= write_data[15:0];
             REG_NQ_SIZE: begin
-              ring_size_q[CLASS_NORMAL]  <= clamp_size(write_data);
+              ring_size_q[CLASS_NORMAL]  <= clamp_size(write_data[RING_LOG2_W-1:0]);
               ring_tail_q[CLASS_NORMAL]  <= '0;
               ring_clear_o[CLASS_NORMAL] <= 1'b1;
             end
             REG_UQ_BASE_LO: ring_base_lo_q[CLASS_URGENT] <= write_data[31:5];
             REG_UQ_BASE_HI: ring_base_hi_q[CLASS_URGENT] <= write_data[15:0];
             REG_UQ_SIZE: begin
-              ring_size_q[CLASS_URGENT]  <= clamp_size(write_data);
+              ring_size_q[CLASS_URGENT]  <= clamp_size(write_data[RING_LOG2_W-1:0]);
               ring_tail_q[CLASS_URGENT]  <= '0;
               ring_clear_o[CLASS_URGENT] <= 1'b1;
             end
             REG_CQ_BASE_LO: cq_base_lo_q <= write_data[31:5];
             REG_CQ_BASE_HI: cq_base_hi_q <= write_data[15:0];
             REG_CQ_SIZE: begin
-              cq_size_q  <= clamp_size(write_data);
+              cq_size_q  <= clamp_size(write_data[RING_LOG2_W-1:0]);
               cq_head_q  <= '0;
               cq_clear_o <= 1'b1;
             end
