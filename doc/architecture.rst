@@ -149,7 +149,9 @@ FIFO, with the output ready, to the cycle its result is valid at the output.
      - One input token a cycle, for any mix of fiber lengths
    * - Merge-accumulator
      - See `Rate and latency`_
-     - One input pair a cycle, one output coordinate a cycle
+     - Sorted mode takes one input pair a cycle while a bank has room.
+       Dense mode takes about E + ``columns`` + 12 cycles for a group of E
+       input pairs. Both emit one output pair a cycle
 
 Scanner
 -------
@@ -584,7 +586,8 @@ tree combines.
      - ``a S1 S1 D``
      - SERR_PAIR at the second token
 
-Each of the two local banks holds 512 elements of 64 bits. One bank takes
+Each of the two local banks holds 512 elements of 64 bits and is a 1R1W RAM
+(one read and one write a cycle). One bank takes
 the fibers of a pass while the tree merges the pass in the other. The
 elements of a pass are stored in arrival order, and each non-empty fiber is
 a leaf of the pass. An empty fiber takes no leaf. A pass holds at most
@@ -673,9 +676,13 @@ column, adds in the two-stage adder and writes the column back five cycles
 after it was taken. Two updates of the same column are always at least two
 cycles apart, because the fiber's S0 lies between them, and the later one
 takes the earlier result from the adder output or the write stage when the
-bank still holds the old value. Updates therefore run at one a cycle
-whatever the row length. Which columns hold a contribution is kept in 1024
-flags, which a flush clears.
+bank still holds the old value. Because each bank reads and writes in the
+same cycle, updates run at one a cycle for any set of columns.
+
+A flag per column records whether the column holds a contribution of the
+current group. The first update of a column sets its flag, and the flag is
+cleared as the column leaves in the row, so the next group starts with no
+contribution. A flush clears all 1024 flags.
 
 Rate and latency
 ~~~~~~~~~~~~~~~~
@@ -687,9 +694,14 @@ one element a cycle to the leaves, so a pass of n stored elements takes at
 least n cycles, and a pass with a spill leaf shares the tile port between
 its spill reads and writes. The first coordinate of a group that fits one
 pass is valid at the output at most 24 cycles after the group's S1 is taken,
-when the tree is idle and the output ready. In dense mode the unit takes
-one element a cycle, and the row's first value is valid at most 12 cycles
-after the S1 is taken, then one value a cycle.
+when the tree is idle and the output ready.
+
+In dense mode the unit takes one input pair a cycle until the group's S1.
+It then takes nothing until the row has left. The row's first value is
+valid at most 12 cycles after the S1 is taken, and one value follows each
+cycle, so a group of E input pairs (elements and stops) takes about
+E + ``columns`` + 12 cycles. A group holding one fiber of ``columns``
+elements therefore runs at about half of one pair a cycle.
 
 A flush returns the unit to its reset state in one cycle: FIFOs, passes,
 the spill being written or read, the tile request, a half-emitted row and the
@@ -909,7 +921,10 @@ memory as the k coordinates arrive.
 SpMM also runs in the inner-product form: the inner-product SpMSpM graph
 with C transposed and stored dense, scanner 1 in DENSE mode with DIM = N
 and scanner 3 in DENSE_VAL mode with DIM = K. This takes K cycles per output
-element, against the nonzeros of the row in the row-wise form.
+element. The row-wise form takes about n + 1 cycles per output element for a
+row of B with n nonzeros, because the merge takes the n x N products of the
+row and then emits its N values before it takes the next row (see `Rate and
+latency`_).
 
 SDDMM
 -----
@@ -1570,10 +1585,23 @@ values must fit one region: K up to 256 for N = 64, 128 for N = 128 and 32
 for N = 512. The inner-product SpMSpM mapping uses ten input arrays and five
 output arrays, well within the 32 regions and 16 read streams of a cluster.
 
+In row-wise SpMSpM the merge-accumulator spills a group whose partial rows
+do not fit one pass. Every spill of a group holds the coordinates merged so
+far, and it must fit C - n words of a SPILL region of S lines (C = 4S), where
+n is the length of the previous spill. A row of X of at most 2S elements
+therefore never overflows, which is 2,048 elements for a SPILL region of a
+whole tile. A group that fits one pass (eight non-empty fibers and 512
+elements) never spills. A longer row may fail as its spills grow, and the job
+then ends with STATUS_OVERFLOW at the first element past the room. For
+example, 17 partial rows of 300 disjoint coordinates spill 512, 1,024, 1,536
+and 2,048 elements into a whole tile, and the fifth spill (2,560 elements)
+passes its room of 2,048. Longer rows need spill to memory, which comes with
+the outer-product dataflow.
+
 Features not yet built
 ======================
 
-The interface lists the registers and encodings of the first two items.
+The interface lists the registers and encodings of the first item.
 Until they land, a descriptor that enables them is rejected.
 
 * Gather streams, the scanner's GATHER mode, GATHER regions, and the gather

@@ -127,8 +127,12 @@ Open items:
   after a write, one cycle later than the other configuration checks. The front end waits long
   enough for both.
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
-  takes about k cycles. In dense mode both banks hold one row, so the next group's elements wait
-  while a row leaves.
+  takes about k cycles.
+- Double-buffered dense rows in the merge-accumulator are not built. Both banks hold one row, and
+  the next group's elements wait while a row leaves, so a group of E input pairs takes about
+  E + `columns` + 12 cycles. SpMM with very sparse rows of B (one or two nonzeros a row) runs at
+  about half of one pair a cycle. Only the update rate within a group is measured
+  (`merge_dense_rate`).
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 78 ps by the synthesis tool's
   estimate of the layout (`make synth`), after two rounds of RTL fixes (the scanner's dense
   multiply, then the DMA's discard and delivery paths, which took the miss from 404 to 297 to
