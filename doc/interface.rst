@@ -1320,7 +1320,9 @@ and 0. Each lane has a mode at each stop:
 
 A stream goes in at one stop (INJECT), passes the stops between (PASS) and
 leaves at the stop where it ends (EJECT), always in its lane's direction.
-Each lane carries one stream and keeps its order. A token valid at crossbar
+Each lane segment (the link between two neighbouring stops) carries at most
+one stream, and every lane keeps its order. A lane of a four-cluster job may
+therefore carry two streams on disjoint segments. A token valid at crossbar
 destination 30 + l of a cluster in cycle t is valid at crossbar source 24 + l
 of the cluster h stops further on in cycle t + 3h, unless a stop or the
 ejecting crossbar holds it back, and every lane moves one token a cycle

@@ -121,8 +121,8 @@ Open items:
 - The ring is not part of the `make synth` result above, which predates it. Its stops and links
   add about 1,700 flops a cluster (24 two-entry stages of 35-bit tokens). Their timing has not
   been checked by synthesis.
-- A ring lane carries one stream for the whole job, so a job can send at most four streams each
-  way across one link. No mapping of the specification needs more.
+- Each lane segment of the ring carries one stream for the whole job, so a job can send at most
+  four streams each way across one link. No mapping of the specification needs more.
 - The ring checks compare the shadow copies of neighbouring clusters and are reported two cycles
   after a write, one cycle later than the other configuration checks. The front end waits long
   enough for both.
