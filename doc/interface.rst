@@ -860,7 +860,11 @@ ring order.
 #. **Check.** An entry with a logical cluster out of range, or a failed
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
-   goes on.
+   goes on. A cluster reports its own checks one cycle after the write that
+   caused them and the ring checks (code 14) two cycles after it. The check
+   stage samples them three cycles after the last entry is written, so a
+   last entry that fails a ring check rejects the job, and the job never
+   starts.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
    configuration becomes active in all of them in one cycle and the job's
    DMA streams start. Starts are taken one a cycle, urgent first, then the

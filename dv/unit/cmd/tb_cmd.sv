@@ -330,6 +330,7 @@ module tb_cmd;
   logic [NUM_CLUSTERS-1:0] hang;
   logic [NUM_CLUSTERS-1:0] inject_err;
   logic [NUM_CLUSTERS-1:0] shadow_bad;
+  logic [NUM_CLUSTERS-1:0] ring_pending;
   logic [NUM_CLUSTERS-1:0] running;
   logic [NUM_CLUSTERS-1:0] cleared;
   int unsigned countdown[NUM_CLUSTERS];
@@ -345,13 +346,23 @@ module tb_cmd;
         running[c] <= 1'b0;
         cleared[c] <= 1'b0;
         shadow_err[c] <= '0;
+        ring_pending[c] <= 1'b0;
         cluster_err[c] <= '0;
         countdown[c] <= 0;
         cfg_log_count[c] <= 0;
       end else begin
+        // every ring write stands for a lane that leaves the run, reported as the ring check is
+        ring_pending[c] <= cfg_wr[c].valid && cfg_wr[c].addr[15:10] == UNIT_RING;
+        if (ring_pending[c] && !shadow_err[c].valid) begin
+          shadow_err[c].valid  <= 1'b1;
+          shadow_err[c].status <= STATUS_DESCRIPTOR;
+          shadow_err[c].unit   <= UNIT_RING;
+          shadow_err[c].info   <= {8'd14, 24'd1 << 16};
+        end
         if (cfg_clear[c]) begin
           shadow_bad[c] <= 1'b0;
           shadow_err[c] <= '0;
+          ring_pending[c] <= 1'b0;
           cleared[c] <= 1'b1;
           cfg_log_count[c] <= 0;
         end
@@ -500,6 +511,7 @@ module tb_cmd;
     int header_entries_delta;
     int bad_logical;
     int bad_unit;
+    int bad_lane;
   } desc_t;
 
   function automatic desc_t desc_default(logic [47:0] addr, int unsigned clusters,
@@ -513,6 +525,7 @@ module tb_cmd;
     desc.header_entries_delta = 0;
     desc.bad_logical = -1;
     desc.bad_unit = -1;
+    desc.bad_lane = -1;
     return desc;
   endfunction
 
@@ -543,6 +556,9 @@ module tb_cmd;
       addr = entry_addr(e);
       if (e == desc.bad_unit) begin
         addr = {6'd40, 10'd3};
+      end
+      if (e == desc.bad_lane) begin
+        addr = {UNIT_RING, 10'd1};
       end
       put_word(desc.addr + 48'(32 + 8 * e), {
                (e == desc.bad_logical) ? 2'(desc.clusters) : 2'(e % desc.clusters), 14'd0, addr});
@@ -1089,6 +1105,26 @@ module tb_cmd;
     check_load(desc, 0);
     reg_expect(REG_INT_STATUS, 32'h5);
     reg_write(REG_INT_STATUS, 32'hF);
+
+    // a bad lane write as the last entry fails its ring check two cycles after the write
+    $display("tb_cmd: cycle %0d: last entry a bad lane write, clusters idle", cycle);
+    begin
+      int unsigned starts_before[NUM_CLUSTERS];
+      clear_records();
+      starts_before = starts_seen;
+      descs[0] = desc_default(48'h1_F000, 2, 6);
+      descs[0].bad_lane = 5;
+      write_desc(descs[0]);
+      ring_normal(descs[0], 32'h280);
+      reg_write(REG_NQ_TAIL, 32'(normal_slot));
+      wait_tail((records + 1) % 8);
+      records += 1;
+      check_record(32'h280, STATUS_DESCRIPTOR, CLASS_NORMAL);
+      if (starts_seen != starts_before) begin
+        fail("a job whose last entry fails the ring check started");
+      end
+      reg_write(REG_INT_STATUS, 32'hF);
+    end
 
     // fetch errors: entry read and descriptor read
     $display("tb_cmd: cycle %0d: fetch errors: entry read and descriptor read", cycle);
