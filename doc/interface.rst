@@ -1414,6 +1414,11 @@ lowest code is reported.
        previous stop is not in the job or does not send. So does a route to
        inject destination 30 + l of a lane that is not INJECT, or from eject
        source 24 + l of a lane that is not EJECT
+   * - 15
+     - An array of an enabled scanner that its mode reads, placed in a region
+       that is not an INPUT region. COMPRESSED reads SEG and CRD, CMP_VALUE
+       reads SEG, CRD and VAL, DENSE_VAL and LOOKUP read VAL, and DENSE reads
+       no array
 
 Tokens
 ======

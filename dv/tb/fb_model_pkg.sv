@@ -1142,7 +1142,38 @@ package fb_model_pkg;
           return flag(14, UNIT_RING, $sformatf("route from lane %0d, which does not eject", l));
         end
       end
+
+      // 15: arrays that an enabled scanner reads, outside INPUT regions
+      foreach (scanner[u]) begin
+        for (int a = 0; a < 3; a++) begin
+          fb_array_loc_t l;
+          if (!scanner_reads(u, fb_array_e'(a))) continue;
+          l = scanner_loc(u, fb_array_e'(a));
+          if (region[l.tile][l.region].kind != REGION_INPUT) begin
+            return flag(15, UNIT_SCANNER + u, $sformatf("scanner %0d array %0d not in an input region", u, a));
+          end
+        end
+      end
       return 0;
+    endfunction
+
+    // arrays an enabled scanner reads in its mode
+    function bit scanner_reads(int u, fb_array_e a);
+      if (!scanner[u].enable) return 0;
+      case (scanner[u].mode)
+        SCAN_COMPRESSED: return a != ARRAY_VAL;
+        SCAN_CMP_VALUE: return 1;
+        SCAN_DENSE_VAL, SCAN_LOOKUP: return a == ARRAY_VAL;
+        default: return 0;
+      endcase
+    endfunction
+
+    function fb_array_loc_t scanner_loc(int u, fb_array_e a);
+      case (a)
+        ARRAY_SEG: return scanner[u].seg;
+        ARRAY_CRD: return scanner[u].crd;
+        default: return scanner[u].val;
+      endcase
     endfunction
 
     function bit flag(int c, int u, string w);

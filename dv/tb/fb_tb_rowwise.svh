@@ -105,7 +105,8 @@ class fb_rowwise;
     j.place.used_lines[best] += lines;
   endfunction
 
-  // an enabled merge that check 13 rejects, its inputs routed so that no lower check fires
+  // an enabled merge that check 13 rejects, or a scanner that reads its SPILL region (check
+  // 15), its inputs routed so that no lower check fires
   static function void bad_merge(fb_job j, string kind);
     fb_array_loc_t spill;
     int t = 0;
@@ -121,6 +122,13 @@ class fb_rowwise;
       "merge_spill_input": begin
         j.desc.add(0, UNIT_MERGE, 0, 32'h1);
         j.desc.add(0, UNIT_MERGE, 1, 32'(j.loc(A_B_VAL)));
+      end
+      "scanner_spill": begin
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region), 32'(j.place.used_lines[t]));
+        j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region) + 1, (32'(REGION_SPILL) << 16) | 32'h1);
+        j.desc.add(0, UNIT_MERGE, 0, 32'h1);
+        j.desc.add(0, UNIT_MERGE, 1, 32'(spill));
+        j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CRD, 32'(spill));
       end
       default: begin
         j.desc.add(0, UNIT_TILE + t, 2 * int'(spill.region), 32'(j.place.used_lines[t]));

@@ -579,7 +579,8 @@ module tb_top;
     string kinds[] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
                        "logical", "entries", "ring", "gather_sink", "gather_route", "lookup_out0",
                        "out_size0", "val_in_input", "small_out", "merge_columns0",
-                       "merge_columns_big", "merge_spill_input", "merge_spill_size0"};
+                       "merge_columns_big", "merge_spill_input", "merge_spill_size0",
+                       "scanner_spill"};
     foreach (kinds[k]) begin
       fb_job j = new_job($sformatf("desc_%s", kinds[k]), slot++, case_job(0));
       j.build();
@@ -602,7 +603,8 @@ module tb_top;
         "val_in_input": j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL, 32'(j.loc(A_B_VAL)));
         "small_out": j.desc.add(0, UNIT_TILE + j.place.tile[A_X_J_CRD], 2 * j.place.region[A_X_J_CRD] + 1,
                                 (32'(REGION_OUTPUT) << 16) | 32'(MIN_OUT_LINES - 1));
-        "merge_columns0", "merge_columns_big", "merge_spill_input", "merge_spill_size0":
+        "merge_columns0", "merge_columns_big", "merge_spill_input", "merge_spill_size0",
+            "scanner_spill":
         fb_rowwise::bad_merge(j, kinds[k]);
         default: ;
       endcase

@@ -313,6 +313,7 @@ module fb_cluster_cfg
 
   // shadow checks
   fb_cluster_err_t check_err;
+  fb_cluster_err_t scanner_err;
 
   fb_cluster_cfg_check u_check (
     .scanner_i     (shadow_q.scanner),
@@ -329,10 +330,11 @@ module fb_cluster_cfg
     .wr_stream_i   (shadow_q.wr_stream),
     .gather_sink_i (shadow_q.cluster.gather_sink),
     .ring_i        (shadow_q.ring),
-    .err_o         (check_err)
+    .err_o         (check_err),
+    .scanner_err_o (scanner_err)
   );
 
-  // ring checks carry the highest code, so they come last
+  // ring checks come after the cluster's own checks, except the scanner arrays of code 15
   fb_cluster_err_t ring_err;
 
   fb_ring_check u_ring_check (
@@ -351,8 +353,10 @@ module fb_cluster_cfg
       shadow_err_o = address_err_q;
     end else if (check_err.valid) begin
       shadow_err_o = check_err;
-    end else begin
+    end else if (ring_err.valid) begin
       shadow_err_o = ring_err;
+    end else begin
+      shadow_err_o = scanner_err;
     end
   end
 

@@ -19,7 +19,8 @@ module fb_cluster_cfg_check
   input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
   input  logic                                                  gather_sink_i,
   input  fb_lane_mode_e     [  RING_LANES-1:0]                  ring_i,
-  output fb_cluster_err_t                                       err_o
+  output fb_cluster_err_t                                       err_o,
+  output fb_cluster_err_t                                       scanner_err_o
 );
 
   localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
@@ -444,6 +445,42 @@ module fb_cluster_cfg_check
       0,
       int'(merge_i.spill)
     );
+  end
+
+  // scanner arrays outside INPUT regions, reported after the ring checks of code 14
+  localparam logic [CODE_W-1:0] CHECK_SCANNER_REGION = 8'd15;
+  localparam int unsigned SCANNER_ARRAYS = 3;
+
+  logic [NUM_SCANNERS-1:0][SCANNER_ARRAYS-1:0] scanner_array_bad;
+
+  always_comb begin
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      automatic fb_array_loc_t [SCANNER_ARRAYS-1:0] array_loc = {
+        scanner_i[u].val, scanner_i[u].crd, scanner_i[u].seg
+      };
+      automatic logic reads_seg = scanner_i[u].mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
+      automatic logic [SCANNER_ARRAYS-1:0] array_read = {
+        scanner_i[u].mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_LOOKUP}, reads_seg, reads_seg
+      };
+      for (int a = 0; a < SCANNER_ARRAYS; a++) begin
+        scanner_array_bad[u][a] = scanner_i[u].enable && array_read[a]
+            && region_i[array_loc[a].tile][array_loc[a].region].kind != REGION_INPUT;
+      end
+    end
+  end
+
+  always_comb begin
+    scanner_err_o = '0;
+    for (int u = NUM_SCANNERS - 1; u >= 0; u--) begin
+      for (int a = SCANNER_ARRAYS - 1; a >= 0; a--) begin
+        if (scanner_array_bad[u][a]) begin
+          scanner_err_o.valid  = 1'b1;
+          scanner_err_o.status = STATUS_DESCRIPTOR;
+          scanner_err_o.unit   = UNIT_SCANNER + CFG_UNIT_W'(u);
+          scanner_err_o.info   = {CHECK_SCANNER_REGION, 24'(a << INDEX_W)};
+        end
+      end
+    end
   end
 
   // first finding, balanced tree

@@ -21,6 +21,7 @@ module tb_cluster;
   localparam int unsigned CHECK_ENCODING = 11;
   localparam int unsigned CHECK_MERGE = 13;
   localparam int unsigned CHECK_RING = 14;
+  localparam int unsigned CHECK_SCANNER_REGION = 15;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -614,6 +615,7 @@ module tb_cluster;
 
     // shadow checks, each seen one cycle after its write
     pulse(cfg_clear);
+    region(0, 0, 0, 8, REGION_INPUT);
     cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1));
     expect_shadow("unrouted input", 1'b1, UNIT_SCANNER + 2, CHECK_INPUT_UNROUTED, DST_SCANNER + 2,
                   0);
@@ -664,6 +666,38 @@ module tb_cluster;
     route(DST_MERGE, SRC_SCANNER + 0);
     route(DST_MERGE + 1, SRC_SCANNER + 1);
     expect_shadow("merge without a spill region", 1'b1, UNIT_MERGE, CHECK_MERGE, 0, 0);
+    pulse(cfg_clear);
+
+    // scanner arrays that the mode reads must lie in INPUT regions
+    region(1, 0, 32, 8, REGION_INPUT);
+    region(1, 2, 0, 16, REGION_SPILL);
+    cfg_write(UNIT_MERGE, 0, 1);
+    cfg_write(UNIT_MERGE, 1, (2 << 2) | 1);
+    route(DST_MERGE, SRC_SCANNER + 0);
+    route(DST_MERGE + 1, SRC_SCANNER + 1);
+    expect_shadow("merge with a spill region", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_SEG, (0 << 2) | 1);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, (2 << 2) | 1);
+    expect_shadow("scanner array in the spill region", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_SCANNER_REGION, 1, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1) | (ROOT_ONCE << 4));
+    expect_shadow("dense scanner reads no array", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_DENSE_VAL << 1) | (ROOT_ONCE << 4));
+    expect_shadow("dense values from an idle region", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_SCANNER_REGION, 2, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, (0 << 2) | 1);
+    expect_shadow("dense values from an input region", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_LOOKUP << 1) | (ROOT_ONCE << 4));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, (2 << 2) | 1);
+    expect_shadow("lookup in the spill region", 1'b1, UNIT_SCANNER + 3, CHECK_SCANNER_REGION, 2,
+                  0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 0);
+    expect_shadow("disabled scanner", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_LOOKUP << 1) | (ROOT_ONCE << 4));
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    @(negedge clk);
+    expect_shadow("ring lane ahead of a scanner array", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
     pulse(cfg_clear);
     route(DST_SCANNER + 1, 35);
     expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35,
