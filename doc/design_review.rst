@@ -7,7 +7,9 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Each fault below was
 shown with a failing case and fixed in the architecture before the RTL was
 written. A second review of the updated plan found the cases R2-1 to R2-5,
-and a review of the changes to class isolation found R3-1 to R3-6.
+a review of the changes to class isolation found R3-1 to R3-6, and a review
+of the merge-accumulator, ring and class-isolation changes found R4-1 to
+R4-16.
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -216,6 +218,80 @@ in the README, and a test that fails there is listed among the known issues.
      - The outcome is specified for each, in the interface's table of
        requests that meet.
      - Top-level ``isolation``, command processor unit test
+   * - R4-3
+     - SpMM with N = 512 and one nonzero per row of B: the merge takes 514
+       pairs, then emits 512 values before it takes the next group, so it
+       runs at 0.49 pairs a cycle against the stated one a cycle.
+     - medium
+     - The single-row layout stays. The rate table, the merge's rate text
+       and the SpMM mapping state that a group of E input pairs takes about
+       E + ``columns`` + 12 cycles. Double-buffered rows are a known issue.
+     - Merge-accumulator unit test (``merge_dense_rate``, within a group
+       only). The group rate is not measured
+   * - R4-4
+     - A dense fiber of even columns needs a read and a write in bank 0
+       every cycle, which a single-port bank cannot give, yet the text
+       claimed one update a cycle from the column interleave.
+     - medium
+     - Each bank is stated to be a 1R1W RAM, and the interleave argument is
+       dropped.
+     - Merge-accumulator unit test (``merge_dense_rate``, fibers of even
+       and of odd columns)
+   * - R4-5
+     - A scanner array placed in the merge's SPILL region passes every
+       check, and the job may stall, read words being spilled or be
+       rejected, depending on the reading.
+     - medium
+     - Check 15 rejects an array that an enabled scanner's mode reads when
+       it is not in an INPUT region.
+     - Cluster unit test (shadow checks), top-level ``desc_err``
+       (``scanner_spill``)
+   * - R4-6
+     - The dense contribution flags were said to clear only on a flush, so
+       group ``1 S0 S1`` after group ``0 S0 S1`` would keep the first
+       group's value in column 0.
+     - low
+     - Each column's flag clears as the column leaves in the row, and a
+       flush clears them all. The RTL already did so.
+     - Merge-accumulator unit test (``dense_64`` to ``dense_1024``, two to
+       five random groups back to back)
+   * - R4-7
+     - A four-cluster job may inject lane 0 at clusters 0 and 2 and eject
+       it at 1 and 3, which code 14 accepts, while the interface said each
+       lane carries one stream.
+     - low
+     - Each lane segment carries at most one stream, so a lane of a
+       four-cluster job may carry two streams on disjoint segments.
+     - Top-level ``ring`` (one stream a lane). No test has a lane with two
+       streams
+   * - R4-8
+     - A descriptor whose last entry is a bad lane write: its ring check
+       is reported two cycles after the write, and a loader that samples
+       after one cycle starts a job whose tokens leave its run.
+     - low
+     - The job life cycle states that the check stage samples the checks
+       three cycles after the last entry, after the ring checks.
+     - Command processor unit test (last entry a bad lane write, clusters
+       idle), top-level ``desc_err`` (``ring``)
+   * - R4-15
+     - The list of features not yet built said the interface holds
+       registers for its first two items, but only gather streams have
+       any.
+     - low
+     - "The first item".
+     - None (document only)
+   * - R4-16
+     - Row-wise SpMSpM whose group has 17 partial rows of 300 disjoint
+       coordinates overflows a whole-tile SPILL region at the fifth spill,
+       and no row limit was stated.
+     - medium
+     - Largest job shapes states that rows of X up to 2S elements never
+       overflow a SPILL region of S lines, and that a longer row may end
+       with STATUS_OVERFLOW. The testbench sizes each row-wise SPILL region
+       for two spills of a full row of X, so the random cases stay within
+       the limit.
+     - Top-level ``rowwise_overflow`` (a SPILL region of one line),
+       ``rowwise_bf16`` and ``rowwise_int``. The 17-row case is not a test
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
