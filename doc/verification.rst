@@ -183,7 +183,10 @@ Corner cases
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13
        with a dense row of 0 and of 1,025 columns, a SPILL location in an
-       input region and a SPILL region of size 0
+       input region and a SPILL region of size 0, check 14 with a lane that
+       leaves a one-cluster job as the last entry, and check 15 with a
+       scanner array in the SPILL region. The cluster unit test covers check
+       15 in each scanner mode and behind check 14
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
    * - Where requests meet, as tabled in the interface

@@ -593,7 +593,8 @@ module tb_top;
         "unrouted": j.route(DST_REPEAT + 1, XBAR_NONE);
         "logical": j.desc.add(1, UNIT_REPEAT, 0, 1);
         "entries": j.desc.entries_override = j.desc.entries() + 1;
-        "ring": j.desc.add(0, UNIT_RING, 0, 0);
+        // a lane that leaves a one-cluster job, as the last entry; only the ring check sees it
+        "ring": j.desc.add(0, UNIT_RING, 0, 32'(LANE_PASS));
         "gather_sink": j.desc.add(0, UNIT_CLUSTER, 0, 32'h7);
         "gather_route": j.route(DST_GATHER, SRC_SCANNER + 0);
         "lookup_out0": j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_LOOKUP << 1) |
