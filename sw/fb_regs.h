@@ -195,6 +195,8 @@ typedef struct {
 #define FB_CHECK_ENCODING         11u
 #define FB_CHECK_OUTPUT_REGION    12u
 #define FB_CHECK_MERGE            13u
+#define FB_CHECK_RING             14u
+#define FB_CHECK_SCANNER_REGION   15u
 
 /* classes */
 #define FB_CLASS_NORMAL 0u
