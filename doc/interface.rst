@@ -860,7 +860,11 @@ ring order.
 #. **Check.** An entry with a logical cluster out of range, or a failed
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
-   goes on.
+   goes on. A cluster reports its own checks one cycle after the write that
+   caused them and the ring checks (code 14) two cycles after it. The check
+   stage samples them three cycles after the last entry is written, so a
+   last entry that fails a ring check rejects the job, and the job never
+   starts.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
    configuration becomes active in all of them in one cycle and the job's
    DMA streams start. Starts are taken one a cycle, urgent first, then the
@@ -1320,7 +1324,9 @@ and 0. Each lane has a mode at each stop:
 
 A stream goes in at one stop (INJECT), passes the stops between (PASS) and
 leaves at the stop where it ends (EJECT), always in its lane's direction.
-Each lane carries one stream and keeps its order. A token valid at crossbar
+Each lane segment (the link between two neighbouring stops) carries at most
+one stream, and every lane keeps its order. A lane of a four-cluster job may
+therefore carry two streams on disjoint segments. A token valid at crossbar
 destination 30 + l of a cluster in cycle t is valid at crossbar source 24 + l
 of the cluster h stops further on in cycle t + 3h, unless a stop or the
 ejecting crossbar holds it back, and every lane moves one token a cycle
@@ -1408,6 +1414,11 @@ lowest code is reported.
        previous stop is not in the job or does not send. So does a route to
        inject destination 30 + l of a lane that is not INJECT, or from eject
        source 24 + l of a lane that is not EJECT
+   * - 15
+     - An array of an enabled scanner that its mode reads, placed in a region
+       that is not an INPUT region. COMPRESSED reads SEG and CRD, CMP_VALUE
+       reads SEG, CRD and VAL, DENSE_VAL and LOOKUP read VAL, and DENSE reads
+       no array
 
 Tokens
 ======

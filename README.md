@@ -139,14 +139,18 @@ Open items:
 - The ring is not part of the `make synth` result above, which predates it. Its stops and links
   add about 1,700 flops a cluster (24 two-entry stages of 35-bit tokens). Their timing has not
   been checked by synthesis.
-- A ring lane carries one stream for the whole job, so a job can send at most four streams each
-  way across one link. No mapping of the specification needs more.
+- Each lane segment of the ring carries one stream for the whole job, so a job can send at most
+  four streams each way across one link. No mapping of the specification needs more.
 - The ring checks compare the shadow copies of neighbouring clusters and are reported two cycles
   after a write, one cycle later than the other configuration checks. The front end waits long
   enough for both.
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
-  takes about k cycles. In dense mode both banks hold one row, so the next group's elements wait
-  while a row leaves.
+  takes about k cycles.
+- Double-buffered dense rows in the merge-accumulator are not built. Both banks hold one row, and
+  the next group's elements wait while a row leaves, so a group of E input pairs takes about
+  E + `columns` + 12 cycles. SpMM with very sparse rows of B (one or two nonzeros a row) runs at
+  about half of one pair a cycle. Only the update rate within a group is measured
+  (`merge_dense_rate`).
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 338 ps by the synthesis tool's
   estimate of the layout (`make synth`), and the tool calls the clock out of reach. The paths named
   earlier were cut in the RTL: the value unit's FP32 multiply (now three stages, with its own
