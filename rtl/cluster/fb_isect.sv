@@ -33,6 +33,8 @@ module fb_isect
   fb_token_t      [ N_IN-1:0] head;
   logic           [ N_IN-1:0] pop;
   logic           [N_OUT-1:0] out_en;
+  logic           [SIDES-1:0] arrival_unordered;
+  logic           [SIDES-1:0] head_unordered;
 
   fb_token_t      [SIDES-1:0] crd;
   fb_token_t      [SIDES-1:0] ref_token;
@@ -40,6 +42,7 @@ module fb_isect
   logic           [SIDES-1:0] side_data;
   logic           [SIDES-1:0] side_reserved;
   logic           [SIDES-1:0] side_misaligned;
+  logic           [SIDES-1:0] side_unordered;
   logic           [SIDES-1:0] side_take;
 
   logic                       active;
@@ -67,26 +70,66 @@ module fb_isect
   assign out_en = {cfg_i.ref1_en, cfg_i.ref0_en, cfg_i.crd_en};
 
   for (genvar i = 0; i < N_IN; i++) begin : gen_in_fifo
+    localparam bit CRD_INPUT = (i % 2) == 0;
+    localparam int unsigned WIDTH = CRD_INPUT ? TOKEN_W + 1 : TOKEN_W;
+
+    logic [WIDTH-1:0] fifo_in_data;
+    logic [WIDTH-1:0] fifo_out_data;
+
     assign fifo_in_valid[i] = in_valid_i[i] && cfg_i.enable && input_used[i];
     assign in_ready_o[i] = cfg_i.enable && (fifo_in_ready[i] || !input_used[i]);
 
+    // the order flag rides with its coordinate to keep the compare off the decision path
+    if (CRD_INPUT) begin : gen_crd
+      assign fifo_in_data = {arrival_unordered[i/2], in_token_i[i]};
+      assign {head_unordered[i/2], head[i]} = fifo_out_data;
+    end else begin : gen_ref
+      assign fifo_in_data = in_token_i[i];
+      assign head[i] = fifo_out_data;
+    end
+
     fb_fifo #(
-        .WIDTH(TOKEN_W),
+        .WIDTH(WIDTH),
         .DEPTH(FIFO_DEPTH)
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (flush_i),
         .in_valid_i (fifo_in_valid[i]),
-        .in_data_i  (in_token_i[i]),
+        .in_data_i  (fifo_in_data),
         .in_ready_o (fifo_in_ready[i]),
         .out_valid_o(head_valid[i]),
-        .out_data_o (head[i]),
+        .out_data_o (fifo_out_data),
         .out_ready_i(pop[i]),
         /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
         .count_o    ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
+  end
+
+  // coordinate order on arrival
+  for (genvar s = 0; s < SIDES; s++) begin : gen_order
+    fb_token_t arrival;
+    logic arrival_push;
+    logic in_fiber_q;
+    logic [DATA_W-1:0] last_crd_q;
+
+    assign arrival = in_token_i[2*s];
+    assign arrival_push = fifo_in_valid[2*s] && fifo_in_ready[2*s];
+    assign arrival_unordered[s] = (arrival.ctl == CTL_DATA) && in_fiber_q &&
+        (arrival.data <= last_crd_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_fiber_q <= 1'b0;
+        last_crd_q <= '0;
+      end else if (flush_i) begin
+        in_fiber_q <= 1'b0;
+      end else if (arrival_push) begin
+        in_fiber_q <= arrival.ctl == CTL_DATA;
+        last_crd_q <= arrival.data;
+      end
+    end
   end
 
   // side decode
@@ -99,6 +142,7 @@ module fb_isect
         (input_used[2*s+1] && (ref_token[s].ctl == CTL_RSVD));
     assign side_misaligned[s] = input_used[2*s+1] && (side_data[s] ?
         !(ref_token[s].ctl inside {CTL_DATA, CTL_EMPTY}) : ref_token[s].ctl != crd[s].ctl);
+    assign side_unordered[s] = side_data[s] && head_unordered[s];
   end
 
   assign active = cfg_i.enable && !err_q.valid && !done_q;
@@ -132,6 +176,9 @@ module fb_isect
     end else if (side_misaligned[0] && side_valid[0] || side_misaligned[1] && side_valid[1]) begin
       error_found = 1'b1;
       error_code  = SERR_STOP;
+    end else if (side_unordered[0] && side_valid[0] || side_unordered[1] && side_valid[1]) begin
+      error_found = 1'b1;
+      error_code  = SERR_ORDER;
     end else if (both_valid) begin
       if (side_data[0] && side_data[1]) begin
         if (crd_less) begin
@@ -232,6 +279,7 @@ module fb_isect
   `FB_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `FB_ASSERT(disabled_output_idle, (out_valid_o & ~out_en) == '0)
   `FB_ASSERT(take_needs_valid, !side_take[0] && !side_take[1] || both_valid)
+  `FB_ASSERT(unordered_never_taken, (side_take & side_unordered) == '0)
 
   for (genvar k = 0; k < N_OUT; k++) begin : gen_out_check
     fb_stream_check #(

@@ -495,6 +495,108 @@ module tb_isect;
     load_side(1, b);
     run_stream(100, 100, 1'b0, 1'b1, SERR_RESERVED);
 
+    // order faults: equal on side 0, then smaller on side 1
+    cfg = '{enable: 1'b1, union_mode: 1'b0, crd_en: 1'b1, ref0_en: 1'b1, ref1_en: 1'b1};
+    clear_streams();
+    a = '{tok(CTL_DATA, 1), tok(CTL_DATA, 3), tok(CTL_DATA, 3), tok(CTL_S0, 0), tok(CTL_DONE, 0)};
+    b = '{tok(CTL_DATA, 3), tok(CTL_S0, 0), tok(CTL_DONE, 0)};
+    load_side(0, a);
+    load_side(1, b);
+    emit3(tok(CTL_DATA, 3), tok(CTL_DATA, 32'h101), tok(CTL_DATA, 32'h100), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_ORDER);
+
+    cfg.union_mode = 1'b1;
+    clear_streams();
+    a = '{tok(CTL_DATA, 2), tok(CTL_DATA, 6), tok(CTL_S0, 0), tok(CTL_DONE, 0)};
+    b = '{tok(CTL_DATA, 4), tok(CTL_DATA, 1), tok(CTL_S0, 0), tok(CTL_DONE, 0)};
+    load_side(0, a);
+    load_side(1, b);
+    emit3(tok(CTL_DATA, 2), tok(CTL_DATA, 32'h100), tok(CTL_EMPTY, 0), 0);
+    emit3(tok(CTL_DATA, 4), tok(CTL_EMPTY, 0), tok(CTL_DATA, 32'h100), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_ORDER);
+
+    // a fiber after a stop starts its own order
+    clear_streams();
+    a = '{
+        tok(CTL_DATA, 7),
+        tok(CTL_S0, 0),
+        tok(CTL_S0, 0),
+        tok(CTL_S1, 0),
+        tok(CTL_DATA, 2),
+        tok(CTL_DATA, 5),
+        tok(CTL_S0, 0),
+        tok(CTL_S1, 0),
+        tok(CTL_DONE, 0)
+    };
+    b = '{
+        tok(CTL_DATA, 9),
+        tok(CTL_S0, 0),
+        tok(CTL_DATA, 0),
+        tok(CTL_S0, 0),
+        tok(CTL_S1, 0),
+        tok(CTL_DATA, 5),
+        tok(CTL_S0, 0),
+        tok(CTL_S1, 0),
+        tok(CTL_DONE, 0)
+    };
+    load_side(0, a);
+    load_side(1, b);
+    run_stream(100, 100, 1'b1, 1'b0, SERR_NONE);
+    cfg.union_mode = 1'b0;
+    run_stream(60, 70, 1'b1, 1'b0, SERR_NONE);
+
+    // equal coordinates after back-to-back stops, side 1
+    clear_streams();
+    a = '{
+        tok(CTL_DATA, 7),
+        tok(CTL_S0, 0),
+        tok(CTL_S0, 0),
+        tok(CTL_DATA, 2),
+        tok(CTL_S0, 0),
+        tok(CTL_DONE, 0)
+    };
+    b = '{
+        tok(CTL_DATA, 7),
+        tok(CTL_S0, 0),
+        tok(CTL_S0, 0),
+        tok(CTL_DATA, 2),
+        tok(CTL_DATA, 2),
+        tok(CTL_S0, 0),
+        tok(CTL_DONE, 0)
+    };
+    load_side(0, a);
+    load_side(1, b);
+    emit3(tok(CTL_DATA, 7), tok(CTL_DATA, 32'h100), tok(CTL_DATA, 32'h100), 0);
+    emit3(tok(CTL_S0, 0), tok(CTL_S0, 0), tok(CTL_S0, 0), 0);
+    emit3(tok(CTL_S0, 0), tok(CTL_S0, 0), tok(CTL_S0, 0), 0);
+    emit3(tok(CTL_DATA, 2), tok(CTL_DATA, 32'h103), tok(CTL_DATA, 32'h103), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_ORDER);
+
+    // EMPTY references do not end a fiber: smaller on side 0, equal on side 1
+    cfg.union_mode = 1'b1;
+    clear_streams();
+    push_side(0, tok(CTL_DATA, 8), tok(CTL_EMPTY, 0));
+    push_side(0, tok(CTL_DATA, 3), tok(CTL_EMPTY, 0));
+    push_side(0, tok(CTL_S0, 0), tok(CTL_S0, 0));
+    push_side(0, tok(CTL_DONE, 0), tok(CTL_DONE, 0));
+    push_side(1, tok(CTL_DATA, 9), tok(CTL_DATA, 32'h200));
+    push_side(1, tok(CTL_S0, 0), tok(CTL_S0, 0));
+    push_side(1, tok(CTL_DONE, 0), tok(CTL_DONE, 0));
+    emit3(tok(CTL_DATA, 8), tok(CTL_EMPTY, 0), tok(CTL_EMPTY, 0), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_ORDER);
+
+    clear_streams();
+    push_side(0, tok(CTL_DATA, 1), tok(CTL_DATA, 32'h300));
+    push_side(0, tok(CTL_S0, 0), tok(CTL_S0, 0));
+    push_side(0, tok(CTL_DONE, 0), tok(CTL_DONE, 0));
+    push_side(1, tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_EMPTY, 0));
+    push_side(1, tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_EMPTY, 0));
+    push_side(1, tok(CTL_S0, 0), tok(CTL_S0, 0));
+    push_side(1, tok(CTL_DONE, 0), tok(CTL_DONE, 0));
+    emit3(tok(CTL_DATA, 1), tok(CTL_DATA, 32'h300), tok(CTL_EMPTY, 0), 0);
+    emit3(tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_EMPTY, 0), tok(CTL_EMPTY, 0), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_ORDER);
+
     // random fibertrees
     for (int s = 0; s < STREAMS; s++) begin
       cfg.enable = 1'b1;
