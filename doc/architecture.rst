@@ -111,6 +111,12 @@ the coordinates of a fiber strictly increase, stops and done nest correctly
 with one done per stream, and no token is lost or duplicated across the
 crossbar.
 
+A scanner passes coordinates from memory as they are stored, so the order
+invariant holds at a scanner output only for well-formed tensors, and the
+assertions there leave it out. A coordinate array that is out of order in
+memory is reported as SERR_ORDER by the first unit downstream that checks
+order (an intersect unit, a writer or the merge-accumulator).
+
 Primitives
 ==========
 

@@ -163,10 +163,11 @@ Stream invariants
    * - Invariant
      - Where it is checked
    * - The coordinates of each output fiber strictly increase
-     - Assertions on the coordinate outputs of scanners, intersect units, the
-       dropper and the merge-accumulator. The stream monitors on all primitive
-       outputs. The model checks its own inputs and reports SERR_ORDER where
-       the RTL must
+     - Assertions on the coordinate outputs of intersect units, the dropper
+       and the merge-accumulator. The stream monitors on the coordinate outputs
+       of intersect units and the dropper. Scanner outputs are not checked for
+       order, because a scanner passes the coordinates stored in memory. The
+       model checks its own inputs and reports SERR_ORDER where the RTL must
    * - Stops and done nest correctly, one done per stream
      - Assertions on all primitive outputs (no token after done, a stop of
        level k only where a fiber of that level is open). The stream monitors

@@ -9,6 +9,7 @@ module fb_stream_mon
   input logic      rst_ni,
   input logic      flush_i,
   input logic      coord_i,
+  input logic      order_i,
   input logic      valid_i,
   input logic      ready_i,
   input fb_token_t token_i
@@ -50,7 +51,7 @@ module fb_stream_mon
       have_crd_q <= 1'b0;
       last_crd_q <= '0;
     end else if (fire) begin
-      if (coord_i && have_crd_q && token_i.ctl == CTL_DATA && token_i.data <= last_crd_q) begin
+      if (coord_i && order_i && have_crd_q && token_i.ctl == CTL_DATA && token_i.data <= last_crd_q) begin
         $display("%m: %0t coordinate %h after %h in one fiber", $time, token_i.data, last_crd_q);
       end
       if (last_value_q && !(token_i.ctl inside {CTL_DATA, CTL_EMPTY, CTL_S0})) begin
@@ -83,6 +84,6 @@ module fb_stream_mon
   `FB_ASSERT(stream_done_after_top_stop, fire && !flush_i && started_q && token_i.ctl == CTL_DONE |-> last_stop_q && last_level_q == max_level_q)
 
   // coordinates strictly increase within a fiber
-  `FB_ASSERT(stream_crd_increase, fire && !flush_i && coord_i && have_crd_q && token_i.ctl == CTL_DATA |-> token_i.data > last_crd_q)
+  `FB_ASSERT(stream_crd_increase, fire && !flush_i && coord_i && order_i && have_crd_q && token_i.ctl == CTL_DATA |-> token_i.data > last_crd_q)
 
 endmodule

@@ -23,13 +23,25 @@ module fb_xbar_mon
                      SRC_ISECT + 0, SRC_ISECT + 3, SRC_DROP + 0, SRC_DROP + 1};
   endfunction
 
+  // scanners pass coordinates from memory unchecked, so their order holds only for
+  // well-formed tensors and is left to the first unit that checks it
+  function automatic logic is_ordered_src(int unsigned s);
+    return is_coord_src(s) && s >= SRC_ISECT;
+  endfunction
+
   logic [XBAR_SRCS-1:0] src_coord;
+  logic [XBAR_SRCS-1:0] src_ordered;
   logic [XBAR_DSTS-1:0] dst_coord;
+  logic [XBAR_DSTS-1:0] dst_ordered;
 
   always_comb begin
-    for (int s = 0; s < XBAR_SRCS; s++) src_coord[s] = is_coord_src(s);
+    for (int s = 0; s < XBAR_SRCS; s++) begin
+      src_coord[s] = is_coord_src(s);
+      src_ordered[s] = is_ordered_src(s);
+    end
     for (int d = 0; d < XBAR_DSTS; d++) begin
       dst_coord[d] = (sel_i[d] < XBAR_SRCS) ? is_coord_src(sel_i[d]) : 1'b0;
+      dst_ordered[d] = (sel_i[d] < XBAR_SRCS) ? is_ordered_src(sel_i[d]) : 1'b0;
     end
   end
 
@@ -39,6 +51,7 @@ module fb_xbar_mon
       .rst_ni (rst_ni),
       .flush_i(flush_i),
       .coord_i(src_coord[s]),
+      .order_i(src_ordered[s]),
       .valid_i(src_valid_i[s]),
       .ready_i(src_ready_o[s]),
       .token_i(src_token_i[s])
@@ -51,6 +64,7 @@ module fb_xbar_mon
       .rst_ni (rst_ni),
       .flush_i(flush_i),
       .coord_i(dst_coord[d]),
+      .order_i(dst_ordered[d]),
       .valid_i(dst_valid_o[d]),
       .ready_i(dst_ready_i[d]),
       .token_i(dst_token_o[d])

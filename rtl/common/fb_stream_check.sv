@@ -4,6 +4,9 @@ module fb_stream_check
   import fb_pkg::*;
 #(
     parameter bit CRD_STREAM = 1'b0,
+    // cleared where coordinates come from memory unchecked, as their order holds only for
+    // well-formed tensors
+    parameter bit CHECK_ORDER = 1'b1,
     // a reduced or looked-up value stream may end in a bare value
     parameter bit STOP_BEFORE_DONE = 1'b1
 ) (
@@ -61,7 +64,7 @@ module fb_stream_check
   end
 
   // coordinate order within a fiber
-  if (CRD_STREAM) begin : gen_crd_check
+  if (CRD_STREAM && CHECK_ORDER) begin : gen_crd_check
     logic [DATA_W-1:0] last_data_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
