@@ -179,11 +179,6 @@ Open items:
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
-- A coordinate fiber out of order in memory that reaches an intersect unit in intersection mode
-  (inner-product SpMSpM, element-wise multiply) ends its job with STATUS_OK, where the
-  specification asks for STATUS_STREAM (SERR_ORDER at the intersect input). The coordinate-order
-  assertions at the scanner outputs also fire on it. The same fault in an element-wise add job is
-  reported by the writer as specified. Top-level test `rand_order` fails on this.
 - The cover points of tile, DMA and command processor internals (FIFO and crossbar stages full,
   tile clients, tags held by one stream, pending buffers full, same-cycle register events) and the
   arithmetic corner cases other than result classes are not collected yet, because the testbench
