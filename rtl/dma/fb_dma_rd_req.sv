@@ -37,9 +37,10 @@ module fb_dma_rd_req
   localparam logic [STREAM_COUNT_W-1:0] STREAM_CAP = STREAM_COUNT_W'(STREAM_TAG_CAP);
   localparam logic [TAG_COUNT_W-1:0] CLASS_CAP = TAG_COUNT_W'(CLASS_TAG_CAP);
   localparam logic [TAG_COUNT_W-1:0] ALL_TAGS = TAG_COUNT_W'(NUM_TAGS);
-  // one tag is kept for urgent ring-entry reads, so every other read leaves one behind
-  localparam logic [TAG_COUNT_W-1:0] OTHER_CAP = TAG_COUNT_W'(CLASS_TAG_CAP - 1);
-  localparam logic [TAG_COUNT_W-1:0] SHARED_CAP = TAG_COUNT_W'(NUM_TAGS - 1);
+  // one tag per fetcher slot is kept for urgent ring-entry reads, so every other read leaves
+  // four behind and back-to-back urgent doorbells each find a tag
+  localparam logic [TAG_COUNT_W-1:0] OTHER_CAP = TAG_COUNT_W'(CLASS_TAG_CAP - ENTRY_TAGS);
+  localparam logic [TAG_COUNT_W-1:0] SHARED_CAP = TAG_COUNT_W'(NUM_TAGS - ENTRY_TAGS);
 
   function automatic logic [BURST_W-1:0] burst_beats(logic [BEAT_INDEX_W-1:0] offset,
                                                      logic [READ_BEATS_W-1:0] left);
@@ -97,6 +98,10 @@ module fb_dma_rd_req
   logic [TAG_COUNT_W-1:0] shared_used_d;
   logic [TAG_COUNT_W-1:0] total_used_q;
   logic [TAG_COUNT_W-1:0] total_used_d;
+
+  // last normal grant went to a command read
+  logic normal_cmd_last_q;
+  logic normal_cmd_last_d;
 
   // address register
   logic ar_valid_q;
@@ -157,9 +162,9 @@ module fb_dma_rd_req
     for (int c = 0; c < 2; c++) begin
       cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
     end
+    // command streams have no stream cap, the front end's credit and slots bound their reads
     cmd_req[CLASS_NORMAL] = (entry_valid_q[CLASS_NORMAL] || (cmd_left_q[CLASS_NORMAL] != '0)) &&
-        normal_ok && (count_q[CMD_STREAM+CLASS_NORMAL] != STREAM_CAP);
-    // the urgent command stream has no stream cap, the front end bounds its reads
+        normal_ok;
     cmd_req[CLASS_URGENT] = entry_valid_q[CLASS_URGENT] ? urgent_entry_ok :
         ((cmd_left_q[CLASS_URGENT] != '0) && urgent_other_ok);
   end
@@ -180,7 +185,11 @@ module fb_dma_rd_req
 
   // urgent command, urgent fills, normal command, normal fills
   assign take = !ar_valid_q || ar_ready_i;
-  assign sel_fill = !cmd_req[CLASS_URGENT] && (any_urgent || (!cmd_req[CLASS_NORMAL] && any_data));
+
+  // a normal fill goes ahead of a waiting normal command read when the last normal grant was a
+  // command read, so a stream of descriptor bursts cannot starve normal fills of freed tags
+  assign sel_fill = !cmd_req[CLASS_URGENT] &&
+      (any_urgent || (any_data && (!cmd_req[CLASS_NORMAL] || normal_cmd_last_q)));
   assign cmd_sel = cmd_req[CLASS_URGENT] ? CLASS_URGENT : CLASS_NORMAL;
   assign grant = take && (cmd_req[CLASS_URGENT] || cmd_req[CLASS_NORMAL] || any_data);
   assign arb_take = take && sel_fill;
@@ -300,17 +309,21 @@ module fb_dma_rd_req
     end
   end
 
-  // urgent ring-entry reads are the ones that may use the kept tag
+  // urgent ring-entry reads are the ones that may use the kept tags
   assign alloc_kept = alloc_o.entry && (alloc_o.cls == CLASS_URGENT);
   assign free_kept  = free_i.entry && (free_i.cls == CLASS_URGENT);
 
   // tags held per class
   always_comb begin
-    normal_used_d  = normal_used_q;
-    urgent_used_d  = urgent_used_q;
+    normal_used_d = normal_used_q;
+    urgent_used_d = urgent_used_q;
     urgent_other_d = urgent_other_q;
-    shared_used_d  = shared_used_q;
-    total_used_d   = total_used_q;
+    shared_used_d = shared_used_q;
+    total_used_d = total_used_q;
+    normal_cmd_last_d = normal_cmd_last_q;
+    if (grant && (alloc_o.cls == CLASS_NORMAL)) begin
+      normal_cmd_last_d = !sel_fill;
+    end
     if (grant) begin
       total_used_d = total_used_d + 1'b1;
       if (!alloc_kept) begin
@@ -379,6 +392,7 @@ module fb_dma_rd_req
       urgent_other_q <= '0;
       shared_used_q <= '0;
       total_used_q <= '0;
+      normal_cmd_last_q <= 1'b0;
       ar_valid_q <= 1'b0;
       ar_tag_q <= '0;
       ar_beat_q <= '0;
@@ -401,6 +415,7 @@ module fb_dma_rd_req
       urgent_other_q <= urgent_other_d;
       shared_used_q <= shared_used_d;
       total_used_q <= total_used_d;
+      normal_cmd_last_q <= normal_cmd_last_d;
       ar_valid_q <= ar_valid_d;
       ar_tag_q <= ar_tag_d;
       ar_beat_q <= ar_beat_d;
@@ -430,10 +445,13 @@ module fb_dma_rd_req
   `FB_ASSERT(normal_cap, normal_used_q <= CLASS_CAP)
   `FB_ASSERT(urgent_cap, urgent_used_q <= CLASS_CAP)
   `FB_ASSERT(urgent_other_cap, urgent_other_q <= OTHER_CAP)
-  `FB_ASSERT(kept_tag, shared_used_q <= SHARED_CAP)
+  `FB_ASSERT(kept_tags, shared_used_q <= SHARED_CAP)
   `FB_ASSERT(tags_add_up, (32'(normal_used_q) + 32'(urgent_used_q)) == 32'(total_used_q))
   `FB_ASSERT(shared_adds_up, (32'(normal_used_q) + 32'(urgent_other_q)) == 32'(shared_used_q))
   `FB_ASSERT(total_within_pool, total_used_q <= ALL_TAGS)
+  `FB_ASSERT(
+      normal_fill_turn,
+      take && normal_cmd_last_q && !cmd_req[CLASS_URGENT] && !any_urgent && any_data |-> sel_fill)
   `FB_ASSERT(entry_is_command, alloc_o.valid && alloc_o.entry |-> alloc_o.command)
   `FB_ASSERT(
       free_counted,
@@ -452,7 +470,7 @@ module fb_dma_rd_req
 
 `ifdef FB_ASSERTIONS_ON
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
-    if (s != CMD_STREAM + int'(CLASS_URGENT)) begin : gen_capped
+    if (s < DATA_STREAMS) begin : gen_capped
       `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
     end else begin : gen_uncapped
       `FB_ASSERT(stream_count_no_wrap, count_q[s] != '1)

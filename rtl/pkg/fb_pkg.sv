@@ -339,6 +339,7 @@ package fb_pkg;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned NUM_TAGS = 64;
   localparam int unsigned CLASS_TAG_CAP = 56;
+  localparam int unsigned ENTRY_TAGS = 4;
   localparam int unsigned STREAM_TAG_CAP = 16;
   localparam int unsigned BURST_BEATS = 8;
   localparam int unsigned BURST_BYTES = 256;

@@ -7,6 +7,8 @@ module tb_dma;
   localparam int unsigned PHASE_CYCLES = 60000;
   localparam int unsigned NUM_TILE_REGIONS = NUM_CLUSTERS * NUM_TILES * NUM_REGIONS;
   localparam int unsigned CMD_KEY = 10000;
+  localparam int unsigned URGENT_OTHER_CAP = CLASS_TAG_CAP - ENTRY_TAGS;
+  localparam int unsigned SHARED_TAGS = NUM_TAGS - ENTRY_TAGS;
 
   // error windows of the memory model
   localparam longint unsigned R_SLVERR_BASE = 64'h0000_E000_0000;
@@ -299,7 +301,7 @@ module tb_dma;
         if (!out_key.exists(b.key)) out_key[b.key] = 0;
         out_key[b.key]++;
         if (b.key < CMD_KEY && out_key[b.key] > int'(max_key_seen)) max_key_seen = out_key[b.key];
-        if (out_key[b.key] > STREAM_TAG_CAP) begin
+        if (b.key < CMD_KEY && out_key[b.key] > STREAM_TAG_CAP) begin
           fail($sformatf("stream %0d holds %0d tags", b.key, out_key[b.key]));
         end
         if (b.urgent) begin
@@ -320,8 +322,8 @@ module tb_dma;
         end
         if (held_normal > CLASS_TAG_CAP) fail("more than 56 normal tags held");
         if (held_urgent > CLASS_TAG_CAP) fail("more than 56 urgent tags held");
-        if (held_urgent_other > CLASS_TAG_CAP - 1) fail("urgent reads took the kept tag");
-        if (held_normal + held_urgent_other > NUM_TAGS - 1) fail("the kept tag was taken");
+        if (held_urgent_other > URGENT_OTHER_CAP) fail("urgent reads took a kept tag");
+        if (held_normal + held_urgent_other > SHARED_TAGS) fail("a kept tag was taken");
       end
       if (!rready) fail("RREADY low");
       arready <= chance(arready_rate);
@@ -947,6 +949,8 @@ module tb_dma;
     end
     if (entry) entry_addrs[addr] = 1;
     cmd_rd_req[cls] = '{valid: 1'b1, entry: entry, addr: 48'(addr), beats: 8'(beats)};
+    // ready depends on the request kind, so it is sampled once it has settled
+    #0.5;
     while (!cmd_rd_ready[cls]) @(negedge clk);
     accepted = cycle;
     @(negedge clk);
@@ -1125,6 +1129,37 @@ module tb_dma;
     $display("tb_dma: discard done");
   endtask
 
+  // urgent ring-entry reads of two and four doorbells, each measured from its acceptance
+  task automatic entry_burst(input longint unsigned base, input int unsigned gap,
+                             input string where);
+    int unsigned accepted[ENTRY_TAGS];
+    int unsigned worst;
+    worst = 0;
+    for (int n = 2; n <= ENTRY_TAGS; n += 2) begin
+      int mark;
+      mark = ar_log.size();
+      for (int k = 0; k < n; k++) begin
+        cmd_read(CLASS_URGENT, base + 64'(256 * n + 32 * k), 1, accepted[k], 1'b1);
+        repeat (gap) @(negedge clk);
+      end
+      repeat (10) @(negedge clk);
+      for (int k = 0; k < n; k++) begin
+        int unsigned waited;
+        waited = 0;
+        for (int i = mark; i < ar_log.size(); i++) begin
+          if (ar_log[i].addr == base + 64'(256 * n + 32 * k))
+            waited = ar_log[i].cycle - accepted[k];
+        end
+        if (waited == 0 || waited > 4) begin
+          fail($sformatf("entry read %0d of %0d %s issued after %0d cycles", k, n, where, waited));
+        end
+        if (waited > worst) worst = waited;
+      end
+      drain_cmd_checks();
+    end
+    if (worst > measure_ar_cycles) measure_ar_cycles = worst;
+  endtask
+
   task automatic phase_urgent();
     int unsigned mark;
     int unsigned accepted;
@@ -1137,6 +1172,7 @@ module tb_dma;
     lat_max = 400;
     arready_rate = 100;
     fill_hold = 4'b1111;
+    measure_ar_cycles = 0;
     // one stream alone on cluster 0 runs into its own cap of sixteen
     add_fill(6, 0, 0, 0, 0, fill_base(6, 0, 0), 30000);
     for (int c = 1; c < 3; c++) begin
@@ -1159,71 +1195,63 @@ module tb_dma;
     start_job(9, CLASS_URGENT, 4'b1000);
     repeat (100) @(negedge clk);
 
-    // beside 56 normal tags the urgent fills get seven, the last tag is kept
+    // beside 56 normal tags the urgent fills get four, the last four tags are kept
     first = -1;
     run   = 0;
     for (int i = mark; i < ar_log.size(); i++) begin
       if (ar_log[i].urgent && first < 0) first = i;
     end
     for (int i = first; i >= 0 && i < ar_log.size() && ar_log[i].urgent; i++) run++;
-    if (first < 0 || run != NUM_TAGS - CLASS_TAG_CAP - 1) begin
-      fail($sformatf("urgent fills went out in a run of %0d, expected 7", run));
+    if (first < 0 || run != SHARED_TAGS - CLASS_TAG_CAP) begin
+      fail($sformatf("urgent fills went out in a run of %0d, expected 4", run));
     end
     if (first <= int'(mark) || ar_log[first-1].urgent)
       fail("no normal address before the urgent job");
-    if (out_normal != CLASS_TAG_CAP || out_urgent_fill != NUM_TAGS - CLASS_TAG_CAP - 1) begin
+    if (out_normal != CLASS_TAG_CAP || out_urgent_fill != SHARED_TAGS - CLASS_TAG_CAP) begin
       fail($sformatf("tags not saturated: %0d normal, %0d urgent fill", out_normal, out_urgent_fill
            ));
     end
 
-    // every other tag is held; a ring-entry read takes the kept tag
-    mark = ar_log.size();
-    cmd_read(CLASS_URGENT, 64'h0000_4C00_0000, 1, accepted, 1'b1);
-    repeat (10) @(negedge clk);
-    measure_ar_cycles = 0;
-    for (int i = mark; i < ar_log.size(); i++) begin
-      if (ar_log[i].addr == 64'h0000_4C00_0000) measure_ar_cycles = ar_log[i].cycle - accepted;
-    end
-    if (measure_ar_cycles == 0) fail("urgent entry read not issued on the kept tag");
-    $display("MEASURE urgent_cmd_ar_cycles=%0d", measure_ar_cycles);
+    // every other tag is held; four ring-entry reads, 10 cycles apart, take the kept tags
+    entry_burst(64'h0000_4C00_0000, 10, "beside 56 normal tags");
 
-    // normal tags free and each goes to the urgent fills until they hold 55
+    // normal tags free and each goes to the urgent fills until they hold 52
     mark = ar_log.size();
     fill_hold = 4'b1000;
     requested = cycle;
-    while (held_urgent_other < CLASS_TAG_CAP - 1 && cycle - requested < PHASE_CYCLES) begin
+    while (held_urgent_other < URGENT_OTHER_CAP && cycle - requested < PHASE_CYCLES) begin
       @(negedge clk);
     end
     all_urgent = 1'b1;
-    for (int i = mark; i < mark + CLASS_TAG_CAP - 1 - 7 && i < ar_log.size(); i++) begin
+    for (
+        int i = mark;
+        i < mark + URGENT_OTHER_CAP - (SHARED_TAGS - CLASS_TAG_CAP) && i < ar_log.size();
+        i++
+    ) begin
       if (!ar_log[i].urgent) all_urgent = 1'b0;
     end
-    if (!all_urgent || held_urgent_other != CLASS_TAG_CAP - 1) begin
+    if (!all_urgent || held_urgent_other != URGENT_OTHER_CAP) begin
       fail($sformatf(
            "freed tags: urgent first %0d, urgent fills hold %0d", all_urgent, held_urgent_other));
     end
     repeat (600) @(negedge clk);
     max_normal_seen = 0;
     repeat (1500) @(negedge clk);
-    if (max_normal_seen != NUM_TAGS - CLASS_TAG_CAP) begin
+    if (max_normal_seen != SHARED_TAGS - URGENT_OTHER_CAP) begin
       fail($sformatf(
-           "normal class held %0d tags beside 55 urgent fills, expected 8", max_normal_seen));
+           "normal class held %0d tags beside 52 urgent fills, expected 8", max_normal_seen));
     end
 
-    // the kept tag still serves an entry read, and the urgent class holds 56
-    mark = ar_log.size();
+    // the kept tags still serve entry reads 10 cycles apart, and back to back
     max_urgent_seen = 0;
-    cmd_read(CLASS_URGENT, 64'h0000_4C00_0100, 1, accepted, 1'b1);
-    repeat (10) @(negedge clk);
-    run = 0;
-    for (int i = mark; i < ar_log.size(); i++) begin
-      if (ar_log[i].addr == 64'h0000_4C00_0100) run = ar_log[i].cycle - accepted;
-    end
-    if (run == 0 || run > 4) fail($sformatf("entry read beside 55 urgent fills after %0d", run));
+    entry_burst(64'h0000_4C00_0100, 10, "beside 52 urgent fills");
+    drain_cmd_checks();
+    entry_burst(64'h0000_4C00_0200, 0, "back to back beside 52 urgent fills");
     if (max_urgent_seen != CLASS_TAG_CAP) begin
       fail($sformatf("urgent class held %0d tags, expected 56", max_urgent_seen));
     end
     drain_cmd_checks();
+    $display("MEASURE urgent_cmd_ar_cycles=%0d", measure_ar_cycles);
 
     // descriptor bursts beside normal reads holding their 56, at most 128 beats outstanding
     fill_hold = '0;
@@ -1238,6 +1266,23 @@ module tb_dma;
       while (requested + 8 - (cmd_class_beats[CLASS_URGENT] - got0) > 128) @(negedge clk);
       cmd_read(CLASS_URGENT, 64'h0000_4D00_0000 + 64'(256 * i), 8, accepted);
       requested += 8;
+
+      // a ring-entry read does not wait behind the class's descriptor bursts in flight
+      if (i == 80) begin
+        int mark;
+        int in_flight;
+        in_flight = out_key[CMD_KEY+1];
+        mark = ar_log.size();
+        cmd_read(CLASS_URGENT, 64'h0000_4C00_0800, 1, accepted, 1'b1);
+        repeat (10) @(negedge clk);
+        run = 0;
+        for (int k = mark; k < ar_log.size(); k++) begin
+          if (ar_log[k].addr == 64'h0000_4C00_0800) run = ar_log[k].cycle - accepted;
+        end
+        $display("tb_dma: entry read beside %0d descriptor bursts after %0d cycles", in_flight,
+                 run);
+        if (run == 0 || run > 4) fail("entry read waited behind descriptor bursts");
+      end
     end
     drain_cmd_checks();
     begin
@@ -1366,6 +1411,120 @@ module tb_dma;
     fill_rate = 60;
   endtask
 
+  // normal fills and descriptor bursts take turns on freed tags
+  task automatic phase_grant_order();
+    int unsigned accepted;
+    int unsigned got0;
+    int unsigned requested;
+    int mark;
+    int fills;
+    int commands;
+    int pairs;
+    bit last_command;
+    lat_min = 400;
+    lat_max = 400;
+    arready_rate = 100;
+    fill_rate = 100;
+    for (int s = 0; s < 4; s++) add_fill(15, 0, s, s, 0, fill_base(15, 0, s), 30000);
+    @(negedge clk);
+    start_job(15, CLASS_NORMAL, 4'b0001);
+    repeat (100) @(negedge clk);
+    if (out_normal != CLASS_TAG_CAP) fail($sformatf("normal class holds %0d tags", out_normal));
+
+    mark = ar_log.size();
+    got0 = cmd_class_beats[CLASS_NORMAL];
+    requested = 0;
+    for (int i = 0; i < 60; i++) begin
+      while (requested + 8 - (cmd_class_beats[CLASS_NORMAL] - got0) > 128) @(negedge clk);
+      cmd_read(CLASS_NORMAL, 64'h0000_4E00_0000 + 64'(256 * i), 8, accepted);
+      requested += 8;
+    end
+    drain_cmd_checks();
+
+    fills = 0;
+    commands = 0;
+    pairs = 0;
+    last_command = 1'b0;
+    for (int i = mark; i < ar_log.size(); i++) begin
+      if (ar_log[i].urgent) continue;
+      if (ar_log[i].key >= CMD_KEY) begin
+        commands++;
+        if (last_command) pairs++;
+        last_command = 1'b1;
+      end else begin
+        fills++;
+        last_command = 1'b0;
+      end
+    end
+    $display("tb_dma: grant order %0d commands, %0d fills, %0d commands back to back", commands,
+             fills, pairs);
+    if (commands != 60) fail("descriptor bursts lost");
+    if (pairs != 0) fail("two normal command reads granted while a normal fill waited");
+    if (fills < commands - 1) fail("normal fills starved by descriptor bursts");
+
+    discard_job(15);
+    wait_job(15, 1'b1);
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_rate = 60;
+    $display("tb_dma: grant order done");
+  endtask
+
+  // an urgent descriptor that starts just after normal fills took 56 tags, before any frees
+  task automatic cold_descriptor(input int entries, input int job);
+    int unsigned accepted;
+    int unsigned got0;
+    int unsigned requested;
+    int unsigned start;
+    int bursts;
+    lat_min = 400;
+    lat_max = 400;
+    arready_rate = 100;
+    fill_rate = 100;
+    for (int c = 0; c < 2; c++) begin
+      for (int s = 0; s < 4; s++) begin
+        add_fill(job + c, c, s, s, 0, fill_base(job + c, c, s), 30000);
+      end
+    end
+    @(negedge clk);
+    start_job(job, CLASS_NORMAL, 4'b0001);
+    start_job(job + 1, CLASS_NORMAL, 4'b0010);
+    start = cycle;
+    while (out_normal != CLASS_TAG_CAP && cycle - start < 200) @(negedge clk);
+    if (out_normal != CLASS_TAG_CAP) fail("normal fills did not take 56 tags");
+
+    bursts = (entries * 8) / BURST_BYTES;
+    got0 = cmd_class_beats[CLASS_URGENT];
+    urgent_desc_first = 0;
+    requested = 0;
+    for (int i = 0; i < bursts; i++) begin
+      while (requested + 8 - (cmd_class_beats[CLASS_URGENT] - got0) > 128) @(negedge clk);
+      cmd_read(CLASS_URGENT, 64'h0000_4F00_0000 + 64'(256 * i), 8, accepted);
+      requested += 8;
+    end
+    drain_cmd_checks();
+    measure_x100 = ((cmd_class_beats[CLASS_URGENT] - got0) * 4 * 100) /
+        (cmd_last_beat[CLASS_URGENT] - urgent_desc_first + 1);
+    $display("MEASURE urgent_cmd_writes_per_cycle_cold_%0d=%0d.%02d", entries, measure_x100 / 100,
+             measure_x100 % 100);
+
+    discard_job(job);
+    discard_job(job + 1);
+    wait_job(job, 1'b1);
+    wait_job(job + 1, 1'b1);
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_rate = 60;
+  endtask
+
+  task automatic phase_cold_descriptor();
+    cold_descriptor(256, 6);
+    cold_descriptor(4096, 6);
+    $display("tb_dma: cold descriptor loads done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -1386,6 +1545,8 @@ module tb_dma;
     phase_discard();
     phase_urgent();
     phase_normal_share();
+    phase_grant_order();
+    phase_cold_descriptor();
     phase_urgent_writes();
     phase_bandwidth();
 
