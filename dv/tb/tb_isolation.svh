@@ -5,6 +5,7 @@
     string           name;
     logic [47:0]     addr;
     longint unsigned doorbell;
+    longint unsigned stalled;
   } iso_watch_t;
 
   iso_watch_t      iso_watch      [$];
@@ -19,19 +20,26 @@
         if (iso_watch[i].doorbell == 0) iso_watch[i].doorbell = cycle;
       end
     end
+    // an address of either class already on AR when the entry read is ready keeps it off the
+    // channel until its handshake, so those cycles do not count
+    if (rst_n && arvalid && !arready) begin
+      foreach (iso_watch[i]) begin
+        if (iso_watch[i].doorbell != 0 && araddr != iso_watch[i].addr) iso_watch[i].stalled++;
+      end
+    end
     if (rst_n && arvalid && arqos[0]) begin
       for (int i = 0; i < iso_watch.size(); i++) begin
         if (iso_watch[i].doorbell != 0 && araddr == iso_watch[i].addr) begin
           longint unsigned wait_cycles_ar;
-          wait_cycles_ar = cycle - iso_watch[i].doorbell;
+          wait_cycles_ar = cycle - iso_watch[i].doorbell - iso_watch[i].stalled;
           iso_ar_cycles[iso_watch[i].name] = wait_cycles_ar;
           iso_doorbells++;
           if (wait_cycles_ar > iso_worst_ar) begin
             iso_worst_ar   = wait_cycles_ar;
             iso_worst_name = iso_watch[i].name;
           end
-          $display("tb_top: %0d urgent %s: doorbell to entry read %0d cycles", cycle,
-                   iso_watch[i].name, wait_cycles_ar);
+          $display("tb_top: %0d urgent %s: doorbell to entry read %0d cycles, %0d more with AR held",
+                   cycle, iso_watch[i].name, wait_cycles_ar, iso_watch[i].stalled);
           iso_watch.delete(i);
           break;
         end
@@ -91,7 +99,7 @@
   endtask
 
   task automatic iso_submit(fb_job j);
-    if (j.cls == CLASS_URGENT) iso_watch.push_back('{j.name, next_entry_addr(CLASS_URGENT), 0});
+    if (j.cls == CLASS_URGENT) iso_watch.push_back('{j.name, next_entry_addr(CLASS_URGENT), 0, 0});
     submit(j);
   endtask
 
@@ -184,20 +192,25 @@
     big = iso_job("u_big_loaded", slot++, load_jobs + 1, CLASS_URGENT);
     iso_submit(big);
     mark = cycle;
-    while (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - 1 && cycle - mark < 40000) begin
+    while (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS &&
+           cycle - mark < 40000) begin
       wait_cycles(1);
     end
-    if (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - 1) begin
+    if (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS) begin
       $error("tb_top: isolation: urgent fills held at most %0d tags",
              u_dut.u_dma.u_rd_req.urgent_other_q);
     end
     $display("tb_top: %0d urgent fills hold %0d tags, normal reads %0d", cycle,
              u_dut.u_dma.u_rd_req.urgent_other_q, u_dut.u_dma.u_rd_req.normal_used_q);
-    u.push_back(iso_job("u_beside_full", slot++, load_jobs, CLASS_URGENT));
-    iso_submit(u[$]);
+    // four doorbells 10 cycles apart, each with its own kept tag
+    for (int k = 0; k < ENTRY_TAGS; k++) begin
+      u.push_back(iso_job($sformatf("u_beside_full_%0d", k), slot++, load_jobs, CLASS_URGENT));
+      iso_submit(u[$]);
+      wait_cycles(10);
+    end
     iso_wait(big);
     rate_loaded = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
-    iso_wait(u[$]);
+    for (int k = ENTRY_TAGS; k > 0; k--) iso_wait(u[$-k+1]);
 
     collect();
 
