@@ -225,8 +225,13 @@ module fb_cmd_cpl
           end
         end
 
-        // until reset
+        // until reset, ended jobs leave without a summary or record so their clusters free
         CPL_FATAL: begin
+          if (eligible != '0) begin
+            job_free_q <= 1'b1;
+            job_free_num_q <= eligible[CLASS_URGENT] ? head[CLASS_URGENT].job.job :
+                head[CLASS_NORMAL].job.job;
+          end
         end
 
         default: state_q <= CPL_IDLE;
@@ -239,6 +244,10 @@ module fb_cmd_cpl
     pending_pop = '0;
     if (state_q == CPL_RECORD_WAIT && rsp_in && !wr_rsp_i.err) begin
       pending_pop[class_q] = 1'b1;
+    end
+    if (state_q == CPL_FATAL) begin
+      pending_pop[CLASS_URGENT] = eligible[CLASS_URGENT];
+      pending_pop[CLASS_NORMAL] = eligible[CLASS_NORMAL] && !eligible[CLASS_URGENT];
     end
   end
 

@@ -158,6 +158,7 @@ module tb_cmd;
   int unsigned rd_head[2];
   int unsigned rd_tail[2];
   int unsigned rd_requests[2];
+  int unsigned entry_requests[2];
   int unsigned doorbell_cycle;
   int unsigned urgent_latency;
   logic urgent_waiting;
@@ -178,6 +179,7 @@ module tb_cmd;
       rd_beat[k] <= '0;
       if (rst_n && rd_req[k].valid && rd_ready[k]) begin
         rd_requests[k]++;
+        entry_requests[k] += int'(rd_req[k].entry);
         if (rd_req[k].beats == 0 || rd_req[k].beats > 8 ||
             int'(rd_req[k].addr[7:5]) + int'(rd_req[k].beats) > 8) begin
           fail("command read crosses a 256-byte block");
@@ -902,6 +904,7 @@ module tb_cmd;
       rd_head[k] = 0;
       rd_tail[k] = 0;
       rd_requests[k] = 0;
+      entry_requests[k] = 0;
     end
     wr_head = 0;
     wr_tail = 0;
@@ -1350,7 +1353,9 @@ module tb_cmd;
     while (!irq && cycle < CYCLE_LIMIT) begin
       @(negedge clk);
     end
-    reg_expect(REG_STATUS, 32'h3);
+    // the failed job's pending entry is dropped, so the normal class goes idle
+    repeat (5) @(negedge clk);
+    reg_expect(REG_STATUS, 32'h1);
     reg_expect(REG_INT_STATUS, 32'h8);
     reg_expect(REG_FATAL_ADDR_LO, CQ_BASE[31:0]);
     reg_expect(REG_CQ_TAIL, 32'd0);
@@ -1373,6 +1378,50 @@ module tb_cmd;
     rst_n = 1'b1;
     reg_expect(REG_STATUS, 32'h0);
     reg_expect(REG_INT_STATUS, 32'h0);
+
+    // after a fatal error, jobs running and read ahead still end and free their clusters
+    $display("tb_cmd: cycle %0d: fatal error with jobs running and read ahead", cycle);
+    setup_rings();
+    reg_write(REG_INT_ENABLE, 32'h8);
+    normal_slot = 0;
+    run_cycles = 400;
+    for (int e = 0; e < 16; e++) read_error[beat_index(NQ_BASE+48'(32*e))] = 1'b0;
+    write_error[beat_index(CQ_BASE)] = 1'b1;
+    for (int d = 0; d < 10; d++) begin
+      desc = desc_default(48'h3_C000 + 48'(d * 48'h400), 1, 4);
+      write_desc(desc);
+      ring_normal(desc, 32'h900 + 32'(d));
+    end
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    while (!irq && cycle < CYCLE_LIMIT) @(negedge clk);
+    base_requests = entry_requests[0];
+    busy_clusters = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      reg_read(REG_CLUSTER_STATUS + 16'(4 * c), value);
+      busy_clusters += int'(value[0]);
+    end
+    $display("tb_cmd: %0d clusters busy when the record write failed", busy_clusters);
+    if (busy_clusters < 2) fail("fewer than two jobs running at the fatal error");
+    repeat (4000) @(negedge clk);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      reg_read(REG_CLUSTER_STATUS + 16'(4 * c), value);
+      if (value[0]) fail($sformatf("cluster %0d still busy after the fatal error", c));
+    end
+    reg_expect(REG_STATUS, 32'h1);
+    reg_expect(REG_CQ_TAIL, 32'd0);
+    if (records_written != 1) fail($sformatf("%0d records written, expected 1", records_written));
+    if (entry_requests[0] != base_requests) fail("ring entry read after the fatal error");
+    busy_clusters = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) busy_clusters += starts_seen[c];
+    $display("tb_cmd: %0d jobs started of %0d ring entries read", busy_clusters,
+             entry_requests[0]);
+    if (busy_clusters != entry_requests[0] || busy_clusters < 5) begin
+      fail($sformatf("%0d jobs ran, expected those read before the fatal error", busy_clusters));
+    end
+    write_error[beat_index(CQ_BASE)] = 1'b0;
+    apply_reset();
+    rst_n = 1'b1;
+    run_cycles = 40;
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
     if (errors == 0) begin
