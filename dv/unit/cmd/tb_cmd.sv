@@ -1171,6 +1171,33 @@ module tb_cmd;
     end
     reg_write(REG_INT_STATUS, 32'hF);
 
+    // a job in the middle of its load keeps its cluster when URGENT_CLUSTERS takes it
+    $display("tb_cmd: cycle %0d: URGENT_CLUSTERS written during a load", cycle);
+    clear_records();
+    desc = desc_default(48'h3_4000, 1, 480);
+    write_desc(desc);
+    load_writes = 0;
+    watch_addr = desc.addr;
+    watch_seen = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) starts_seen[c] = 0;
+    ring_normal(desc, 32'h460);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    while (load_writes < 200 && cycle < CYCLE_LIMIT) @(negedge clk);
+    reg_write(REG_URGENT_CLUSTERS, 32'h9);
+    if (load_writes >= 480) fail("load ended before the URGENT_CLUSTERS write");
+    wait_tail((records + 1) % 8);
+    records += 1;
+    watch_addr = '1;
+    watch_seen = 1'b0;
+    check_record(32'h460, STATUS_OK, CLASS_NORMAL);
+    check_load(desc, 0);
+    if (starts_seen[0] != 1 || starts_seen[1] != 0 || starts_seen[2] != 0) begin
+      fail($sformatf("job loaded across an URGENT_CLUSTERS write started on clusters %0d %0d %0d",
+                     starts_seen[0], starts_seen[1], starts_seen[2]));
+    end
+    reg_write(REG_URGENT_CLUSTERS, 32'h8);
+    reg_write(REG_INT_STATUS, 32'hF);
+
     // an urgent descriptor behind a long read latency, and a second urgent doorbell during its load
     $display("tb_cmd: cycle %0d: urgent load rate, and a second urgent doorbell during the load",
              cycle);
