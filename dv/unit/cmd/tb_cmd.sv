@@ -159,6 +159,7 @@ module tb_cmd;
   int unsigned rd_tail[2];
   int unsigned rd_requests[2];
   int unsigned entry_requests[2];
+  logic [47:0] entry_log[$];
   int unsigned doorbell_cycle;
   int unsigned urgent_latency;
   logic urgent_waiting;
@@ -180,6 +181,7 @@ module tb_cmd;
       if (rst_n && rd_req[k].valid && rd_ready[k]) begin
         rd_requests[k]++;
         entry_requests[k] += int'(rd_req[k].entry);
+        if (k == CLASS_NORMAL && rd_req[k].entry) entry_log.push_back(rd_req[k].addr);
         if (rd_req[k].beats == 0 || rd_req[k].beats > 8 ||
             int'(rd_req[k].addr[7:5]) + int'(rd_req[k].beats) > 8) begin
           fail("command read crosses a 256-byte block");
@@ -1449,6 +1451,31 @@ module tb_cmd;
     apply_reset();
     rst_n = 1'b1;
     run_cycles = 40;
+
+    // a doorbell that moves TAIL by three reads all three entries before the first returns
+    $display("tb_cmd: cycle %0d: doorbell moving TAIL by three", cycle);
+    setup_rings();
+    normal_slot = 0;
+    records = 0;
+    fetch_slot = normal_slot;
+    for (int d = 0; d < 3; d++) begin
+      descs[d] = desc_default(48'h3_6000 + 48'(d * 48'h100), 1, 4);
+      write_desc(descs[d]);
+      ring_normal(descs[d], 32'h470 + 32'(d));
+    end
+    entry_log.delete();
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    repeat (READ_LATENCY - 8) @(negedge clk);
+    if (entry_log.size() != 3) fail($sformatf("%0d entries read ahead, expected 3", entry_log.size()));
+    foreach (entry_log[i]) begin
+      if (entry_log[i] != NQ_BASE + 48'(32 * ((fetch_slot + i) % 16))) begin
+        fail($sformatf("entry read %0d at 0x%0h, out of ring order", i, entry_log[i]));
+      end
+    end
+    wait_tail((records + 3) % 8);
+    records += 3;
+    for (int d = 0; d < 3; d++) check_record(32'h470 + 32'(d), STATUS_OK, CLASS_NORMAL);
+    reg_write(REG_INT_STATUS, 32'hF);
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
     if (errors == 0) begin
