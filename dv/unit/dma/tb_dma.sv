@@ -1519,6 +1519,51 @@ module tb_dma;
     fill_rate = 60;
   endtask
 
+  // an urgent fill on AR with ARREADY low holds back the next urgent entry read, and only it
+  task automatic phase_held_address();
+    int unsigned accepted;
+    int unsigned released;
+    int mark;
+    int entry_cycle;
+    lat_min = 100;
+    lat_max = 100;
+    arready_rate = 100;
+    fill_rate = 100;
+    for (int s = 0; s < 4; s++) add_fill(9, 3, s, s, 0, fill_base(9, 3, s), 8000);
+    @(negedge clk);
+    start_job(9, CLASS_URGENT, 4'b1000);
+    repeat (20) @(negedge clk);
+    arready_rate = 0;
+    repeat (3) @(negedge clk);
+    if (!arvalid || !arqos[0]) fail("no urgent fill waiting on AR");
+    mark = ar_log.size();
+    cmd_read(CLASS_URGENT, 64'h0000_4C00_0C00, 1, accepted, 1'b1);
+    repeat (30) @(negedge clk);
+    released = cycle;
+    arready_rate = 100;
+    repeat (10) @(negedge clk);
+    entry_cycle = -1;
+    for (int i = mark; i < ar_log.size(); i++) begin
+      if (ar_log[i].addr == 64'h0000_4C00_0C00) entry_cycle = int'(ar_log[i].cycle);
+      if (ar_log[i].addr != 64'h0000_4C00_0C00 && entry_cycle < 0 && ar_log[i].cycle > released + 1)
+        fail("a second address went ahead of the entry read");
+    end
+    $display("tb_dma: entry read %0d cycles after its request, ARREADY low for %0d",
+             entry_cycle - int'(accepted), released - accepted);
+    if (entry_cycle < 0 || entry_cycle - int'(released) > 4) begin
+      fail("entry read waited longer than the address already on AR");
+    end
+    drain_cmd_checks();
+    wait_fills(4'b1000);
+    discard_job(9);
+    wait_job(9, 1'b1);
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    fill_rate = 60;
+    $display("tb_dma: held address done");
+  endtask
+
   task automatic phase_cold_descriptor();
     cold_descriptor(256, 6);
     cold_descriptor(4096, 6);
@@ -1547,6 +1592,7 @@ module tb_dma;
     phase_normal_share();
     phase_grant_order();
     phase_cold_descriptor();
+    phase_held_address();
     phase_urgent_writes();
     phase_bandwidth();
 
