@@ -1204,7 +1204,7 @@ or a response back.
      - 1,060
    * - No read of the job in flight or buffered
      - Its next address on AR
-     - 94,300
+     - 126,600
 
 A beat in the reorder buffer waits at most 36 cycles for room in its fill
 queue, because a tile takes a fill word at least every nine cycles. After
@@ -1215,18 +1215,20 @@ class gets at least one delivery in 16 (see `Tag classes`_). This gives
 
 A stream without a tag waits for a grant. Ahead of it are at most 56 grants
 to the urgent class beyond those that only replace urgent tags (the urgent
-class then holds its cap), 17 normal descriptor bursts (the front end's
-credit of 128 beats), and one grant to each of the other 63 normal streams
-(round robin), so the stream is granted by the 137th normal tag to free. A
-normal tag frees within 688 cycles of the previous one: 400 cycles for its
-data, then eight beats at one per 36 cycles into its tile. This gives
-137 x 688 = 94,256 cycles, rounded up to 94,300 in the table.
+class then holds its cap), one grant to each of the other 63 normal streams
+(round robin), and one normal command read before each of these 64 data
+grants, because a command read never takes two normal grants in a row while
+a fill waits. Ring-entry reads and descriptor bursts count alike here, so
+the stream is granted by the 184th tag to free. A normal tag frees within
+688 cycles of the previous one: 400 cycles for its data, then eight beats at
+one per 36 cycles into its tile. This gives 184 x 688 = 126,592 cycles,
+rounded up to 126,600 in the table.
 
-The longest legal stall is therefore below 100,000 cycles, and the reset
-value of WDOG_LIMIT (1,000,000) is ten times that. The bound is loose,
-because it lets every term take its worst value at once. A finished job
-waiting for a pending-completion entry is not counted, because its watchdog
-stops once its sinks and writes are done.
+The longest legal stall is therefore below 130,000 cycles, and the reset
+value of WDOG_LIMIT (1,000,000) is more than seven times that. The bound is
+loose, because it lets every term take its worst value at once. A finished
+job waiting for a pending-completion entry is not counted, because its
+watchdog stops once its sinks and writes are done.
 
 Command processor
 =================
@@ -1240,7 +1242,8 @@ checks the header, allocates clusters, loads the shadow configuration one
 entry a cycle and hands the job to the job controller. Descriptor entries
 are read in bursts of up to eight beats into a buffer of 128 beats, so
 loading runs at one write a cycle once the first beat has arrived, at up to
-400 cycles of read latency.
+400 cycles of read latency, while the class finds 13 tags for its descriptor
+bursts (see `Tag classes`_).
 
 Ring-entry reads and descriptor bursts of a class leave the front end
 through one request port, the entry read first when both wait. The DMA holds
@@ -1284,7 +1287,8 @@ The budget below is the path from the write data handshake of UQ_TAIL to
        reads first)
      - 1
    * - 5
-     - A normal address already presented waits for ``ARREADY``
+     - A read address of either class already presented waits for
+       ``ARREADY``
      - memory
    * -
      - Total without step 5
@@ -1292,18 +1296,19 @@ The budget below is the path from the write data handshake of UQ_TAIL to
 
 Three rules keep the path free of other traffic. The fetcher does not wait
 for the loader, so a doorbell that arrives while an earlier urgent job is
-loading or waiting for clusters is read at once. One tag is kept for urgent
-ring-entry reads, so step 4 finds a tag even when every other tag is held
-(see `Tag classes`_). Urgent command reads go ahead of all other reads at
-step 4, and ring-entry reads go ahead of descriptor bursts at step 2. The
-normal class can add only step 5, since an AXI address cannot be withdrawn.
+loading or waiting for clusters is read at once. Four tags, one for each
+fetcher slot, are kept for urgent ring-entry reads, so step 4 finds a tag
+even when every other tag is held (see `Tag classes`_). Urgent command reads
+go ahead of all other reads at step 4, and ring-entry reads go ahead of
+descriptor bursts at step 2. Other traffic can add only step 5, since an AXI
+address cannot be withdrawn, whichever class or job it belongs to.
 
 The path holds while the fetcher has room, that is while fewer than four
-urgent entries are read and not yet taken by the loader, and while the kept
-tag is free. The kept tag is busy only while an earlier urgent ring-entry
-read is in flight and the other 63 tags, or the urgent class's cap of 56,
-are all taken. A further entry read then waits for a freed tag, which it
-takes ahead of every other request.
+urgent entries are read and not yet taken by the loader. Because the fetcher
+never holds more than four entry reads, a kept tag is free for each of them,
+so back-to-back doorbells and a doorbell that moves TAIL by several entries
+each get the bound. The entries of one doorbell are read in consecutive
+cycles.
 
 Fiber DMA
 =========
@@ -1341,8 +1346,10 @@ Tag classes
 -----------
 
 The 64 read tags form one pool, and which tag numbers serve which class is
-not fixed. A burst is granted only while a tag is free, its data stream
-holds fewer than 16 tags, and its kind of request is within its limits:
+not fixed. A burst is granted only while a tag is free, its kind of request
+is within its limits below, and, for a fill, its data stream holds fewer than
+16 tags. The command streams have no such cap, because the front end's
+credit of 128 beats and its four fetcher slots bound their reads to 21.
 
 .. list-table::
    :header-rows: 1
@@ -1354,20 +1361,35 @@ holds fewer than 16 tags, and its kind of request is within its limits:
      - The urgent class holds fewer than 56 tags
    * - Urgent descriptor read or fill
      - The urgent class holds fewer than 56 tags and its reads other than
-       ring entries fewer than 55, and after the grant one tag stays free
-       or held by an urgent ring-entry read
+       ring entries fewer than 52, and after the grant four tags stay free
+       or held by urgent ring-entry reads
    * - Normal command read or fill
-     - The normal class holds fewer than 56 tags, and after the grant one
-       tag stays free or held by an urgent ring-entry read
+     - The normal class holds fewer than 56 tags, and after the grant four
+       tags stay free or held by urgent ring-entry reads
 
 Each class can therefore hold 56 tags, eight always stay for the other
-class, and one tag is kept for urgent ring-entry reads. When both classes
+class, and four tags are kept for urgent ring-entry reads. When both classes
 have a request in the same cycle, the urgent one is granted, in the order
 urgent command read, urgent fill, normal command read, normal fill. So each
 freed tag goes to the urgent class first, and an urgent job takes freed
 tags until it holds what its streams can use or reaches its cap. An urgent
-job keeps up to 55 bursts in flight, enough for one beat a cycle at 400
-cycles of latency, and its descriptor loads at one write a cycle.
+job keeps up to 52 bursts (416 beats) in flight, enough for one beat a cycle
+at 400 cycles of latency.
+
+Within the normal class a command read does not always win. When a normal
+command read and a normal fill both wait and the previous normal grant went
+to a command read, the fill is granted. A run of descriptor bursts therefore
+takes at most every second normal grant, and a normal data stream is never
+starved by the loader.
+
+The urgent descriptor rate depends on the tags that the normal class holds.
+A steady one write a cycle needs 13 descriptor bursts in flight at 400
+cycles of latency. While the normal class holds 56 tags and none of them
+frees, urgent reads other than ring entries get only four tags, and a
+256-entry descriptor loads at about 0.4 writes a cycle. The rate of one
+write a cycle holds once 13 tags are free to the urgent class. That happens
+about one round trip later, as normal tags free, because each freed tag goes
+to the urgent class first.
 
 A beat leaves the reorder buffer from an urgent stream first. The exception
 is a run of 15 urgent beats that left while a normal beat was ready to go:

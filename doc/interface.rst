@@ -226,13 +226,14 @@ Reads
 
 ``ARID`` is the tag of the burst. The read engine owns 64 tags, so at most 64
 reads are in flight. Each class holds at most 56 tags, so eight always stay
-for the other class, and the urgent class's reads other than ring entries
-hold at most 55. One tag is kept for urgent ring-entry reads: no other read
-takes the last tag that is free or held by an urgent ring-entry read. Which
-tag numbers serve which class is not fixed. A data stream holds at most 16
-tags at a time. ``RREADY`` is high in every cycle after reset, because each
-tag has room reserved in the reorder buffer. Responses may arrive in any
-order across IDs.
+for the other class, and the urgent class's reads other than ring entries hold
+at most 52. Four tags are kept for urgent ring-entry reads: no other read
+takes a tag unless, after it, four tags are free or held by urgent ring-entry
+reads. Which tag numbers serve which class is not fixed. A data stream holds
+at most 16 tags at a time. The cap does not apply to ring-entry reads and
+descriptor bursts. ``RREADY`` is high in every cycle after reset, because each
+tag has room reserved in the reorder buffer. Responses may arrive in any order
+across IDs.
 
 Writes
 ------
@@ -512,11 +513,11 @@ Rings
 A submission ring is an array of 2^SIZE entries of 32 bytes at its base
 address. It is empty when HEAD equals TAIL and holds at most 2^SIZE - 1
 entries. Software writes entries at TAIL and then writes the new TAIL (the
-doorbell). While CONTROL.enable is set the block reads the entry at HEAD
-whenever HEAD differs from TAIL, and advances HEAD once the entry's data has
-arrived, so software may reuse a slot as soon as HEAD has passed it. Software
-must not move TAIL past HEAD. Clearing CONTROL.enable stops further entry
-reads. Entries already read go on to completion.
+doorbell). While CONTROL.enable is set the block reads the entries from HEAD
+up to TAIL, up to four ahead of the loader, and advances HEAD as each entry's
+data arrives, so software may reuse a slot as soon as HEAD has passed it.
+Software must not move TAIL past HEAD. Clearing CONTROL.enable stops further
+entry reads. Entries already read go on to completion.
 
 The completion ring is an array of 2^CQ_SIZE records of 32 bytes. The block
 writes the record of a job at CQ base + 32 x CQ_TAIL, waits for its write
@@ -891,14 +892,14 @@ Urgent latency
 
 The read of the ring entry named by an urgent doorbell is presented on AR at
 most 10 cycles after the doorbell's write data handshake, plus the cycles in
-which one normal read address that was already presented waits for
-``ARREADY``, whatever the normal class is doing. This holds while fewer
-than four urgent entries are read and not yet taken for loading, and while
-no earlier urgent ring-entry read holds the kept tag with all other tags
-that it may take in use. It therefore holds while an earlier urgent job
-loads, waits for clusters or runs with its fills holding every tag they may
-take. A doorbell that moves TAIL by several entries gets this bound for the
-first of them. The stages are listed in *Finback-SpTA architecture*.
+which one read address of either class that was already presented waits for
+``ARREADY``, whatever the normal class is doing. This holds while fewer than
+four urgent entries are read and not yet taken for loading. It therefore holds
+for back-to-back doorbells, and while an earlier urgent job loads, waits for
+clusters or runs with its fills holding every tag they may take. A doorbell
+that moves TAIL by several entries gets this bound for the first of them, and
+its further entries are read in the cycles that follow. The stages are listed
+in *Finback-SpTA architecture*.
 
 Checks
 ------
@@ -939,7 +940,8 @@ Completion and pending buffers
 Each class has a pending-completion buffer of two entries. A job takes an
 entry when it ends, and frees it when its record is published. A job whose
 class buffer is full cannot end: it keeps its clusters until an entry frees,
-while the other class is not held. Records of one class are published in the
+while the other class is not held. After a fatal error entries free without
+a record (see `Fatal error`_). Records of one class are published in the
 order their jobs ended. When records of both classes are ready, the urgent
 one is written first.
 
@@ -954,8 +956,11 @@ An error response to a record write sets STATUS.fatal and INT_STATUS.fatal,
 and stores the record's address in FATAL_ADDR. INT_STATUS.fatal is set again
 in every cycle until reset, so a write of 1 cannot clear it. CQ_TAIL does not
 advance. From then until reset no ring entry is read and no summary or record
-is written. Running jobs still end and free their clusters, and ring entries
-already read are still loaded and run.
+is written. Ring entries already read are still loaded and run. Every job
+that ends, the failed one included, leaves its pending-completion buffer
+without a summary or record, so it frees its clusters and later jobs are not
+held. A class's busy bit in STATUS clears once these jobs are done, unless
+its ring still holds entries that were not read.
 
 Configuration space of a cluster
 ================================
@@ -1464,8 +1469,8 @@ Where requests meet
      - The order is free. A read of the register being written returns the
        old or the new value
    * - Doorbell (TAIL write) and a HEAD advance in the same cycle
-     - Both take effect. The front end compares HEAD with the new TAIL from
-       the next cycle
+     - Both take effect. The fetcher compares its read index with the new
+       TAIL from the next cycle
    * - INT_STATUS write of 1 and a hardware set of the same bit
      - The bit ends set
    * - CQ_HEAD write and a record held by a full completion ring
@@ -1474,8 +1479,9 @@ Where requests meet
      - Ignored (OKAY response)
    * - URGENT_CLUSTERS written while jobs of both classes run and wait
      - Takes effect from the next cycle for allocation and for the header
-       check. Running and loaded jobs keep their clusters and their class,
-       also for their DMA traffic, and run to their end. A job waiting at
+       check. Running and loaded jobs, and a job in the middle of its shadow
+       load, keep their clusters and their class, also for their DMA
+       traffic, and run to their end. A job waiting at
        allocation is rejected with STATUS_DESCRIPTOR if its cluster count is
        above its class's new longest run, and otherwise allocated from the
        clusters its class now owns. A job whose header has not arrived, and

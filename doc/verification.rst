@@ -160,13 +160,27 @@ Corner cases
    * - Urgent jobs against normal jobs holding all 56 normal tags, at 100
        to 400 cycles of latency with backpressure: a single doorbell,
        back-to-back doorbells, a doorbell while the previous urgent
-       descriptor loads, and one while urgent fills hold all 55 tags they
-       may take (R3-1 to R3-5)
-     - Top-level ``isolation``. DMA unit test (tag caps, kept tag, urgent
-       first on each freed tag, normal share of the reorder buffer).
-       Command processor unit test (second doorbell during a load)
-   * - URGENT_CLUSTERS written while jobs of both classes run and wait
-       (R3-6)
+       descriptor loads, and four doorbells 10 cycles apart while urgent
+       fills hold all 52 tags they may take (R3-1 to R3-5, R4-1, R4-11)
+     - Top-level ``isolation``, each doorbell against 40 cycles less the
+       wait of another address on AR. DMA unit test (tag caps, four kept
+       tags for two and four entry reads, urgent first on each freed tag,
+       normal share of the reorder buffer, an entry read during a long
+       descriptor load). Command processor unit test (second doorbell
+       during a load)
+   * - Normal descriptor bursts and normal fills waiting for freed tags
+       (R4-9)
+     - DMA unit test: no two normal command reads in a row while a fill
+       waits
+   * - Urgent descriptors of 256 and 4,096 entries just after normal fills
+       took 56 tags (R4-10)
+     - DMA unit test, measured and reported
+   * - Record write error with three jobs running and entries read ahead
+       (R4-12)
+     - Command processor unit test: every cluster frees, no further entry
+       read or record, each entry read runs
+   * - URGENT_CLUSTERS written while jobs of both classes run, wait and
+       load (R3-6, R4-14)
      - Top-level ``isolation``. Command processor unit test
    * - A finished job held by a full completion ring (R2-4)
      - Top-level ``cq_full``. Command processor unit test
