@@ -44,8 +44,9 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 - IEEE binary32 arithmetic with round to nearest even and full subnormal support.
 - Level-buffer tiles with input regions filled in order by the DMA, circular output regions
   drained by it, and readers that stall at the fill pointer.
-- Fiber DMA with 64 read tags shared by two classes of at most 56 each, one tag kept for urgent
-  ring-entry reads, urgent first on every freed tag, a 512-beat reorder buffer, per-stream in-order
+- Fiber DMA with 64 read tags shared by two classes of at most 56 each, four tags kept for urgent
+  ring-entry reads, urgent first on every freed tag, normal fills and descriptor bursts taking
+  turns on freed normal tags, a 512-beat reorder buffer, per-stream in-order
   delivery, whole-burst write staging and job-tagged discard at every job end.
 - Command processor with an AXI4-Lite register file, submission rings for both classes read up to
   four entries ahead of the descriptor load, a completion ring, interrupt, descriptor checks and
@@ -88,11 +89,12 @@ run) unless another target is named.
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
 | the same, random refs with segments in another tile | at least 0.9 | 0.93 | `make test`, scanner unit test |
 | urgent doorbell to first AR, normal reads saturating | at most 40 cycles | 4 (40 normal reads outstanding) | `make test`, top-level test `urgent` |
-| urgent doorbell to first AR, worst of 14 doorbells against 56 held normal tags (single, back to back, during an urgent load, beside 55 urgent fill tags, URGENT_CLUSTERS moves) | at most 40 cycles | 4 | `make test`, top-level test `isolation` |
-| urgent ring-entry read to AR on the kept tag, every other tag held | | 2 | `make test`, DMA unit test |
+| urgent doorbell to first AR, worst of 17 doorbells against 56 held normal tags (single, back to back, during an urgent load, four 10 cycles apart beside 52 urgent fill tags, URGENT_CLUSTERS moves), less the cycles another address waits on AR | at most 40 cycles | 4 | `make test`, top-level test `isolation` |
+| urgent ring-entry reads to AR on the kept tags, two and four 10 cycles apart or back to back, every other tag held | | 2 (worst) | `make test`, DMA unit test |
 | urgent beats out of the reorder buffer in a row past a ready normal beat | at most 15 | 15 | `make test`, DMA unit test |
 | urgent shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.12 (simulator), 1.08 (Verilator) | `make test`, DMA unit test |
+| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.13 (Verilator) | `make test`, DMA unit test |
+| urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.43 / 1.00 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
 | urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.43 | `make test`, top-level test `isolation` |
 | urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3333 / 2998 | `make test`, top-level test `isolation` |
@@ -163,7 +165,13 @@ Open items:
   read engine and the entry fetcher of the command front end changed, so the worst slack above
   predates them.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
-  out on paper and is loose. No test drives that load for longer than one urgent job.
+  out on paper and is loose. No test drives that load for longer than one urgent job, and no
+  top-level test runs back-to-back 4,096-entry normal descriptors beside a normal job waiting for a
+  tag. The DMA unit test checks the grant order that the bound relies on.
+- An urgent descriptor that starts just after normal fills took 56 tags, before any of them frees,
+  gets four tags and loads below the target of one write a cycle: 0.40 writes a cycle for 256
+  entries at 400 cycles of latency (1.00 for 4,096 entries). The rate holds once 13 tags are free
+  to the urgent class, which normal frees bring about 400 cycles later.
 - The isolation test reads the read engine's tag counts to time its doorbells, because only the
   DMA knows when all 56 normal tags are held.
 - The write engine drains about one 64-bit word a cycle per class. Write bandwidth is not measured.
