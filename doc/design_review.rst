@@ -216,6 +216,82 @@ in the README, and a test that fails there is listed among the known issues.
      - The outcome is specified for each, in the interface's table of
        requests that meet.
      - Top-level ``isolation``, command processor unit test
+   * - R4-1
+     - One kept tag covers one urgent ring-entry read. With normal fills on
+       56 tags and urgent fills on the rest, a second doorbell 10 cycles
+       after the first waits for a normal tag to free, about 340 cycles at
+       400 cycles of latency. A doorbell that moves TAIL by two fails the
+       same way.
+     - high
+     - Four tags are kept, one per fetcher slot. Any other read is granted
+       only if four tags stay free or held by urgent ring-entry reads, and
+       the urgent class's other reads are capped at 52 (416 beats).
+     - DMA unit test (two and four entry reads 10 cycles apart and back to
+       back, beside 56 normal tags and beside 52 urgent fills), top-level
+       ``isolation`` (four doorbells 10 cycles apart beside 52 urgent fills)
+   * - R4-2
+     - The 16-tag stream cap was stated for every burst, so 16 urgent
+       descriptor bursts in flight would hold back the next ring-entry read
+       of the class for a round trip, while the watchdog bound counted 17.
+     - medium
+     - The cap applies to the 64 data streams only. The command streams are
+       bounded by the front end's credit of 128 beats and its four slots.
+     - DMA unit test (urgent entry read during a 120-burst descriptor load)
+   * - R4-9
+     - Normal descriptor bursts took every freed normal tag ahead of normal
+       fills. Back-to-back 4,096-entry descriptors on two clusters keep a
+       normal stream on a third cluster without a tag past WDOG_LIMIT, so a
+       legal job ends with STATUS_TIMEOUT.
+     - high
+     - When a normal command read and a normal fill both wait and the last
+       normal grant was a command read, the fill goes first. The watchdog
+       bound is restated with 64 command grants (126,600 cycles).
+     - DMA unit test (grant order of 60 descriptor bursts beside
+       saturating normal fills)
+   * - R4-10
+     - With normal fills on 56 tags that have not yet freed, an urgent
+       descriptor gets few tags and loads 256 entries well below one write
+       a cycle, against the stated rate.
+     - medium
+     - The rate is stated for the case in which 13 tags are free to the
+       urgent class. The figure without them is measured and listed among
+       the known issues.
+     - DMA unit test (descriptors of 256 and 4,096 entries just after
+       normal fills took 56 tags)
+   * - R4-11
+     - An urgent fill already on AR with ``ARREADY`` low delays the next
+       urgent entry read past the bound, which exempted only a normal
+       address.
+     - medium
+     - The exemption covers one read address of either class already
+       presented. The top-level measurement subtracts the cycles in which
+       another address waits on AR.
+     - DMA unit test (urgent fill held on AR for 30 cycles), top-level
+       ``isolation``
+   * - R4-12
+     - After a fatal error no record is written, so pending-completion
+       entries never free, later jobs cannot end, and read-ahead jobs never
+       start, against the text that says they end and run.
+     - medium
+     - After a fatal error ended jobs leave their pending buffers without a
+       summary or record, so running and read-ahead jobs run, end and free
+       their clusters.
+     - Command processor unit test (record error with three jobs running
+       and entries read ahead)
+   * - R4-13
+     - The Rings section read only the entry at HEAD, which forbids the
+       read-ahead of the fetcher.
+     - low
+     - Entries are read from HEAD up to TAIL, up to four ahead of the
+       loader, and HEAD advances as each entry's data arrives.
+     - Command processor unit test (doorbell moving TAIL by three)
+   * - R4-14
+     - The outcome of an URGENT_CLUSTERS write did not cover a job in the
+       middle of its shadow load.
+     - low
+     - Such a job keeps its clusters and its class, like a loaded job.
+     - Command processor unit test (URGENT_CLUSTERS write during a
+       480-entry load)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
