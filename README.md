@@ -96,9 +96,9 @@ run) unless another target is named.
 | urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.13 (Verilator) | `make test`, DMA unit test |
 | urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.43 / 1.00 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
-| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.43 | `make test`, top-level test `isolation` |
-| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3333 / 2998 | `make test`, top-level test `isolation` |
-| the same, long-fill job alone / under load | | 9503 / 9558 | `make test`, top-level test `isolation` |
+| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.40 | `make test`, top-level test `isolation` |
+| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3233 / 3333 | `make test`, top-level test `isolation` |
+| the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
 | worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -338 ps (DMA read reorder credit count; clock called out of reach) | `make synth` |
