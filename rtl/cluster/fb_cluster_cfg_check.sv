@@ -189,7 +189,7 @@ module fb_cluster_cfg_check
   end
 
   // findings in priority order
-  finding_t [SLOTS-1:0] slot;
+  finding_t slot[SLOTS];
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) slot[i] = '0;
@@ -406,27 +406,22 @@ module fb_cluster_cfg_check
   end
 
   // first finding, balanced tree
-  finding_t [LEVELS:0][SLOTS-1:0] tree;
+  // the tree is kept in heap order (node 1 the root, node SLOTS + i slot i) in an unpacked
+  // array, so that a simulator indexes nodes directly instead of through a wide vector
+  finding_t node[1:2*SLOTS-1];
 
   always_comb begin
-    for (int l = 0; l <= LEVELS; l++) begin
-      for (int i = 0; i < SLOTS; i++) tree[l][i] = '0;
-    end
-    tree[0] = slot;
-    for (int l = 0; l < LEVELS; l++) begin
-      for (int i = 0; i < (SLOTS >> (l + 1)); i++) begin
-        tree[l+1][i] = tree[l][2*i].valid ? tree[l][2*i] : tree[l][2*i+1];
-      end
-    end
+    for (int i = 0; i < SLOTS; i++) node[SLOTS+i] = slot[i];
+    for (int i = SLOTS - 1; i > 0; i--) node[i] = node[2*i].valid ? node[2*i] : node[2*i+1];
   end
 
   `FB_ASSERT_INIT(slots_fit, SLOTS_USED <= SLOTS)
 
   always_comb begin
-    err_o.valid  = tree[LEVELS][0].valid;
-    err_o.status = tree[LEVELS][0].valid ? STATUS_DESCRIPTOR : STATUS_OK;
-    err_o.unit   = tree[LEVELS][0].unit;
-    err_o.info   = tree[LEVELS][0].info;
+    err_o.valid  = node[1].valid;
+    err_o.status = node[1].valid ? STATUS_DESCRIPTOR : STATUS_OK;
+    err_o.unit   = node[1].unit;
+    err_o.info   = node[1].info;
   end
 
 endmodule
