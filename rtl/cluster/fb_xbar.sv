@@ -50,7 +50,7 @@ module fb_xbar
   logic [XBAR_DSTS-1:0] accepted_d, accepted_q;
 
   logic      [XBAR_DSTS-1:0] offered;
-  fb_token_t [XBAR_DSTS-1:0] offered_token;
+  fb_token_t                 offered_token[XBAR_DSTS];
   logic      [XBAR_DSTS-1:0] retired;
   logic      [XBAR_DSTS-1:0] take;
   logic      [XBAR_DSTS-1:0] pop;
