@@ -28,7 +28,11 @@ UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
   $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
 RANDOM_START_TESTS := regs smoke
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
+  $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
+
+# one Verilator model of the top-level testbench serves every top-level test
+VLT_TOP := $(BUILD)/test/vlt-top
 
 .PHONY: all lint test test-unit test-top test-summary elab synth mutants clean
 
@@ -55,7 +59,7 @@ test-top: $(TOP_RESULTS)
 
 $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/sim-unit-$*
-	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(CURDIR)/$(BUILD)/test/unit-$*.f,tb_$*,$(SEED),) \
+	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(abspath $(BUILD))/test/unit-$*.f,tb_$*,$(SEED),) \
 	  > ../sim-unit-$*.log 2>&1; echo $$? > ../sim-unit-$*.rc; true
 	@dv/tests/judge.sh sim-unit-$* $(BUILD)/test/sim-unit-$*.log $(BUILD)/test/sim-unit-$*.rc > $@
 
@@ -81,16 +85,29 @@ $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/sim-top-$*) && \
 	  cd $(BUILD)/test/sim-top-$* && \
-	  timeout 600 $(call sim_run,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args) ) \
+	  timeout 600 $(call sim_run,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args) ) \
 	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
+
+$(VLT_TOP).rc: $(BUILD)/test/top.f FORCE
+	@mkdir -p $(VLT_TOP)
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) -f $< --top-module tb_top -Mdir $(VLT_TOP) -o Vtb \
+	  > $(VLT_TOP)-build.log 2>&1; echo $$? > $@
+
+$(BUILD)/test/vlt-top-%.result: $(VLT_TOP).rc FORCE
+	@mkdir -p $(BUILD)/test/vlt-top-$*
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/vlt-top-$*) && \
+	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(VLT_TOP)-build.log"; exit 1; }; } && \
+	  cd $(BUILD)/test/vlt-top-$* && timeout 600 $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
+	  > $(BUILD)/test/vlt-top-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-top-$*.rc; true
+	@dv/tests/judge.sh vlt-top-$* $(BUILD)/test/vlt-top-$*.log $(BUILD)/test/vlt-top-$*.rc > $@
 
 # the same tests from a random two-state start of every register in the block
 $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/rand-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/rand-top-$*) && \
 	  cd $(BUILD)/test/rand-top-$* && \
-	  timeout 600 $(call sim_run_random,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
+	  timeout 600 $(call sim_run_random,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
 
