@@ -16,6 +16,7 @@ SYN_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
 include tools/tools.mk
 
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -O1
 LINT_WAIVERS := lint/verilator.vlt
@@ -34,7 +35,13 @@ TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
 # one Verilator model of the top-level testbench serves every top-level test
 VLT_TOP := $(BUILD)/test/vlt-top
 
-.PHONY: all lint test test-unit test-top test-summary elab synth mutants clean
+# coverage: the unit and top-level tests again in Verilator, counting lines, branches and cover points
+COV := $(BUILD)/cov
+COV_CONFIG := dv/cov/coverage.vlt
+COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+COV_DATA := $(UNIT_TESTS:%=$(COV)/unit-%.dat) $(TOP_TESTS:%=$(COV)/top-%.dat)
+
+.PHONY: all lint test test-unit test-top test-summary elab synth mutants coverage clean
 
 all: lint test elab
 
@@ -110,6 +117,37 @@ $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	  timeout 600 $(call sim_run_random,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
+
+# coverage; a failed build or run, or a report section that cannot be made, fails the target
+coverage: $(COV_DATA)
+	@$(VERILATOR_COVERAGE) --write $(COV)/merged.dat $(COV_DATA)
+	@set -o pipefail; $(PYTHON) dv/cov/report.py $(COV)/merged.dat | tee $(COV)/report.txt
+
+$(COV)/unit-%.dat: $(BUILD)/test/unit-%.f FORCE
+	@rm -f $@
+	@mkdir -p $(COV)/unit-$*
+	@( timeout 900 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_$* -Mdir $(COV)/unit-$* -o Vtb && \
+	  cd $(COV)/unit-$* && rm -f coverage.dat && timeout 600 ./Vtb +verilator+seed+$(SEED) ) \
+	  > $(COV)/unit-$*.log 2>&1; echo $$? > $(COV)/unit-$*.rc; true
+	@dv/tests/judge.sh cov-unit-$* $(COV)/unit-$*.log $(COV)/unit-$*.rc > $(COV)/unit-$*.result
+	@if grep -q ' PASS$$' $(COV)/unit-$*.result; then cp $(COV)/unit-$*/coverage.dat $@; \
+	  else cat $(COV)/unit-$*.result; exit 1; fi
+
+$(COV)/top.rc: $(BUILD)/test/top.f FORCE
+	@mkdir -p $(COV)/top
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_top -Mdir $(COV)/top -o Vtb \
+	  > $(COV)/top-build.log 2>&1; echo $$? > $@
+
+$(COV)/top-%.dat: $(COV)/top.rc FORCE
+	@rm -f $@
+	@mkdir -p $(COV)/top-$*
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(COV)/top-$*) && \
+	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(COV)/top-build.log"; exit 1; }; } && \
+	  cd $(COV)/top-$* && rm -f coverage.dat && timeout 900 $(abspath $(COV))/top/Vtb +verilator+seed+$$seed $$args ) \
+	  > $(COV)/top-$*.log 2>&1; echo $$? > $(COV)/top-$*.rc; true
+	@dv/tests/judge.sh cov-top-$* $(COV)/top-$*.log $(COV)/top-$*.rc > $(COV)/top-$*.result
+	@if grep -q ' PASS$$' $(COV)/top-$*.result; then cp $(COV)/top-$*/coverage.dat $@; \
+	  else cat $(COV)/top-$*.result; exit 1; fi
 
 FORCE:
 

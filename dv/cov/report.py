@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of each RTL file, and the cover points not hit, from merged Verilator coverage data."""
+
+import argparse
+import os
+import re
+import sys
+from collections import defaultdict
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: not a coverage record")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def source_lines(spans):
+    lines = set()
+    for span in filter(None, spans.split(",")):
+        first, _, last = span.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}" if total else "     -"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", help="merged coverage data")
+    parser.add_argument("--root", default=os.getcwd(), help="repository root")
+    parser.add_argument("--under", default="rtl/", help="files measured for line and branch coverage")
+    args = parser.parse_args()
+
+    try:
+        points = read_points(args.data)
+    except (OSError, ValueError) as error:
+        print(f"coverage report: {error}", file=sys.stderr)
+        return 1
+
+    # a source point is hit when any instance in any run hit it
+    code_hits = defaultdict(int)
+    code_lines = {}
+    user_hits = defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t", "")
+        path = os.path.relpath(fields.get("f", ""), args.root)
+        where = (path, int(fields.get("l", 0)))
+        if kind in ("line", "branch"):
+            if not path.startswith(args.under):
+                continue
+            key = (kind,) + where + (fields.get("n"), fields.get("o"))
+            code_hits[key] += count
+            code_lines[key] = source_lines(fields.get("S", ""))
+        elif kind == "user":
+            user_hits[("cover property", fields.get("o", "?")) + where] += count
+        elif kind == "covergroup":
+            user_hits[("covergroup bin", fields.get("h", "?")) + where] += count
+
+    files = sorted({key[1] for key in code_hits})
+    if not files:
+        print(f"coverage report: no line or branch points under {args.under} in {args.data}", file=sys.stderr)
+        return 1
+
+    print(f"line and branch coverage under {args.under}")
+    print(f"{'file':52} {'lines':^13} {'%':>6} {'branches':^13} {'%':>6}")
+    totals = [0, 0, 0, 0]
+    for path in files:
+        covered = set()
+        measured = set()
+        branches = [0, 0]
+        for key, count in code_hits.items():
+            if key[1] != path:
+                continue
+            measured |= code_lines[key]
+            if count:
+                covered |= code_lines[key]
+            if key[0] == "branch":
+                branches[0] += count > 0
+                branches[1] += 1
+        row = [len(covered), len(measured), branches[0], branches[1]]
+        totals = [a + b for a, b in zip(totals, row)]
+        print(f"{path:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
+              f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3])}")
+    print(f"{'all':52} {totals[0]:6}/{totals[1]:<6} {percent(totals[0], totals[1])} "
+          f"{totals[2]:6}/{totals[3]:<6} {percent(totals[2], totals[3])}")
+
+    print()
+    for kind in ("cover property", "covergroup bin"):
+        names = sorted(key for key in user_hits if key[0] == kind)
+        missed = [key for key in names if user_hits[key] == 0]
+        print(f"{kind}: {len(names) - len(missed)} of {len(names)} hit")
+        for _, name, path, line in missed:
+            print(f"  not hit: {name} ({path}:{line})")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
