@@ -79,15 +79,17 @@ module fb_xbar_mon
       lost_or_extra <= 1'b0;
     end else begin
       automatic logic bad = 1'b0;
-      for (int s = 0; s < XBAR_SRCS; s++) begin
-        if (src_valid_i[s] && !offered_q[s]) begin
-          for (int d = 0; d < XBAR_DSTS; d++) begin
-            if (sel_i[d] == s) expect_q[d].push_back(src_token_i[s]);
+      // one pass over the destinations, since each names its source
+      for (int d = 0; d < XBAR_DSTS; d++) begin
+        automatic int unsigned s = int'(sel_i[d]);
+        if (s < XBAR_SRCS && src_valid_i[s] && !offered_q[s]) expect_q[d].push_back(src_token_i[s]);
+      end
+      offered_q <= src_valid_i & ~src_ready_o;
+      if (trace) begin
+        for (int s = 0; s < XBAR_SRCS; s++) begin
+          if (src_valid_i[s] && src_ready_o[s]) begin
+            $display("%m: %0t src %0d ctl %0d data %h", $time, s, src_token_i[s].ctl, src_token_i[s].data);
           end
-        end
-        offered_q[s] <= src_valid_i[s] && !src_ready_o[s];
-        if (trace && src_valid_i[s] && src_ready_o[s]) begin
-          $display("%m: %0t src %0d ctl %0d data %h", $time, s, src_token_i[s].ctl, src_token_i[s].data);
         end
       end
       for (int d = 0; d < XBAR_DSTS; d++) begin
@@ -120,20 +122,26 @@ module fb_xbar_mon
         wait_moves[s] = 0;
       end
     end else begin
+      automatic int branches[XBAR_SRCS];
+      automatic bit stalled[XBAR_SRCS];
+      automatic int moves[XBAR_SRCS];
       for (int s = 0; s < XBAR_SRCS; s++) begin
-        automatic int branches = 0;
-        automatic bit stalled = 1'b0;
-        automatic int moves = 0;
-        for (int d = 0; d < XBAR_DSTS; d++) begin
-          if (sel_i[d] == s) begin
-            branches++;
-            if (dst_valid_o[d] && !dst_ready_i[d]) stalled = 1'b1;
-            if (dst_valid_o[d] && dst_ready_i[d]) moves++;
-          end
+        branches[s] = 0;
+        stalled[s] = 1'b0;
+        moves[s] = 0;
+      end
+      for (int d = 0; d < XBAR_DSTS; d++) begin
+        automatic int unsigned s = int'(sel_i[d]);
+        if (s < XBAR_SRCS) begin
+          branches[s]++;
+          if (dst_valid_o[d] && !dst_ready_i[d]) stalled[s] = 1'b1;
+          if (dst_valid_o[d] && dst_ready_i[d]) moves[s]++;
         end
-        if (branches >= 2 && src_valid_i[s] && !src_ready_o[s]) begin
+      end
+      for (int s = 0; s < XBAR_SRCS; s++) begin
+        if (branches[s] >= 2 && src_valid_i[s] && !src_ready_o[s]) begin
           wait_run[s]++;
-          if (stalled) wait_moves[s] += moves;
+          if (stalled[s]) wait_moves[s] += moves[s];
           if (wait_run[s] > fb_tb_pkg::fork_wait_max) begin
             fb_tb_pkg::fork_wait_max = wait_run[s];
             fb_tb_pkg::fork_wait_drained = wait_moves[s];
