@@ -244,6 +244,43 @@ Each result is printed as a line ``MEASURE name=value`` and compared with
 its limit by the test itself. The limits come from the requirements and are
 never changed to fit a result.
 
+Coverage
+========
+
+Coverage is measured in Verilator 5.052 only, because the simulator counts
+no lines or branches. ``make coverage`` rebuilds every unit testbench and the
+top-level testbench with ``--coverage-line --coverage-user`` (no toggle
+coverage), runs every unit test and every top-level test of the test list
+once, and merges the data of all runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Measure
+     - Definition
+   * - Line
+     - A source line of an RTL file under ``rtl/`` that belongs to one of
+       Verilator's statement blocks. It is covered when any instance of its
+       module ran the block in any test.
+   * - Branch
+     - Each arm of an ``if``, one point each, so an ``if`` without an
+       ``else`` still has a point for the path that skips it. Case items
+       are counted as lines, not as branches, because Verilator 5.052
+       records them as line points.
+   * - Cover point
+     - A ``cover property`` anywhere in the RTL or testbench, and each bin
+       of each covergroup, crosses included. A covergroup's
+       ``get_coverage()`` returns 0 in Verilator, so only the coverage data
+       is read.
+
+Lines of the testbench are not measured, which ``dv/cov/coverage.vlt``
+states as Verilator configuration. Any further exclusion goes into the same
+file as a ``coverage_off`` line with its reason. The target prints line and
+branch coverage for each RTL file and in total, and lists every cover point
+that no run hit. A build or run that fails, or data that holds no RTL
+points, fails the target.
+
 Sign-off runs
 =============
 

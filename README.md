@@ -61,6 +61,12 @@ which one runs each step. Verilator 5.052 and slang lint each shipped build (the
 models for simulation, and the ASAP7 macro wrappers). Python 3 with SciPy and ml_dtypes runs the
 test generator.
 
+`make coverage` rebuilds the unit and top-level testbenches in Verilator with line and user
+coverage, runs every unit and top-level test once, and prints line and branch coverage for each
+file under `rtl/` and every cover property and covergroup bin that no run hit (in
+`build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to `build/`, or to the
+folder given as `BUILD=`.
+
 ## Measured results
 
 Every figure below is printed by `make test` (lines beginning `MEASURE`, gathered at the end of the
@@ -84,7 +90,8 @@ run) unless another target is named.
 ## Test results
 
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
-`dv/tests/tests.txt` in the simulator, two of them also from a random two-state start. The
+`dv/tests/tests.txt` in the simulator and in Verilator, two of them also from a random two-state
+start in the simulator. The Verilator runs share one build of the top-level testbench. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
@@ -116,8 +123,13 @@ Open items:
   78 ps). The paths left are the value unit's FP32 multiply (78 ps), the reducer's ALU (51 ps),
   the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
   its fiber end (29 ps). Each unit meets the clock when synthesized alone.
-- Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
-  runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
+- `make coverage` has not been run in full, so no coverage figure of the whole test suite is given
+  yet, and it is not part of CI until every unit runs at the top level. The 90% line and branch
+  target is not checked.
+- The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
+  it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second (`make test`,
+  `vlt-top-*`). The four clusters' assertions are sampled per instance, so each cluster gets its
+  own copy of the generated code.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - An urgent descriptor loads at 0.08 to 0.64 writes a cycle at 400 cycles of latency, because
