@@ -125,7 +125,11 @@ Open items:
   its fiber end (29 ps). Each unit meets the clock when synthesized alone.
 - `make coverage` has not been run in full, so no coverage figure of the whole test suite is given
   yet, and it is not part of CI until every unit runs at the top level. The 90% line and branch
-  target is not checked.
+  target is not checked. Its unit-test steps alone (`build/cov/unit-NAME.dat` for the ten unit
+  tests, merged and reported as the target does) gave 97.5% of lines (3,452 of 3,541) and 96.4% of
+  branches (958 of 994) in the files they reach. `fb_top.sv` is reached only by the top-level
+  tests, and `fb_pkg.sv` has no points in the unit data. Lowest were the cluster's own glue in `fb_cluster.sv` (3 of 8 branches) and the
+  watchdog (1 of 2 branches). No cover property or covergroup is in the code yet.
 - The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
   it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second (`make test`,
   `vlt-top-*`). The four clusters' assertions are sampled per instance, so each cluster gets its
