@@ -131,8 +131,9 @@ Open items:
   tests, and `fb_pkg.sv` has no points in the unit data. Lowest were the cluster's own glue in `fb_cluster.sv` (3 of 8 branches) and the
   watchdog (1 of 2 branches). No cover property or covergroup is in the code yet.
 - The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
-  it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second (`make test`,
-  `vlt-top-*`). The four clusters' assertions are sampled per instance, so each cluster gets its
+  it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second. These figures come from the
+  `vlt-top-*` steps run by hand on a model built with the same options on a loaded machine, not
+  from a full `make test`. The four clusters' assertions are sampled per instance, so each cluster gets its
   own copy of the generated code.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
