@@ -123,13 +123,13 @@ Open items:
   78 ps). The paths left are the value unit's FP32 multiply (78 ps), the reducer's ALU (51 ps),
   the cluster shadow check into the command front end (30 ps) and the scanner's task queue into
   its fiber end (29 ps). Each unit meets the clock when synthesized alone.
-- `make coverage` has not been run in full, so no coverage figure of the whole test suite is given
-  yet, and it is not part of CI until every unit runs at the top level. The 90% line and branch
-  target is not checked. Its unit-test steps alone (`build/cov/unit-NAME.dat` for the ten unit
-  tests, merged and reported as the target does) gave 97.5% of lines (3,452 of 3,541) and 96.4% of
-  branches (958 of 994) in the files they reach. `fb_top.sv` is reached only by the top-level
-  tests, and `fb_pkg.sv` has no points in the unit data. Lowest were the cluster's own glue in `fb_cluster.sv` (3 of 8 branches) and the
-  watchdog (1 of 2 branches). No cover property or covergroup is in the code yet.
+- Coverage is not part of CI until every unit runs at the top level, and the 90% target is not
+  gated yet. Every step of `make coverage` (ten unit tests and 24 top-level tests, merged and
+  reported as the target does) was run once, with Verilator's build jobs limited to one, but not as
+  one `make coverage` call. It gave 97.9% of lines (3,466 of 3,541) and 96.7% of branches (961 of
+  994) under `rtl/`. Below 90% were `fb_cluster.sv` (3 of 8 branches), `fb_cmd_wdog.sv` (1 of 2
+  branches), `fb_dma_wr_stage.sv` (87.5% of lines, 86.8% of branches) and `fb_scanner_port.sv`
+  (12 of 14 branches). No cover property or covergroup is in the code yet.
 - The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
   it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second. These figures come from the
   `vlt-top-*` steps run by hand on a model built with the same options on a loaded machine, not
