@@ -16,6 +16,7 @@ SYN_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
 include tools/tools.mk
 
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -O1
 LINT_WAIVERS := lint/verilator.vlt
@@ -28,9 +29,19 @@ UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
   $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
 RANDOM_START_TESTS := regs smoke
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
+  $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
 
-.PHONY: all lint test test-unit test-top test-summary elab synth mutants clean
+# one Verilator model of the top-level testbench serves every top-level test
+VLT_TOP := $(BUILD)/test/vlt-top
+
+# coverage: the unit and top-level tests again in Verilator, counting lines, branches and cover points
+COV := $(BUILD)/cov
+COV_CONFIG := dv/cov/coverage.vlt
+COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+COV_DATA := $(UNIT_TESTS:%=$(COV)/unit-%.dat) $(TOP_TESTS:%=$(COV)/top-%.dat)
+
+.PHONY: all lint test test-unit test-top test-summary elab synth mutants coverage clean
 
 all: lint test elab
 
@@ -55,7 +66,7 @@ test-top: $(TOP_RESULTS)
 
 $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/sim-unit-$*
-	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(CURDIR)/$(BUILD)/test/unit-$*.f,tb_$*,$(SEED),) \
+	@cd $(BUILD)/test/sim-unit-$* && timeout 300 $(call sim_run,$(abspath $(BUILD))/test/unit-$*.f,tb_$*,$(SEED),) \
 	  > ../sim-unit-$*.log 2>&1; echo $$? > ../sim-unit-$*.rc; true
 	@dv/tests/judge.sh sim-unit-$* $(BUILD)/test/sim-unit-$*.log $(BUILD)/test/sim-unit-$*.rc > $@
 
@@ -81,18 +92,62 @@ $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/sim-top-$*) && \
 	  cd $(BUILD)/test/sim-top-$* && \
-	  timeout 600 $(call sim_run,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args) ) \
+	  timeout 600 $(call sim_run,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args) ) \
 	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
+
+$(VLT_TOP).rc: $(BUILD)/test/top.f FORCE
+	@mkdir -p $(VLT_TOP)
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) -f $< --top-module tb_top -Mdir $(VLT_TOP) -o Vtb \
+	  > $(VLT_TOP)-build.log 2>&1; echo $$? > $@
+
+$(BUILD)/test/vlt-top-%.result: $(VLT_TOP).rc FORCE
+	@mkdir -p $(BUILD)/test/vlt-top-$*
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/vlt-top-$*) && \
+	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(VLT_TOP)-build.log"; exit 1; }; } && \
+	  cd $(BUILD)/test/vlt-top-$* && timeout 600 $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
+	  > $(BUILD)/test/vlt-top-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-top-$*.rc; true
+	@dv/tests/judge.sh vlt-top-$* $(BUILD)/test/vlt-top-$*.log $(BUILD)/test/vlt-top-$*.rc > $@
 
 # the same tests from a random two-state start of every register in the block
 $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/rand-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/rand-top-$*) && \
 	  cd $(BUILD)/test/rand-top-$* && \
-	  timeout 600 $(call sim_run_random,$(CURDIR)/$(BUILD)/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
+	  timeout 600 $(call sim_run_random,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
+
+# coverage; a failed build or run, or a report section that cannot be made, fails the target
+coverage: $(COV_DATA)
+	@$(VERILATOR_COVERAGE) --write $(COV)/merged.dat $(COV_DATA)
+	@set -o pipefail; $(PYTHON) dv/cov/report.py $(COV)/merged.dat | tee $(COV)/report.txt
+
+$(COV)/unit-%.dat: $(BUILD)/test/unit-%.f FORCE
+	@rm -f $@
+	@mkdir -p $(COV)/unit-$*
+	@( timeout 900 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_$* -Mdir $(COV)/unit-$* -o Vtb && \
+	  cd $(COV)/unit-$* && rm -f coverage.dat && timeout 600 ./Vtb +verilator+seed+$(SEED) ) \
+	  > $(COV)/unit-$*.log 2>&1; echo $$? > $(COV)/unit-$*.rc; true
+	@dv/tests/judge.sh cov-unit-$* $(COV)/unit-$*.log $(COV)/unit-$*.rc > $(COV)/unit-$*.result
+	@if grep -q ' PASS$$' $(COV)/unit-$*.result; then cp $(COV)/unit-$*/coverage.dat $@; \
+	  else cat $(COV)/unit-$*.result; exit 1; fi
+
+$(COV)/top.rc: $(BUILD)/test/top.f FORCE
+	@mkdir -p $(COV)/top
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_top -Mdir $(COV)/top -o Vtb \
+	  > $(COV)/top-build.log 2>&1; echo $$? > $@
+
+$(COV)/top-%.dat: $(COV)/top.rc FORCE
+	@rm -f $@
+	@mkdir -p $(COV)/top-$*
+	@( read -r seed args < <(dv/tests/top_case.sh $* $(COV)/top-$*) && \
+	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(COV)/top-build.log"; exit 1; }; } && \
+	  cd $(COV)/top-$* && rm -f coverage.dat && timeout 900 $(abspath $(COV))/top/Vtb +verilator+seed+$$seed $$args ) \
+	  > $(COV)/top-$*.log 2>&1; echo $$? > $(COV)/top-$*.rc; true
+	@dv/tests/judge.sh cov-top-$* $(COV)/top-$*.log $(COV)/top-$*.rc > $(COV)/top-$*.result
+	@if grep -q ' PASS$$' $(COV)/top-$*.result; then cp $(COV)/top-$*/coverage.dat $@; \
+	  else cat $(COV)/top-$*.result; exit 1; fi
 
 FORCE:
 

@@ -73,6 +73,12 @@ which one runs each step. Verilator 5.052 and slang lint each shipped build (the
 models for simulation, and the ASAP7 macro wrappers). Python 3 with SciPy and ml_dtypes runs the
 test generator.
 
+`make coverage` rebuilds the unit and top-level testbenches in Verilator with line and user
+coverage, runs every unit and top-level test once, and prints line and branch coverage for each
+file under `rtl/` and every cover property and covergroup bin that no run hit (in
+`build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to `build/`, or to the
+folder given as `BUILD=`.
+
 ## Measured results
 
 Every figure below is printed by `make test` (lines beginning `MEASURE`, gathered at the end of the
@@ -106,7 +112,8 @@ run) unless another target is named.
 ## Test results
 
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
-`dv/tests/tests.txt` in the simulator, two of them also from a random two-state start. The
+`dv/tests/tests.txt` in the simulator and in Verilator, two of them also from a random two-state
+start in the simulator. The Verilator runs share one build of the top-level testbench. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, two-cluster jobs whose value stream crosses the
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
@@ -168,8 +175,18 @@ Open items:
   flip-flop driving 30 loads. Inside the cluster, the scanner's queue head into its fiber end still
   misses by 44 ps and the value unit's FP32 adder input by 34 ps. In the tool's own build of each
   unit, every unit meets the clock. The FP32 adder's second stage is at the limit there (8 ps).
-- Line and branch coverage is not measured yet. The top-level testbench builds in Verilator but
-  runs there at about 600 cycles a second, too slow for the top-level tests within CI's time.
+- Coverage is not part of CI until every unit runs at the top level, and the 90% target is not
+  gated yet. Every step of `make coverage` (ten unit tests and 24 top-level tests, merged and
+  reported as the target does) was run once, with Verilator's build jobs limited to one, but not as
+  one `make coverage` call. It gave 97.9% of lines (3,466 of 3,541) and 96.7% of branches (961 of
+  994) under `rtl/`. Below 90% were `fb_cluster.sv` (3 of 8 branches), `fb_cmd_wdog.sv` (1 of 2
+  branches), `fb_dma_wr_stage.sv` (87.5% of lines, 86.8% of branches) and `fb_scanner_port.sv`
+  (12 of 14 branches). No cover property or covergroup is in the code yet.
+- The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
+  it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second. These figures come from the
+  `vlt-top-*` steps run by hand on a model built with the same options on a loaded machine, not
+  from a full `make test`. The four clusters' assertions are sampled per instance, so each cluster gets its
+  own copy of the generated code.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - Whole-block synthesis (`make synth`) has not been run again since the tag classes of the DMA
