@@ -72,7 +72,7 @@ $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 
 $(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/vlt-unit-$*
-	@( timeout 600 $(VERILATOR) $(VLT_FLAGS) -f $(BUILD)/test/unit-$*.f --top-module tb_$* \
+	@( timeout 1200 $(VERILATOR) $(VLT_FLAGS) -f $(BUILD)/test/unit-$*.f --top-module tb_$* \
 	    -Mdir $(BUILD)/test/vlt-unit-$* -o Vtb && \
 	  cd $(BUILD)/test/vlt-unit-$* && timeout 300 ./Vtb +verilator+seed+$(SEED) ) \
 	  > $(BUILD)/test/vlt-unit-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-unit-$*.rc; true

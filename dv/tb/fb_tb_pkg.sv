@@ -678,7 +678,10 @@ package fb_tb_pkg;
       end
 
       // every logical cluster, with its neighbours in the run
-      for (int c = 0; c < desc.clusters; c++) logical.push_back(new());
+      for (int c = 0; c < desc.clusters; c++) begin
+        fb_model_config cluster_cfg = new();
+        logical.push_back(cluster_cfg);
+      end
       foreach (desc.addr[i]) logical[desc.lc[i]].write(desc.addr[i], desc.data[i]);
       foreach (logical[c]) begin
         logical[c].below = (c > 0) ? logical[c-1] : null;

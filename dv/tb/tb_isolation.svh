@@ -210,7 +210,7 @@
     end
     iso_wait(big);
     rate_loaded = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
-    for (int k = ENTRY_TAGS; k > 0; k--) iso_wait(u[$-k+1]);
+    for (int k = ENTRY_TAGS; k > 0; k--) iso_wait(u[u.size()-k]);
 
     collect();
 
