@@ -29,8 +29,8 @@ UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
   $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
 RANDOM_START_TESTS := regs smoke
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
-  $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
+VLT_TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result)
 
 # one Verilator model of the top-level testbench serves every top-level test
 VLT_TOP := $(BUILD)/test/vlt-top
@@ -41,7 +41,7 @@ COV_CONFIG := dv/cov/coverage.vlt
 COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
 COV_DATA := $(UNIT_TESTS:%=$(COV)/unit-%.dat) $(TOP_TESTS:%=$(COV)/top-%.dat)
 
-.PHONY: all lint test test-unit test-top test-summary elab synth mutants coverage clean
+.PHONY: all lint test test-unit test-top test-vlt-top test-summary elab synth mutants coverage clean
 
 all: lint test elab
 
@@ -63,6 +63,10 @@ test-summary:
 
 test-unit: $(UNIT_RESULTS)
 test-top: $(TOP_RESULTS)
+
+# the top-level tests in Verilator, outside CI until their shared build is timed on the full design
+test-vlt-top: $(VLT_TOP_RESULTS)
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(VLT_TOP_RESULTS)
 
 $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/sim-unit-$*

@@ -90,6 +90,10 @@ run) unless another target is named.
 | crossbar tokens per cycle through a fork | 1 | 1.000 | `make test`, crossbar unit test |
 | cycles per ring hop, over one, two and three hops | exactly 3 | 3.000, 3.000, 3.000 | `make test`, ring unit test |
 | ring tokens per cycle per lane, every lane streaming | 1 | 1.000 | `make test`, ring unit test |
+| merge output coordinates per cycle, eight full leaves, output ready | 1 | 1.000 | `make test`, merge-accumulator unit test |
+| merge first output coordinate after the group's S1, eight leaves | at most 24 cycles | 24 | `make test`, merge-accumulator unit test |
+| merge dense-mode updates per cycle within a group | 1 | 0.998 | `make test`, merge-accumulator unit test |
+| merge first value of a dense row after the group's S1 | at most 12 cycles | 8 | `make test`, merge-accumulator unit test |
 | intersect emit latency after the deciding token | at most 3 | 2 | `make test`, intersect unit test |
 | intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
@@ -107,13 +111,14 @@ run) unless another target is named.
 | the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -338 ps (DMA read reorder credit count; clock called out of reach) | `make synth` |
+| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -48 ps (scanner dense range end into its task queue) | `make synth` |
 
 ## Test results
 
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
-`dv/tests/tests.txt` in the simulator and in Verilator, two of them also from a random two-state
-start in the simulator. The Verilator runs share one build of the top-level testbench. The
+`dv/tests/tests.txt` in the simulator, two of them also from a random two-state start.
+`make test-vlt-top` runs the top-level tests in Verilator from one shared build of the
+testbench; it is not part of CI yet (see the known issues). The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, two-cluster jobs whose value stream crosses the
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
@@ -126,7 +131,7 @@ regions, doorbell batching, the memory latency profile and backpressure, AXI err
 descriptor errors, watchdog aborts followed by a job on the same cluster, and resets in mid-traffic,
 and every job is checked against the model and an independent float64 result. Covergroups in
 `dv/tb/fb_cov.sv`, `dv/tb/fb_axi_cov.sv` and `dv/tb/fb_xbar_cov.sv` collect the test plan's cover
-points into the coverage data of a Verilator run. `make mutants` applies the thirty planted faults of
+points into the coverage data of a Verilator run. `make mutants` applies the planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
 combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
@@ -145,9 +150,6 @@ Features not built yet:
 
 Open items:
 
-- The ring is not part of the `make synth` result above, which predates it. Its stops and links
-  add about 1,700 flops a cluster (24 two-entry stages of 35-bit tokens). Their timing has not
-  been checked by synthesis.
 - Each lane segment of the ring carries one stream for the whole job, so a job can send at most
   four streams each way across one link. No mapping of the specification needs more.
 - The ring checks compare the shadow copies of neighbouring clusters and are reported two cycles
@@ -160,38 +162,44 @@ Open items:
   E + `columns` + 12 cycles. SpMM with very sparse rows of B (one or two nonzeros a row) runs at
   about half of one pair a cycle. Only the update rate within a group is measured
   (`merge_dense_rate`).
-- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 338 ps by the synthesis tool's
-  estimate of the layout (`make synth`), and the tool calls the clock out of reach. The paths named
-  earlier were cut in the RTL: the value unit's FP32 multiply (now three stages, with its own
-  operand copy), the reducer's ALU (operands picked a cycle ahead, integer add and compare by
-  halves), the cluster shadow check (findings registered ahead of the priority tree), the scanner's
-  task queue into its fiber end (range end summed on the way into the queue) and the job cycle count
-  of the completion record (a counter per run slot). The whole-block estimate did not follow: over
-  four runs of these changes it moved between 144 and 338 ps, and paths whose RTL did not change
-  moved by up to 200 ps from run to run (the DMA's read request pick from the cluster class went
-  from 39 to 234 ps). The worst paths of the last run are the DMA reorder buffer's credit count (235
-  ps), the DMA read request's stream pick into its beat counts (234 ps) and the value unit's integer
-  multiply partial products from the operand copy (232 ps), where the estimate charges a single
-  flip-flop driving 30 loads. Inside the cluster, the scanner's queue head into its fiber end still
-  misses by 44 ps and the value unit's FP32 adder input by 34 ps. In the tool's own build of each
-  unit, every unit meets the clock. The FP32 adder's second stage is at the limit there (8 ps).
+- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 48 ps by the synthesis tool's
+  estimate of the layout (`make synth`, the whole block with the merge-accumulator and the ring:
+  1.33 million cells, 268,000 registers). The worst path left is the scanner's dense range end, from
+  its copy of the dimension into the task queue (48 ps). This is the third round of RTL cuts on the
+  clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
+  reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
+  cluster shadow check registers its findings ahead of the priority tree, the scanner sums its range
+  end on the way into the task queue, and the job cycle count of the completion record comes from a
+  counter per run slot. The estimate moves from run to run by up to 200 ps on paths whose RTL did
+  not change: an earlier run of the same design before the last review fixes gave 79 ps, in the
+  merge-accumulator tree node's coordinate compare, and runs of the cuts before the merge gave 144
+  to 338 ps. In the tool's own build of each unit, every unit meets the clock, and the FP32 adder's
+  second stage is at the limit there (8 ps).
+- The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
+  cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
+  fewer registers and has not been tried.
 - Coverage is not part of CI until every unit runs at the top level, and the 90% target is not
   gated yet. Every step of `make coverage` (ten unit tests and 24 top-level tests, merged and
   reported as the target does) was run once, with Verilator's build jobs limited to one, but not as
-  one `make coverage` call. It gave 97.9% of lines (3,466 of 3,541) and 96.7% of branches (961 of
-  994) under `rtl/`. Below 90% were `fb_cluster.sv` (3 of 8 branches), `fb_cmd_wdog.sv` (1 of 2
-  branches), `fb_dma_wr_stage.sv` (87.5% of lines, 86.8% of branches) and `fb_scanner_port.sv`
-  (12 of 14 branches). No cover property or covergroup is in the code yet.
-- The Verilator model of the top-level testbench takes about 13 CPU-minutes to build, nearly all of
-  it compiling 117 MB of generated C++, and runs at 1,200 to 2,500 cycles a second. These figures come from the
-  `vlt-top-*` steps run by hand on a model built with the same options on a loaded machine, not
-  from a full `make test`. The four clusters' assertions are sampled per instance, so each cluster gets its
-  own copy of the generated code.
+  one `make coverage` call, and before the merge-accumulator, the ring, the register tests and the
+  constrained-random tests joined the tree. It gave 97.9% of lines (3,466 of 3,541) and 96.7% of
+  branches (961 of 994) under `rtl/` as it then stood. Below 90% were `fb_cluster.sv` (3 of 8
+  branches), `fb_cmd_wdog.sv` (1 of 2 branches), `fb_dma_wr_stage.sv` (87.5% of lines, 86.8% of
+  branches) and `fb_scanner_port.sv` (12 of 14 branches). The covergroups of the testbench were
+  added later, and their coverage has been read only from three Verilator runs of `rand` and
+  `ew_add` (193 of 308 bins hit). Not hit there: a union input empty for a whole level, read and
+  write errors as abort kinds, a fork of three branches, 64 reads in flight, and the reserved
+  control code.
+- The top-level tests run in Verilator through `make test-vlt-top`, not in CI. Before the
+  merge-accumulator, the ring and the new tests joined the tree, every top-level test passed there,
+  with a model that took about 13 CPU-minutes to build (117 MB of generated C++) and ran at 1,200 to
+  2,500 cycles a second. The testbench of the full design needed two fixes to build in Verilator
+  again (an object made by `new()` as a call argument, and a `$` index outside a queue operation),
+  and its build time and runs have not been measured to the end, so they stay outside CI until
+  they are. The four clusters' assertions are sampled per instance, so each cluster gets its own
+  copy of the generated code.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
-- Whole-block synthesis (`make synth`) has not been run again since the tag classes of the DMA
-  read engine and the entry fetcher of the command front end changed, so the worst slack above
-  predates them.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
   out on paper and is loose. No test drives that load for longer than one urgent job, and no
   top-level test runs back-to-back 4,096-entry normal descriptors beside a normal job waiting for a
@@ -214,5 +222,6 @@ Open items:
   sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
-  eqy. Two drawn rows left the table because their lines were rewritten, and two rows were drawn
-  in their place.
+  eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
+  the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
+  ring two (M40, M41); the ring's files offered no datapath line to the draw.
