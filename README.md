@@ -216,6 +216,10 @@ Open items:
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
+- The dropper's outer output still carries the coordinate-order assertion, and the testbench's
+  order check, although in inner-product jobs its outer input comes straight from a scanner. A
+  level of C stored out of order would fire them before the writer reports SERR_ORDER, as the
+  scanner outputs did before their order checks were dropped. No test stores such a level.
 - The cover points of tile, DMA and command processor internals (FIFO and crossbar stages full,
   tile clients, tags held by one stream, pending buffers full, same-cycle register events) and the
   arithmetic corner cases other than result classes are not collected yet, because the testbench
