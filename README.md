@@ -190,14 +190,14 @@ Open items:
   `ew_add` (193 of 308 bins hit). Not hit there: a union input empty for a whole level, read and
   write errors as abort kinds, a fork of three branches, 64 reads in flight, and the reserved
   control code.
-- The top-level tests run in Verilator through `make test-vlt-top`, not in CI. Before the
-  merge-accumulator, the ring and the new tests joined the tree, every top-level test passed there,
-  with a model that took about 13 CPU-minutes to build (117 MB of generated C++) and ran at 1,200 to
-  2,500 cycles a second. The testbench of the full design needed two fixes to build in Verilator
-  again (an object made by `new()` as a call argument, and a `$` index outside a queue operation),
-  and its build time and runs have not been measured to the end, so they stay outside CI until
-  they are. The four clusters' assertions are sampled per instance, so each cluster gets its own
-  copy of the generated code.
+- The top-level tests run in Verilator through `make test-vlt-top`, not in CI yet. The testbench
+  of the full design needed two fixes to build in Verilator again (an object made by `new()` as a
+  call argument, and a `$` index outside a queue operation). After them, the shared model took 862
+  s of wall time to build on a loaded machine (747 s of it compiling C++, mostly one large file), and
+  all 46 top-level tests passed on it, run by hand with the rule's commands rather than through one
+  `make test-vlt-top` call. The runs join CI once the build is timed on an unloaded machine. The
+  four clusters' assertions are sampled per instance, so each cluster gets its own copy of the
+  generated code.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
