@@ -185,13 +185,23 @@ stream and its outputs are coordinates (output 0) and references or values
    * - LOOKUP
      - val[r] on output 1. Output 0 is not used
    * - GATHER
-     - The next row of a gather region (lands later)
+     - For each i from 0 to DIM - 1, coordinate i and value i of the next
+       row of its GATHER region (the VAL array), then S0. The row is then
+       freed
 
 All modes treat the other input tokens alike. An input EMPTY gives an
 empty fiber (a bare S0), except in LOOKUP mode, where it gives a DATA token of
 value 0. An input stop Sk gives S(k + 1), or passes unchanged in LOOKUP mode.
 An input S3 is a stream error (SERR_STOP), except in LOOKUP mode. DONE
 passes.
+
+In GATHER mode the value of a DATA reference is not used: the DMA has
+already read the row that the reference names into the region, in the same
+order (see `Gather streams`_). An EMPTY reference gives a bare S0 and takes
+no row, as the gather stream reads none for it. The scanner reads the row's
+words in order from the row's first line, stalling on a word not yet
+filled, and frees the whole row (DIM values rounded up to whole lines)
+after it has read its last word. A GATHER scanner has no root mode.
 
 A root scanner reads the fiber at reference 0. With root ONCE it has no
 input and emits that fiber once as soon as the job starts, followed by done
@@ -923,9 +933,15 @@ merge is in dense mode with ``columns`` = N and ``crd_en`` clear, and writer
 1 is WRITE_DENSE and takes only the merge's value output (route 6 is
 unrouted). Writer 0 writes X level i, and writer 1 writes N values for each
 stored row i, zeros for a stored row of B that is empty. While C sits in the
-level buffer, it must fit one region (see `Largest job shapes`_). Gather
-streams, which land later, lift that limit by reading the rows of C from
-memory as the k coordinates arrive.
+level buffer, it must fit one region (see `Largest job shapes`_).
+
+In the gathered form C stays in memory, and K is limited only by the 32-bit
+reference. Scanner 2 is in GATHER mode with DIM = N and its VAL array in a
+GATHER region, and read stream g is a GATHER stream from DMA gather input 0
+into that region, with row length 2N bytes for BF16 and INT16 (rounded up
+to 32) and the stride of C's rows. Scanner 1 out0 is a fork to scanner 2
+and DMA gather input 0 (route 38 from 2), and the cluster's gather sink
+bit is set. The rest of the graph is unchanged.
 
 SpMM also runs in the inner-product form: the inner-product SpMSpM graph
 with C transposed and stored dense, scanner 1 in DENSE mode with DIM = N
@@ -987,8 +1003,16 @@ X = M o (A x B^T), with M a sparse mask and A (I x K) and B (J x K) dense.
      -
 
 Coordinates i and j serve directly as references into the dense rows of A
-and B. X has exactly the sparsity of M. With gather streams (later), the rows
-of A and B are read from memory instead of the level buffer.
+and B. X has exactly the sparsity of M.
+
+In the gathered form A and B stay in memory. Scanners 2 and 3 are in
+GATHER mode with DIM = K, each with its VAL array in a GATHER region that
+a GATHER stream fills: the repeater's output is a fork to scanner 2 and
+DMA gather input 0 (route 38 from 14), and scanner 1 out0 is a fork that
+also feeds DMA gather input 1 (route 39 from 2). Row i of A is read once
+for each nonzero of mask row i, because the repeater emits i once for each
+of them. A mask row with no nonzeros gives a bare S0 at scanner 1 and no
+reference to either gather input.
 
 Element-wise add and multiply
 -----------------------------
@@ -1173,8 +1197,20 @@ writer 1 taking its output, never on either input branch, so the lead stays
 at one token.
 
 A gather fork (the same references to a gather stream and to the scanner
-that reads the gathered rows) cannot deadlock, because the gather stream
-waits only for room in its region, which the scanner frees as it reads.
+that reads the gathered rows) cannot deadlock. Its gather branch joins its
+scanner branch only through the region. The gather front end takes a
+reference as soon as the region has room for its row, and the room runs
+out only while the region holds rows that the scanner has not yet read. The
+scanner reads them in order as their references reach it over its own
+branch, because every reference that reached the gather front end was taken
+from the fork, so it has reached, or will reach, the scanner's input FIFO
+too. Room is therefore freed without any token of the fork beyond those
+already delivered to both branches, which is a lead of one token, and the
+region must hold at least one row, which the configuration check enforces
+(code 10). Reads behind a stalled scanner wait for room, and the ones in
+flight land. A gather branch stalled for any time, for example by a
+consumer of the scanner's output that stalls for thousands of cycles,
+therefore holds the fork only as long as the stall lasts.
 Descriptors outside the documented mappings may deadlock, and the watchdog
 then ends the job.
 
@@ -1363,6 +1399,43 @@ is final. The last beat of an array carries the strobes of the array's end,
 and its strobed-off bytes are driven as zero. The fill queue of a tile holds
 two beats.
 
+Gather streams
+--------------
+
+A gather stream turns a stream of references into row reads. Each cluster
+has two DMA gather inputs (crossbar destinations 38 and 39), and a GATHER
+read stream names one of them as its source and one GATHER region as its
+destination. The gather front end of the input sits in the cluster, after
+the crossbar destination stage, and does three things in order. It
+multiplies the reference by the stride in a three-stage pipeline and checks
+that the row lies inside the stream's length, reporting SERR_REGION for
+the read streams unit otherwise. It reserves the row's lines in the region,
+waiting while the region's free lines are fewer than the row's. It then
+hands the row (read stream number and start address) to the DMA through a
+registered request port. EMPTY references and stops are dropped there, and
+done marks the gather input done for the gather sink.
+
+The region's free count starts at the region's size when the job starts,
+falls by a row when a row is handed to the DMA, and rises by a row when the
+GATHER scanner frees one. So every row issued has room in the region, and
+the DMA never waits on the tile for room beyond its fill queue.
+
+In the DMA a gather row is a short fill: its bursts cover the row's bytes
+from its start address, split at 256-byte boundaries, and take tags under
+the stream's cap of 16 and the class's limits, like any fill. The next row
+of the stream is taken once the last burst of the current row is granted.
+Beats pass the reorder buffer in issue order per stream and are appended
+to the region through the tile's fill queue, where the region's write
+pointer wraps from its last line to its first. Tags, fill-queue entries and
+the request port all carry or follow the job number, so an end or abort
+drops a gather like any other read, and the cluster flush clears the front
+end, its reserved count and the region's pointers.
+
+A 512-column BF16 row is 32 beats and feeds 512 multiply cycles, so one
+gather stream needs about 0.06 beats a cycle. To hide 400 cycles of latency
+the region must hold the rows that the scanner consumes in that time (for
+N = 64 BF16 rows of four lines, a region of 32 lines or more).
+
 Tag classes
 -----------
 
@@ -1467,7 +1540,12 @@ drain. A round-robin arbiter grants one eligible request a cycle, and read
 data returns three cycles after the grant, in order per client.
 
 A read of an input region is eligible only below the region's fill pointer,
-so a job starts while its inputs load. An output region is circular: a
+so a job starts while its inputs load. A GATHER region is circular: the
+DMA fill appends at its write pointer, a read is eligible only for a word
+that has been filled and not yet freed, and a POP request from the GATHER
+scanner frees the oldest words of the region (its offset field carries the
+row's word count minus one) and returns no data. The region's free events
+go to its gather front end, which counts its room. An output region is circular: a
 writer's append is eligible only while the region has room, and a drain pop
 only while it holds a word. A SPILL region belongs to the merge-accumulator,
 which reads and writes it at any offset inside the region. Its pointers
@@ -1613,7 +1691,8 @@ segment entries, 16384 BF16 values, or 8192 FP32 values. Output regions are
 drained during the job, so an output array is limited by its capacity
 register, not by the tile. For SpMM with C in the level buffer, K x N BF16
 values must fit one region: K up to 256 for N = 64, 128 for N = 128 and 32
-for N = 512. The inner-product SpMSpM mapping uses ten input arrays and five
+for N = 512. The gathered forms of SpMM and SDDMM keep their dense operands
+in memory, so only one region of rows is needed, of at least one row. The inner-product SpMSpM mapping uses ten input arrays and five
 output arrays, well within the 32 regions and 16 read streams of a cluster.
 
 In row-wise SpMSpM the merge-accumulator spills a group whose partial rows
@@ -1632,11 +1711,6 @@ the outer-product dataflow.
 Features not yet built
 ======================
 
-The interface lists the registers and encodings of the first item.
-Until they land, a descriptor that enables them is rejected.
-
-* Gather streams, the scanner's GATHER mode, GATHER regions, and the gather
-  sink.
 * Later formats and functions: a bitvector level format, multi-element and
   three-input intersection, the outer-product dataflow with spill to memory,
   FP8 values, and SECDED on the level buffers.

@@ -251,6 +251,23 @@ array, whose strobes cover exactly the array's remaining bytes (elements times
 element size, counted from the array's start). A summary beat and a record
 beat have all strobes set.
 
+Gather reads
+------------
+
+A GATHER read stream takes the references that arrive at its DMA gather
+input and reads one row for each DATA reference r, at address + r x stride,
+of the stream's row length. The row's bursts follow the rules above (whole
+beats, split at 256-byte boundaries), and they are issued in reference
+order. Rows land in the stream's GATHER region one after another, each
+starting where the previous one ended and wrapping from the region's last
+line to its first. EMPTY references, stops and done are taken and produce
+no read. A row is issued only when its region has room for it, counting
+every row issued and not yet freed by the scanner that reads it. A row
+that does not lie inside the stream's length is a stream error, and no
+read is issued for it. Gather reads count against the stream's 16 tags and
+its class's limits like fill reads, and an urgent job's gathers are urgent
+traffic.
+
 Responses
 ---------
 
@@ -810,8 +827,11 @@ Stream error codes
        inside an open group
    * - 3
      - SERR_REGION
-     - A read at or past the end of its region, or a merge-accumulator
-       coordinate at or above ``columns`` in dense mode
+     - A read at or past the end of its region, a merge-accumulator
+       coordinate at or above ``columns`` in dense mode, or a gather
+       reference whose row does not lie inside its dense array (reference
+       times stride plus row length above the stream's length). The read
+       streams unit (21) reports the last
    * - 4
      - SERR_ORDER
      - A coordinate not above its predecessor in the same fiber, at an
@@ -1049,8 +1069,7 @@ region.
    * -
      - [3:1]
      - ``mode``: COMPRESSED 0, DENSE 1, CMP_VALUE 2, DENSE_VAL 3, LOOKUP 4,
-       GATHER 5 (lands later, a descriptor error if enabled), 6 and 7 a
-       descriptor error if enabled
+       GATHER 5, 6 and 7 a descriptor error if enabled
    * -
      - [5:4]
      - ``root``: OFF 0, ONCE 1, PER_TOKEN 2, 3 a descriptor error if enabled
@@ -1161,14 +1180,14 @@ region.
      - Region size in lines, up to 1024
    * -
      - [18:16]
-     - ``kind``: OFF 0, INPUT 1, OUTPUT 2, GATHER 3 (lands later), SPILL 4.
+     - ``kind``: OFF 0, INPUT 1, OUTPUT 2, GATHER 3, SPILL 4.
        5 to 7 are a descriptor error
    * - Cluster SINKS
      - [1:0]
      - Bit w: writer w is a sink of the job
    * -
      - [2]
-     - Gather sink (lands later)
+     - Gather sink: every routed DMA gather input is a sink of the job
 
 .. list-table:: Read stream s, register 8s + n
    :header-rows: 1
@@ -1185,22 +1204,24 @@ region.
      - Address, bits [47:32]
    * - 2
      - [31:0]
-     - Length in bytes
+     - Length in bytes. For a GATHER stream, the size of the dense array
+       that its rows are read from
    * - 3
      - [1:0]
-     - ``kind``: OFF 0, FILL 1, GATHER 2 (lands later), 3 a descriptor error
+     - ``kind``: OFF 0, FILL 1, GATHER 2, 3 a descriptor error
    * -
      - [3:2], [6:4]
      - Destination tile and region
    * - 4
      - [7:0]
-     - Gather source (lands later)
+     - Gather source: [0] the DMA gather input (0 or 1) whose references
+       the stream reads. Bits [7:1] are reserved
    * - 5
      - [15:0]
-     - Gather row length in bytes (lands later)
+     - Gather row length in bytes, a multiple of 32
    * - 6
      - [31:0]
-     - Gather row stride in bytes (lands later)
+     - Gather row stride in bytes, a multiple of 32
    * - 7
      -
      - Reserved
@@ -1299,7 +1320,7 @@ destinations is a fork.
    * - 30 + l
      - Ring stop, inject of lane l (0 to 7)
    * - 38, 39
-     - DMA gather inputs 0, 1 (lands later)
+     - DMA gather inputs 0, 1
 
 Ring stop
 ---------
@@ -1397,9 +1418,18 @@ lowest code is reported.
    * - 9
      - An enabled write stream whose region is not an OUTPUT region
    * - 10
-     - An enabled gather function (GATHER scanner mode, GATHER region,
-       gather read stream, gather sink, route to a DMA gather input), until
-       they land
+     - A gather function that does not fit the others. The cases are: a
+       GATHER read stream whose destination is not a GATHER region, whose
+       row length is 0, not a multiple of 32 or above its region's size in
+       bytes, whose stride is not a multiple of 32, or whose address plus
+       length passes 2^48; two GATHER read streams with one gather source
+       or one destination region; a routed DMA gather input that no GATHER
+       read stream reads; a GATHER region that no GATHER read stream fills,
+       or that no enabled GATHER scanner reads; a scanner in GATHER mode
+       whose root mode is not OFF, whose VAL array is not in a GATHER
+       region, or whose row (DIM values, rounded up to whole lines) differs
+       from the row length of the stream that fills its region; and two
+       GATHER scanners on one region
    * - 11
      - A reserved value marked in the tables above
    * - 12
@@ -1525,6 +1555,14 @@ Where requests meet
        granted within eight cycles
    * - A reader reaches an input region's fill pointer
      - The reader stalls until the word has been filled
+   * - A GATHER scanner reaches a row not yet filled
+     - The scanner stalls until the word has been filled
+   * - A gather reference while its region has no room for the row
+     - The reference waits at the DMA gather input until the scanner has
+       freed enough rows. References behind it wait too
+   * - A gather reference that arrives at the end or abort of its job
+     - Dropped with the job's other reads. No row of it reaches the next
+       job's regions
    * - A writer finds its output region full
      - The writer stalls until the DMA has drained a word
    * - A merge-accumulator pass reads the spill that the previous pass wrote

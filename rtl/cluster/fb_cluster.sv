@@ -23,7 +23,7 @@ module fb_cluster
   output logic              [  NUM_TILES-1:0]      drain_gnt_o,
   output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
   output logic              [NUM_GATHERS-1:0]      gather_valid_o,
-  output fb_token_t         [NUM_GATHERS-1:0]      gather_token_o,
+  output fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req_o,
   input  logic              [NUM_GATHERS-1:0]      gather_ready_i,
   input  logic                                     link_up_i,
   input  fb_ring_shadow_t                          ring_below_i,
@@ -123,10 +123,10 @@ module fb_cluster
     .eject_ready_i (src_ready[SRC_RING+:RING_LANES])
   );
 
-  // gather outputs
-  assign gather_valid_o = dst_valid[DST_GATHER+:NUM_GATHERS];
-  assign gather_token_o = dst_token[DST_GATHER+:NUM_GATHERS];
-  assign dst_ready[DST_GATHER+:NUM_GATHERS] = gather_ready_i;
+  // gather front ends are not built yet, and the configuration check rejects gathers
+  assign gather_valid_o = '0;
+  assign gather_req_o = '0;
+  assign dst_ready[DST_GATHER+:NUM_GATHERS] = '0;
 
   // tile clients
   fb_tile_req_t [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_req;
@@ -368,7 +368,8 @@ module fb_cluster
       gather_done_q <= '0;
     end else begin
       for (int g = 0; g < NUM_GATHERS; g++) begin
-        if (gather_valid_o[g] && gather_ready_i[g] && gather_token_o[g].ctl == CTL_DONE) begin
+        if (dst_valid[DST_GATHER+g] && dst_ready[DST_GATHER+g]
+            && dst_token[DST_GATHER+g].ctl == CTL_DONE) begin
           gather_done_q[g] <= 1'b1;
         end
       end
@@ -397,7 +398,7 @@ module fb_cluster
   for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather_assert
     `FB_ASSERT(gather_stable,
                gather_valid_o[g] && !gather_ready_i[g] && !flush_i |=> gather_valid_o[g] && $stable(
-                 gather_token_o[g]
+                 gather_req_o[g]
                ))
   end
   `FB_ASSERT_KNOWN(sinks_done_known, sinks_done_o)

@@ -69,7 +69,7 @@ module fb_dma
     input  fb_tile_rsp_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_rsp_i,
     /* verilator lint_off UNUSEDSIGNAL */  // gather streams are not built yet
     input  logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_valid_i,
-    input  fb_token_t         [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_token_i,
+    input  fb_gather_req_t    [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the class of each cluster comes with its job start

@@ -355,6 +355,14 @@ package fb_pkg;
     RD_GATHER = 2'd2
   } fb_rd_kind_e;
 
+  localparam int unsigned RD_STREAM_W = $clog2(RD_STREAMS);
+
+  // a gather row handed from a cluster's gather front end to the DMA
+  typedef struct packed {
+    logic [RD_STREAM_W-1:0] stream;
+    logic [AXI_ADDR_W-1:0]  addr;
+  } fb_gather_req_t;
+
   typedef struct packed {
     fb_rd_kind_e           kind;
     fb_array_loc_t         dst;

@@ -109,7 +109,7 @@ module fb_top
   logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_gnt;
   fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_rsp;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid;
-  fb_token_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_token;
+  fb_gather_req_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready;
   fb_ring_shadow_t [NUM_CLUSTERS-1:0] ring_shadow;
   logic [NUM_CLUSTERS-1:0][RING_LANES-1:0] arrive_valid;
@@ -237,7 +237,7 @@ module fb_top
       .drain_gnt_i      (drain_gnt),
       .drain_rsp_i      (drain_rsp),
       .gather_valid_i   (gather_valid),
-      .gather_token_i   (gather_token),
+      .gather_req_i     (gather_req),
       .gather_ready_o   (gather_ready),
       .urgent_clusters_i(urgent_clusters)
   );
@@ -264,7 +264,7 @@ module fb_top
         .drain_gnt_o   (drain_gnt[c]),
         .drain_rsp_o   (drain_rsp[c]),
         .gather_valid_o(gather_valid[c]),
-        .gather_token_o(gather_token[c]),
+        .gather_req_o  (gather_req[c]),
         .gather_ready_i(gather_ready[c]),
         .link_up_i     (cfg_link_up[c]),
         .ring_below_i  (ring_shadow[(c+NUM_CLUSTERS-1)%NUM_CLUSTERS]),

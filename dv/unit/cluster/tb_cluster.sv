@@ -247,7 +247,7 @@ module tb_cluster;
   logic              [  NUM_TILES-1:0]      drain_gnt;
   fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp;
   logic              [NUM_GATHERS-1:0]      gather_valid;
-  fb_token_t         [NUM_GATHERS-1:0]      gather_token;
+  fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req;
   logic              [NUM_GATHERS-1:0]      gather_ready;
 
   fb_cluster dut (
@@ -271,7 +271,7 @@ module tb_cluster;
     .drain_gnt_o   (drain_gnt),
     .drain_rsp_o   (drain_rsp),
     .gather_valid_o(gather_valid),
-    .gather_token_o(gather_token),
+    .gather_req_o  (gather_req),
     .gather_ready_i(gather_ready),
     .link_up_i     (1'b0),
     .ring_below_i  ('0),

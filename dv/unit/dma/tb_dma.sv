@@ -191,7 +191,7 @@ module tb_dma;
       .drain_gnt_i      (drain_gnt),
       .drain_rsp_i      (drain_rsp),
       .gather_valid_i   ('0),
-      .gather_token_i   ('0),
+      .gather_req_i     ('0),
       .gather_ready_o   (gather_ready),
       .urgent_clusters_i(URGENT_CLUSTERS_RESET)
   );
