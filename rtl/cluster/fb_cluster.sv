@@ -3,38 +3,38 @@
 module fb_cluster
   import fb_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  fb_cfg_wr_t                               cfg_wr_i,
-  input  logic                                     cfg_clear_i,
-  input  logic                                     cfg_start_i,
-  input  logic                                     flush_i,
-  input  logic              [      JOB_W-1:0]      job_i,
-  output fb_cluster_err_t                          shadow_err_o,
-  output logic                                     sinks_done_o,
-  output fb_cluster_err_t                          err_o,
-  output logic                                     active_o,
-  output fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream_o,
-  output fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream_o,
-  output fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count_o,
-  input  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req_i,
-  output logic              [  NUM_TILES-1:0]      fill_gnt_o,
-  input  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req_i,
-  output logic              [  NUM_TILES-1:0]      drain_gnt_o,
-  output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
-  output logic              [NUM_GATHERS-1:0]      gather_valid_o,
-  output fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req_o,
-  input  logic              [NUM_GATHERS-1:0]      gather_ready_i,
-  input  logic                                     link_up_i,
-  input  fb_ring_shadow_t                          ring_below_i,
-  input  fb_ring_shadow_t                          ring_above_i,
-  output fb_ring_shadow_t                          ring_shadow_o,
-  input  logic              [ RING_LANES-1:0]      arrive_valid_i,
-  input  fb_token_t         [ RING_LANES-1:0]      arrive_token_i,
-  output logic              [ RING_LANES-1:0]      arrive_ready_o,
-  output logic              [ RING_LANES-1:0]      depart_valid_o,
-  output fb_token_t         [ RING_LANES-1:0]      depart_token_o,
-  input  logic              [ RING_LANES-1:0]      depart_ready_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  fb_cfg_wr_t                               cfg_wr_i,
+    input  logic                                     cfg_clear_i,
+    input  logic                                     cfg_start_i,
+    input  logic                                     flush_i,
+    input  logic              [      JOB_W-1:0]      job_i,
+    output fb_cluster_err_t                          shadow_err_o,
+    output logic                                     sinks_done_o,
+    output fb_cluster_err_t                          err_o,
+    output logic                                     active_o,
+    output fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream_o,
+    output fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream_o,
+    output fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count_o,
+    input  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req_i,
+    output logic              [  NUM_TILES-1:0]      fill_gnt_o,
+    input  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req_i,
+    output logic              [  NUM_TILES-1:0]      drain_gnt_o,
+    output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
+    output logic              [NUM_GATHERS-1:0]      gather_valid_o,
+    output fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req_o,
+    input  logic              [NUM_GATHERS-1:0]      gather_ready_i,
+    input  logic                                     link_up_i,
+    input  fb_ring_shadow_t                          ring_below_i,
+    input  fb_ring_shadow_t                          ring_above_i,
+    output fb_ring_shadow_t                          ring_shadow_o,
+    input  logic              [ RING_LANES-1:0]      arrive_valid_i,
+    input  fb_token_t         [ RING_LANES-1:0]      arrive_token_i,
+    output logic              [ RING_LANES-1:0]      arrive_ready_o,
+    output logic              [ RING_LANES-1:0]      depart_valid_o,
+    output fb_token_t         [ RING_LANES-1:0]      depart_token_o,
+    input  logic              [ RING_LANES-1:0]      depart_ready_i
 );
 
   localparam int unsigned STREAM_UNITS = NUM_SCANNERS + NUM_WRITERS + NUM_ISECTS + NUM_REPEATS
@@ -54,31 +54,31 @@ module fb_cluster
   fb_lane_mode_e   [  RING_LANES-1:0]                  ring_mode;
 
   fb_cluster_cfg u_cfg (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_wr_i     (cfg_wr_i),
-    .clear_i      (cfg_clear_i),
-    .start_i      (cfg_start_i),
-    .flush_i      (flush_i),
-    .link_up_i    (link_up_i),
-    .ring_below_i (ring_below_i),
-    .ring_above_i (ring_above_i),
-    .ring_shadow_o(ring_shadow_o),
-    .shadow_err_o (shadow_err_o),
-    .scanner_cfg_o(scanner_cfg),
-    .writer_cfg_o (writer_cfg),
-    .isect_cfg_o  (isect_cfg),
-    .repeat_cfg_o (repeat_cfg),
-    .drop_cfg_o   (drop_cfg),
-    .value_cfg_o  (value_cfg),
-    .reducer_cfg_o(reducer_cfg),
-    .merge_cfg_o  (merge_cfg),
-    .xbar_sel_o   (xbar_sel),
-    .region_o     (region_cfg),
-    .rd_stream_o  (rd_stream_o),
-    .wr_stream_o  (wr_stream_o),
-    .cluster_cfg_o(cluster_cfg),
-    .ring_mode_o  (ring_mode)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_wr_i     (cfg_wr_i),
+      .clear_i      (cfg_clear_i),
+      .start_i      (cfg_start_i),
+      .flush_i      (flush_i),
+      .link_up_i    (link_up_i),
+      .ring_below_i (ring_below_i),
+      .ring_above_i (ring_above_i),
+      .ring_shadow_o(ring_shadow_o),
+      .shadow_err_o (shadow_err_o),
+      .scanner_cfg_o(scanner_cfg),
+      .writer_cfg_o (writer_cfg),
+      .isect_cfg_o  (isect_cfg),
+      .repeat_cfg_o (repeat_cfg),
+      .drop_cfg_o   (drop_cfg),
+      .value_cfg_o  (value_cfg),
+      .reducer_cfg_o(reducer_cfg),
+      .merge_cfg_o  (merge_cfg),
+      .xbar_sel_o   (xbar_sel),
+      .region_o     (region_cfg),
+      .rd_stream_o  (rd_stream_o),
+      .wr_stream_o  (wr_stream_o),
+      .cluster_cfg_o(cluster_cfg),
+      .ring_mode_o  (ring_mode)
   );
 
   // crossbar
@@ -90,37 +90,37 @@ module fb_cluster
   logic      [XBAR_DSTS-1:0] dst_ready;
 
   fb_xbar u_xbar (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush_i),
-    .sel_i      (xbar_sel),
-    .src_valid_i(src_valid),
-    .src_token_i(src_token),
-    .src_ready_o(src_ready),
-    .dst_valid_o(dst_valid),
-    .dst_token_o(dst_token),
-    .dst_ready_i(dst_ready),
-    .active_o   (active_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .sel_i      (xbar_sel),
+      .src_valid_i(src_valid),
+      .src_token_i(src_token),
+      .src_ready_o(src_ready),
+      .dst_valid_o(dst_valid),
+      .dst_token_o(dst_token),
+      .dst_ready_i(dst_ready),
+      .active_o   (active_o)
   );
 
   // ring stop
   fb_ring_stop u_ring_stop (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .flush_i       (flush_i),
-    .mode_i        (ring_mode),
-    .arrive_valid_i(arrive_valid_i),
-    .arrive_token_i(arrive_token_i),
-    .arrive_ready_o(arrive_ready_o),
-    .depart_valid_o(depart_valid_o),
-    .depart_token_o(depart_token_o),
-    .depart_ready_i(depart_ready_i),
-    .inject_valid_i(dst_valid[DST_RING+:RING_LANES]),
-    .inject_token_i(dst_token[DST_RING+:RING_LANES]),
-    .inject_ready_o(dst_ready[DST_RING+:RING_LANES]),
-    .eject_valid_o (src_valid[SRC_RING+:RING_LANES]),
-    .eject_token_o (src_token[SRC_RING+:RING_LANES]),
-    .eject_ready_i (src_ready[SRC_RING+:RING_LANES])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .mode_i        (ring_mode),
+      .arrive_valid_i(arrive_valid_i),
+      .arrive_token_i(arrive_token_i),
+      .arrive_ready_o(arrive_ready_o),
+      .depart_valid_o(depart_valid_o),
+      .depart_token_o(depart_token_o),
+      .depart_ready_i(depart_ready_i),
+      .inject_valid_i(dst_valid[DST_RING+:RING_LANES]),
+      .inject_token_i(dst_token[DST_RING+:RING_LANES]),
+      .inject_ready_o(dst_ready[DST_RING+:RING_LANES]),
+      .eject_valid_o (src_valid[SRC_RING+:RING_LANES]),
+      .eject_token_o (src_token[SRC_RING+:RING_LANES]),
+      .eject_ready_i (src_ready[SRC_RING+:RING_LANES])
   );
 
   // gather front ends are not built yet, and the configuration check rejects gathers
@@ -167,16 +167,21 @@ module fb_cluster
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the gather front ends take the free events
+  logic [NUM_TILES-1:0][NUM_REGIONS-1:0] tile_gather_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
     fb_lb_tile u_tile (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .flush_i (flush_i),
-      .job_i   (job_i),
-      .region_i(region_cfg[t]),
-      .req_i   (tile_req[t]),
-      .gnt_o   (tile_gnt[t]),
-      .rsp_o   (tile_rsp[t])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .flush_i (flush_i),
+        .job_i   (job_i),
+        .region_i(region_cfg[t]),
+        .req_i   (tile_req[t]),
+        .gnt_o   (tile_gnt[t]),
+        .rsp_o   (tile_rsp[t]),
+        .gather_free_o(tile_gather_free[t])
     );
   end
 
@@ -186,20 +191,20 @@ module fb_cluster
   // scanners
   for (genvar u = 0; u < NUM_SCANNERS; u++) begin : gen_scanner
     fb_scanner u_scanner (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .cfg_i      (scanner_cfg[u]),
-      .in_valid_i (dst_valid[DST_SCANNER+u]),
-      .in_token_i (dst_token[DST_SCANNER+u]),
-      .in_ready_o (dst_ready[DST_SCANNER+u]),
-      .out_valid_o(src_valid[SRC_SCANNER+2*u+:2]),
-      .out_token_o(src_token[SRC_SCANNER+2*u+:2]),
-      .out_ready_i(src_ready[SRC_SCANNER+2*u+:2]),
-      .err_o      (unit_err[UNIT_SCANNER+u]),
-      .tile_req_o (scanner_req[u]),
-      .tile_gnt_i (scanner_gnt[u]),
-      .tile_rsp_i (scanner_rsp[u])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .cfg_i      (scanner_cfg[u]),
+        .in_valid_i (dst_valid[DST_SCANNER+u]),
+        .in_token_i (dst_token[DST_SCANNER+u]),
+        .in_ready_o (dst_ready[DST_SCANNER+u]),
+        .out_valid_o(src_valid[SRC_SCANNER+2*u+:2]),
+        .out_token_o(src_token[SRC_SCANNER+2*u+:2]),
+        .out_ready_i(src_ready[SRC_SCANNER+2*u+:2]),
+        .err_o      (unit_err[UNIT_SCANNER+u]),
+        .tile_req_o (scanner_req[u]),
+        .tile_gnt_i (scanner_gnt[u]),
+        .tile_rsp_i (scanner_rsp[u])
     );
   end
 
@@ -208,122 +213,122 @@ module fb_cluster
 
   for (genvar w = 0; w < NUM_WRITERS; w++) begin : gen_writer
     fb_writer u_writer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .cfg_i     (writer_cfg[w]),
-      .in_valid_i(dst_valid[DST_WRITER+2*w+:2]),
-      .in_token_i(dst_token[DST_WRITER+2*w+:2]),
-      .in_ready_o(dst_ready[DST_WRITER+2*w+:2]),
-      .err_o     (unit_err[UNIT_WRITER+w]),
-      .tile_req_o(writer_req[w]),
-      .tile_gnt_i(writer_gnt[w]),
-      .tile_rsp_i(writer_rsp[w]),
-      .count_o   (array_count_o[w]),
-      .done_o    (writer_done[w])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .flush_i   (flush_i),
+        .cfg_i     (writer_cfg[w]),
+        .in_valid_i(dst_valid[DST_WRITER+2*w+:2]),
+        .in_token_i(dst_token[DST_WRITER+2*w+:2]),
+        .in_ready_o(dst_ready[DST_WRITER+2*w+:2]),
+        .err_o     (unit_err[UNIT_WRITER+w]),
+        .tile_req_o(writer_req[w]),
+        .tile_gnt_i(writer_gnt[w]),
+        .tile_rsp_i(writer_rsp[w]),
+        .count_o   (array_count_o[w]),
+        .done_o    (writer_done[w])
     );
   end
 
   // intersect and union
   for (genvar u = 0; u < NUM_ISECTS; u++) begin : gen_isect
     fb_isect u_isect (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .cfg_i      (isect_cfg[u]),
-      .in_valid_i (dst_valid[DST_ISECT+4*u+:4]),
-      .in_token_i (dst_token[DST_ISECT+4*u+:4]),
-      .in_ready_o (dst_ready[DST_ISECT+4*u+:4]),
-      .out_valid_o(src_valid[SRC_ISECT+3*u+:3]),
-      .out_token_o(src_token[SRC_ISECT+3*u+:3]),
-      .out_ready_i(src_ready[SRC_ISECT+3*u+:3]),
-      .err_o      (unit_err[UNIT_ISECT+u])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .cfg_i      (isect_cfg[u]),
+        .in_valid_i (dst_valid[DST_ISECT+4*u+:4]),
+        .in_token_i (dst_token[DST_ISECT+4*u+:4]),
+        .in_ready_o (dst_ready[DST_ISECT+4*u+:4]),
+        .out_valid_o(src_valid[SRC_ISECT+3*u+:3]),
+        .out_token_o(src_token[SRC_ISECT+3*u+:3]),
+        .out_ready_i(src_ready[SRC_ISECT+3*u+:3]),
+        .err_o      (unit_err[UNIT_ISECT+u])
     );
   end
 
   // repeaters
   for (genvar u = 0; u < NUM_REPEATS; u++) begin : gen_repeat
     fb_repeat u_repeat (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .cfg_i      (repeat_cfg[u]),
-      .in_valid_i (dst_valid[DST_REPEAT+2*u+:2]),
-      .in_token_i (dst_token[DST_REPEAT+2*u+:2]),
-      .in_ready_o (dst_ready[DST_REPEAT+2*u+:2]),
-      .out_valid_o(src_valid[SRC_REPEAT+u]),
-      .out_token_o(src_token[SRC_REPEAT+u]),
-      .out_ready_i(src_ready[SRC_REPEAT+u]),
-      .err_o      (unit_err[UNIT_REPEAT+u])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .cfg_i      (repeat_cfg[u]),
+        .in_valid_i (dst_valid[DST_REPEAT+2*u+:2]),
+        .in_token_i (dst_token[DST_REPEAT+2*u+:2]),
+        .in_ready_o (dst_ready[DST_REPEAT+2*u+:2]),
+        .out_valid_o(src_valid[SRC_REPEAT+u]),
+        .out_token_o(src_token[SRC_REPEAT+u]),
+        .out_ready_i(src_ready[SRC_REPEAT+u]),
+        .err_o      (unit_err[UNIT_REPEAT+u])
     );
   end
 
   // coordinate dropper
   fb_crd_drop u_drop (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush_i),
-    .cfg_i      (drop_cfg),
-    .in_valid_i (dst_valid[DST_DROP+:2]),
-    .in_token_i (dst_token[DST_DROP+:2]),
-    .in_ready_o (dst_ready[DST_DROP+:2]),
-    .out_valid_o(src_valid[SRC_DROP+:2]),
-    .out_token_o(src_token[SRC_DROP+:2]),
-    .out_ready_i(src_ready[SRC_DROP+:2]),
-    .err_o      (unit_err[UNIT_DROP])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .cfg_i      (drop_cfg),
+      .in_valid_i (dst_valid[DST_DROP+:2]),
+      .in_token_i (dst_token[DST_DROP+:2]),
+      .in_ready_o (dst_ready[DST_DROP+:2]),
+      .out_valid_o(src_valid[SRC_DROP+:2]),
+      .out_token_o(src_token[SRC_DROP+:2]),
+      .out_ready_i(src_ready[SRC_DROP+:2]),
+      .err_o      (unit_err[UNIT_DROP])
   );
 
   // value units
   for (genvar u = 0; u < NUM_VALUES; u++) begin : gen_value
     fb_value_unit u_value (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .cfg_i      (value_cfg[u]),
-      .in_valid_i (dst_valid[DST_VALUE+2*u+:2]),
-      .in_token_i (dst_token[DST_VALUE+2*u+:2]),
-      .in_ready_o (dst_ready[DST_VALUE+2*u+:2]),
-      .out_valid_o(src_valid[SRC_VALUE+u]),
-      .out_token_o(src_token[SRC_VALUE+u]),
-      .out_ready_i(src_ready[SRC_VALUE+u]),
-      .err_o      (unit_err[UNIT_VALUE+u])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .cfg_i      (value_cfg[u]),
+        .in_valid_i (dst_valid[DST_VALUE+2*u+:2]),
+        .in_token_i (dst_token[DST_VALUE+2*u+:2]),
+        .in_ready_o (dst_ready[DST_VALUE+2*u+:2]),
+        .out_valid_o(src_valid[SRC_VALUE+u]),
+        .out_token_o(src_token[SRC_VALUE+u]),
+        .out_ready_i(src_ready[SRC_VALUE+u]),
+        .err_o      (unit_err[UNIT_VALUE+u])
     );
   end
 
   // reducers
   for (genvar u = 0; u < NUM_REDUCERS; u++) begin : gen_reducer
     fb_reducer u_reducer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .cfg_i      (reducer_cfg[u]),
-      .in_valid_i (dst_valid[DST_REDUCER+u]),
-      .in_token_i (dst_token[DST_REDUCER+u]),
-      .in_ready_o (dst_ready[DST_REDUCER+u]),
-      .out_valid_o(src_valid[SRC_REDUCER+u]),
-      .out_token_o(src_token[SRC_REDUCER+u]),
-      .out_ready_i(src_ready[SRC_REDUCER+u]),
-      .err_o      (unit_err[UNIT_REDUCER+u])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .cfg_i      (reducer_cfg[u]),
+        .in_valid_i (dst_valid[DST_REDUCER+u]),
+        .in_token_i (dst_token[DST_REDUCER+u]),
+        .in_ready_o (dst_ready[DST_REDUCER+u]),
+        .out_valid_o(src_valid[SRC_REDUCER+u]),
+        .out_token_o(src_token[SRC_REDUCER+u]),
+        .out_ready_i(src_ready[SRC_REDUCER+u]),
+        .err_o      (unit_err[UNIT_REDUCER+u])
     );
   end
 
   // merge-accumulator
   fb_merge_acc u_merge (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .flush_i       (flush_i),
-    .cfg_i         (merge_cfg),
-    .spill_size_i  (region_cfg[merge_cfg.spill.tile][merge_cfg.spill.region].size),
-    .in_valid_i    (dst_valid[DST_MERGE+:2]),
-    .in_token_i    (dst_token[DST_MERGE+:2]),
-    .in_ready_o    (dst_ready[DST_MERGE+:2]),
-    .out_valid_o   (src_valid[SRC_MERGE+:2]),
-    .out_token_o   (src_token[SRC_MERGE+:2]),
-    .out_ready_i   (src_ready[SRC_MERGE+:2]),
-    .err_o         (unit_err[UNIT_MERGE]),
-    .tile_req_o    (merge_req),
-    .tile_gnt_i    (merge_gnt),
-    .tile_rsp_i    (merge_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cfg_i       (merge_cfg),
+      .spill_size_i(region_cfg[merge_cfg.spill.tile][merge_cfg.spill.region].size),
+      .in_valid_i  (dst_valid[DST_MERGE+:2]),
+      .in_token_i  (dst_token[DST_MERGE+:2]),
+      .in_ready_o  (dst_ready[DST_MERGE+:2]),
+      .out_valid_o (src_valid[SRC_MERGE+:2]),
+      .out_token_o (src_token[SRC_MERGE+:2]),
+      .out_ready_i (src_ready[SRC_MERGE+:2]),
+      .err_o       (unit_err[UNIT_MERGE]),
+      .tile_req_o  (merge_req),
+      .tile_gnt_i  (merge_gnt),
+      .tile_rsp_i  (merge_rsp)
   );
 
   // first stream error of the job
@@ -398,7 +403,7 @@ module fb_cluster
   for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather_assert
     `FB_ASSERT(gather_stable,
                gather_valid_o[g] && !gather_ready_i[g] && !flush_i |=> gather_valid_o[g] && $stable(
-                 gather_req_o[g]
+                   gather_req_o[g]
                ))
   end
   `FB_ASSERT_KNOWN(sinks_done_known, sinks_done_o)

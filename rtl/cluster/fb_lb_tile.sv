@@ -12,8 +12,12 @@ module fb_lb_tile
     input  fb_region_cfg_t [ NUM_REGIONS-1:0] region_i,
     input  fb_tile_req_t   [TILE_CLIENTS-1:0] req_i,
     output logic           [TILE_CLIENTS-1:0] gnt_o,
-    output fb_tile_rsp_t   [TILE_CLIENTS-1:0] rsp_o
+    output fb_tile_rsp_t   [TILE_CLIENTS-1:0] rsp_o,
+    output logic           [ NUM_REGIONS-1:0] gather_free_o
 );
+
+  // GATHER regions are not built yet, and the configuration check rejects them
+  assign gather_free_o = '0;
 
   // pointers count words and reach the full region size
   localparam int unsigned PTR_W = TILE_ADDR_W + 1;
@@ -101,7 +105,7 @@ module fb_lb_tile
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       logic [REGION_W-1:0] region;
       logic in_range;
-      region   = req_i[c].region;
+      region = req_i[c].region;
       in_range = {1'b0, req_i[c].offset} < limit[region];
 
       // decoded ahead of the grant, which then only selects
@@ -164,9 +168,9 @@ module fb_lb_tile
       if (grant[c]) begin
         grant_client = CLIENT_W'(c);
       end
-      grant_req = grant_req | (req_i[c] & {$bits(fb_tile_req_t){grant[c]}});
-      grant_kind = fb_region_kind_e'(grant_kind
-          | (req_kind[c] & {$bits(fb_region_kind_e){grant[c]}}));
+      grant_req = grant_req | (req_i[c] & {$bits(fb_tile_req_t) {grant[c]}});
+      grant_kind =
+          fb_region_kind_e'(grant_kind | (req_kind[c] & {$bits(fb_region_kind_e) {grant[c]}}));
       grant_in_range = grant_in_range | (req_in_range[c] & grant[c]);
       grant_fill_ok = grant_fill_ok | (req_fill_ok[c] & grant[c]);
     end
@@ -221,11 +225,11 @@ module fb_lb_tile
             // fill of a discarded job: granted, then dropped
             if (grant_fill_ok) begin
               access_d = 1'b1;
-              write_d = 1'b1;
+              write_d  = 1'b1;
             end
           end else if (grant_kind == REGION_OUTPUT) begin
             access_d = 1'b1;
-            write_d = 1'b1;
+            write_d  = 1'b1;
           end
         end
         TILE_POP: begin

@@ -91,7 +91,8 @@ module tb_merge;
         .region_i(region_cfg[t]),
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
-        .rsp_o   (tile_rsp[t])
+        .rsp_o   (tile_rsp[t]),
+        .gather_free_o()
     );
   end
 

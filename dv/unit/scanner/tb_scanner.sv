@@ -76,7 +76,8 @@ module tb_scanner;
         .region_i(region_cfg[t]),
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
-        .rsp_o   (tile_rsp[t])
+        .rsp_o   (tile_rsp[t]),
+        .gather_free_o()
     );
 
     assign wr_gnt[t] = tile_gnt[t][CLIENT_WRITER0];
