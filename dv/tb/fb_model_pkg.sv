@@ -186,9 +186,12 @@ package fb_model_pkg;
 
   // primitives
 
+  `include "fb_model_gather.svh"
+
   class fb_model_scanner;
     fb_scanner_cfg_t cfg;
     int              unit;
+    fb_model_rows    rows;
 
     function void emit_fiber(fb_model_tiles tiles, fb_model_result res, logic [31:0] ref_value,
                              ref fb_tokq_t out0, ref fb_tokq_t out1, output bit ok);
@@ -238,6 +241,18 @@ package fb_model_pkg;
             end else begin
               out1.push_back(fb_tok(CTL_DATA, r));
             end
+          end
+        end
+        SCAN_GATHER: begin
+          logic [47:0] at;
+          if (rows == null || !rows.take(at)) begin
+            res.stall($sformatf("GATHER scanner %0d finds no row", unit));
+            ok = 0;
+            return;
+          end
+          for (longint unsigned i = 0; i < cfg.dim; i++) begin
+            out0.push_back(fb_tok(CTL_DATA, 32'(i)));
+            out1.push_back(fb_tok(CTL_DATA, rows.value(at, i, cfg.val_wide)));
           end
         end
         default: begin
@@ -1068,16 +1083,12 @@ package fb_model_pkg;
         end
       end
 
-      // 10: functions that have not landed
-      foreach (scanner[u]) begin
-        if (scanner[u].enable && scanner[u].mode == SCAN_GATHER) return flag(10, u, "gather scanner");
+      // 10: gather streams, regions and scanners
+      begin
+        int    gather_unit;
+        string gather_why;
+        if (fb_model_gather::failure(this, gather_unit, gather_why)) return flag(10, gather_unit, gather_why);
       end
-      foreach (region[t, r]) begin
-        if (region[t][r].kind == REGION_GATHER) return flag(10, UNIT_TILE + t, "gather region");
-      end
-      foreach (rd[s]) if (rd[s].kind == RD_GATHER) return flag(10, UNIT_RDSTREAM, "gather read stream");
-      if (cluster.gather_sink) return flag(10, UNIT_CLUSTER, "gather sink");
-      if (sel[DST_GATHER] != XBAR_NONE || sel[DST_GATHER+1] != XBAR_NONE) return flag(10, UNIT_XBAR, "gather route");
 
       // 11: reserved values
       foreach (scanner[u]) begin
@@ -1195,6 +1206,8 @@ package fb_model_pkg;
     fb_model_writer  writer[NUM_WRITERS];
     fb_model_merge   merge;
     int unsigned     tokens;
+    fb_model_rows    rows[NUM_TILES][NUM_REGIONS];
+    bit              gather_done[NUM_GATHERS];
 
     function new();
       tiles = new();
@@ -1237,8 +1250,14 @@ package fb_model_pkg;
         src_ready[i] = 0;
       end
       foreach (done_unit[u]) done_unit[u] = 0;
+      foreach (rows[t, r]) begin
+        rows[t][r] = new();
+        rows[t][r].mem = mem;
+      end
+      foreach (gather_done[g]) gather_done[g] = 0;
       while (progress && !res.err) begin
         progress = 0;
+        if (run_gathers()) progress = 1;
         for (int u = 0; u < NUM_MODEL_UNITS; u++) begin
           int ins[$];
           int outs[$];
@@ -1251,6 +1270,7 @@ package fb_model_pkg;
             continue;
           end
           foreach (ins[k]) if (!in_ready(ins[k])) ready = 0;
+          if (u < NUM_SCANNERS && cfg.scanner[u].mode == SCAN_GATHER && !rows_ready(u)) ready = 0;
           if (!ready) continue;
           eval_unit(u);
           done_unit[u] = 1;
@@ -1269,6 +1289,11 @@ package fb_model_pkg;
           res.stall($sformatf("sink writer %0d never done", w));
         end
       end
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        if (cfg.cluster.gather_sink && cfg.sel[DST_GATHER+g] != XBAR_NONE && !gather_done[g]) begin
+          res.stall($sformatf("gather input %0d never done", g));
+        end
+      end
       tokens = 0;
       foreach (src_q[i]) tokens += src_q[i].size();
     endfunction
@@ -1280,6 +1305,7 @@ package fb_model_pkg;
         fb_tokq_t o1;
         s.cfg = cfg.scanner[u];
         s.unit = u;
+        s.rows = rows[cfg.scanner[u].val.tile][cfg.scanner[u].val.region];
         s.run(tiles, res, in_q(DST_SCANNER + u), o0, o1);
         set_src(SRC_SCANNER + 2 * u, o0);
         set_src(SRC_SCANNER + 2 * u + 1, o1);
@@ -1338,6 +1364,28 @@ package fb_model_pkg;
         set_src(SRC_MERGE, c);
         set_src(SRC_MERGE + 1, v);
       end
+    endfunction
+
+    // gather front ends whose reference stream is whole; returns 1 when one ran
+    function bit run_gathers();
+      bit ran = 0;
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        int s;
+        if (gather_done[g] || cfg.sel[DST_GATHER+g] == XBAR_NONE || !in_ready(DST_GATHER + g)) continue;
+        gather_done[g] = 1;
+        ran = 1;
+        s = fb_model_gather::stream_of(cfg, g);
+        if (s < 0) continue;
+        fb_model_gather::run(cfg, res, g, in_q(DST_GATHER + g), rows[cfg.rd[s].dst.tile][cfg.rd[s].dst.region]);
+      end
+      return ran;
+    endfunction
+
+    // a GATHER scanner runs once every row for its region has been issued
+    function bit rows_ready(int u);
+      int s = fb_model_gather::stream_into(cfg, cfg.scanner[u].val);
+      if (s < 0) return 0;
+      return gather_done[cfg.rd[s].gather_src[0]];
     endfunction
 
     // a stream that stops short of done leaves its consumers waiting
