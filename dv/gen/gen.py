@@ -338,6 +338,9 @@ def build_case(name, rng):
     path = os.path.join(CASE_DIR, name + ".txt")
     if os.path.exists(path):
         return parse_case_file(path)
+    if name.split("_")[0] in ("gspmm", "gsddmm", "gmix", "gmeasure"):
+        import gen_gather
+        return gen_gather.build_case(name, rng)
     if name == "random":
         jobs = [random_job(rng, vtype=0, size=(16, 64, 16), density=0.2)]
         jobs += [random_job(rng, vtype=1, size=(24, 96, 20), density=0.1, wide_int=True)]
@@ -455,7 +458,10 @@ def main():
     jobs = build_case(args.case, rng)
     meta = [len(jobs)] + [0] * (META_WORDS - 1)
     for idx, job in enumerate(jobs):
-        if job.kernel == KERNEL_INNER:
+        if job.kernel > KERNEL_SPMM:
+            import gen_gather
+            m = gen_gather.write_job(args.out, idx, job, ARRAYS)
+        elif job.kernel == KERNEL_INNER:
             m = write_job(args.out, idx, job)
         elif job.kernel in (KERNEL_ROW, KERNEL_SPMM):
             m = write_rowwise(args.out, idx, job)
