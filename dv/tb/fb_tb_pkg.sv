@@ -22,10 +22,14 @@ package fb_tb_pkg;
     KERNEL_ADD,
     KERNEL_MUL,
     KERNEL_ROW,
-    KERNEL_SPMM
+    KERNEL_SPMM,
+    KERNEL_GSPMM,
+    KERNEL_GSDDMM
   } fb_kernel_e;
 
   typedef class fb_rowwise;
+  typedef class fb_gather;
+  typedef class fb_gather_data;
 
   // fork waits seen by the crossbar monitors
   longint unsigned fork_wait_max;
@@ -276,6 +280,7 @@ package fb_tb_pkg;
     int unsigned rows;
     int unsigned inner;
     int unsigned cols;
+    fb_gather_data gather;
 
     function bit load(string dir, int index, const ref logic [31:0] meta[$]);
       int base = 16 * (index + 1);
@@ -298,6 +303,10 @@ package fb_tb_pkg;
         logic [63:0] tmp[int];
         $readmemh($sformatf("%s/j%0d_ref.hex", dir, index), tmp, 0, ref_count * 5 - 1);
         for (int i = 0; i < ref_count * 5; i++) ref_words.push_back(tmp.exists(i) ? tmp[i] : '1);
+      end
+      if (kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM}) begin
+        gather = new();
+        void'(gather.load(dir, index));
       end
       return 1;
     endfunction
@@ -392,6 +401,7 @@ package fb_tb_pkg;
     fb_status_e     exp_status = STATUS_OK;
     bit             exp_any_error;
     bit             check_outputs = 1;
+    bit             check_scipy = 1;
     bit             ring_detour;
     bit             ring_break;
     fb_record       record;
@@ -432,6 +442,7 @@ package fb_tb_pkg;
       out_elems[2] = out_elems[1] + 1;
       out_elems[4] = out_elems[3];
       if (fb_rowwise::is_rowwise(this)) fb_rowwise::size_outputs(this, out_elems);
+      if (fb_gather::is_gather(this)) fb_gather::size_outputs(this, out_elems);
       for (int o = 0; o < 5; o++) begin
         int a = A_X_I_SEG + o;
         cap[a] = out_elems[o] + cap_slack;
@@ -455,6 +466,7 @@ package fb_tb_pkg;
       desc.vtype = 2'(data.vtype);
       desc.summary_addr = summary_addr;
       if (data.kernel == KERNEL_INNER) build_inner();
+      else if (fb_gather::is_gather(this)) fb_gather::build_graph(this);
       else if (fb_rowwise::is_rowwise(this)) fb_rowwise::build_graph(this);
       else build_elementwise(data.kernel == KERNEL_ADD);
 
@@ -464,7 +476,7 @@ package fb_tb_pkg;
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_CRD, 32'(loc(A_X_I_CRD)));
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_SEG_CAP, cap[A_X_I_SEG]);
       desc.add(0, UNIT_WRITER + 0, WRITER_REG_CRD_CAP, cap[A_X_I_CRD]);
-      desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (32'(data.kernel == KERNEL_SPMM ?
+      desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (32'(fb_rowwise::dense_c(this) ?
                WRITE_DENSE : WRITE_CRD_VAL) << 1) | (1 << 3));
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_SEG, 32'(loc(A_X_J_SEG)));
       desc.add(0, UNIT_WRITER + 1, WRITER_REG_CRD, 32'(loc(A_X_J_CRD)));
@@ -495,7 +507,7 @@ package fb_tb_pkg;
         int a = A_X_I_SEG + o;
         int w = (o < 2) ? 0 : 1;
         fb_array_e arr = (o == 0 || o == 2) ? ARRAY_SEG : (o == 4) ? ARRAY_VAL : ARRAY_CRD;
-        if (data.kernel == KERNEL_SPMM && (o == 2 || o == 3)) continue;
+        if (fb_rowwise::dense_c(this) && (o == 2 || o == 3)) continue;
         desc.add(0, UNIT_WRSTREAM, 4 * o + 0, addr[a][31:0]);
         desc.add(0, UNIT_WRSTREAM, 4 * o + 1, 32'(addr[a][47:32]));
         desc.add(0, UNIT_WRSTREAM, 4 * o + 2, 32'h1 | (32'(w) << 1) | (32'(arr) << 2) |
@@ -503,7 +515,7 @@ package fb_tb_pkg;
       end
 
       // sinks
-      desc.add(0, UNIT_CLUSTER, 0, 32'h3);
+      desc.add(0, UNIT_CLUSTER, 0, fb_gather::is_gather(this) ? 32'h7 : 32'h3);
       if (ring_detour) add_ring_detour();
     endfunction
 
@@ -650,6 +662,7 @@ package fb_tb_pkg;
       end
       for (int a = A_X_I_SEG; a < NUM_IP_ARRAYS; a++) mem.fill(addr[a], alloc[a], GUARD);
       mem.fill(summary_addr, 32 * NUM_CLUSTERS, GUARD);
+      if (fb_gather::is_gather(this)) fb_gather::store(this, mem);
       desc.store(mem, desc_addr);
     endfunction
 
@@ -785,8 +798,8 @@ package fb_tb_pkg;
       fb_model_writer wi;
       fb_model_writer wj;
       int unsigned e = 0;
-      if (j.model == null || j.model.res.err || j.model.res.hang) return;
-      if (j.data.kernel == KERNEL_SPMM) begin
+      if (j.model == null || j.model.res.err || j.model.res.hang || !j.check_scipy) return;
+      if (fb_rowwise::dense_c(j)) begin
         fb_rowwise::check_dense(this, j);
         return;
       end
@@ -839,5 +852,6 @@ package fb_tb_pkg;
   endclass
 
   `include "fb_tb_rowwise.svh"
+  `include "fb_tb_gather.svh"
 
 endpackage

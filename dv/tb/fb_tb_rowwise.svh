@@ -5,11 +5,16 @@ class fb_rowwise;
     return j.data.kernel inside {KERNEL_ROW, KERNEL_SPMM};
   endfunction
 
+  // C dense, so the merge accumulates dense rows and writer 1 writes only values
+  static function bit dense_c(fb_job j);
+    return j.data.kernel inside {KERNEL_SPMM, KERNEL_GSPMM};
+  endfunction
+
   // output capacities: the partial products of a row bound its result fiber
   static function void size_outputs(fb_job j, ref int out_elems[5]);
     int unsigned rows = j.data.arr[A_B_I_CRD].size();
     int unsigned products = 0;
-    if (j.data.kernel == KERNEL_SPMM) begin
+    if (dense_c(j)) begin
       out_elems[1] = rows;
       out_elems[2] = 0;
       out_elems[3] = 0;
@@ -28,7 +33,7 @@ class fb_rowwise;
 
   // the specification's row-wise graph; SpMM reads dense rows of C and accumulates dense rows
   static function void build_graph(fb_job j);
-    bit               spmm = j.data.kernel == KERNEL_SPMM;
+    bit               spmm = dense_c(j);
     bit               is_int = j.data.vtype == VT_INT16;
     fb_vtype_e        vt = j.data.vtype;
     logic      [31:0] merge_ctrl;

@@ -12,6 +12,7 @@ dv/tb/fb_tb_bind.sv
 dv/tb/fb_cov.sv
 dv/tb/fb_axi_cov.sv
 dv/tb/fb_xbar_cov.sv
+dv/tb/fb_gather_cov.sv
 dv/tb/fb_cov_bind.sv
 dv/tb/tb_top.sv
 dv/tb/fb_fp32_dpi.c

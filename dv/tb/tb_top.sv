@@ -568,7 +568,7 @@ module tb_top;
   task automatic test_desc_err();
     int slot = 0;
     string kinds[] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
-                       "logical", "entries", "ring", "gather_sink", "gather_route", "lookup_out0",
+                       "logical", "entries", "ring", "gather_region", "gather_route", "lookup_out0",
                        "out_size0", "val_in_input", "small_out", "merge_columns0",
                        "merge_columns_big", "merge_spill_input", "merge_spill_size0",
                        "scanner_spill"};
@@ -586,7 +586,11 @@ module tb_top;
         "entries": j.desc.entries_override = j.desc.entries() + 1;
         // a lane that leaves a one-cluster job, as the last entry; only the ring check sees it
         "ring": j.desc.add(0, UNIT_RING, 0, 32'(LANE_PASS));
-        "gather_sink": j.desc.add(0, UNIT_CLUSTER, 0, 32'h7);
+        "gather_region": begin
+          j.desc.add(0, UNIT_CLUSTER, 0, 32'h7);
+          j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1), 32'd1020);
+          j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1) + 1, (32'(REGION_GATHER) << 16) | 32'd4);
+        end
         "gather_route": j.route(DST_GATHER, SRC_SCANNER + 0);
         "lookup_out0": j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_LOOKUP << 1) |
                                   (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
@@ -911,6 +915,7 @@ module tb_top;
   endtask
 
   `include "tb_isolation.svh"
+  `include "tb_gather.svh"
 
   fb_cov u_cov ();
 
@@ -971,6 +976,14 @@ module tb_top;
       "reg_irq": test_reg_irq();
       "reg_reset": test_reg_reset();
       "rand": test_rand();
+      "gather": test_gather();
+      "gather_measure": test_gather_measure();
+      "gather_stall": test_gather_stall();
+      "gather_abort": test_gather_abort();
+      "gather_err": test_gather_err();
+      "gather_desc": test_gather_desc();
+      "gather_union": test_gather_union();
+      "gather_urgent": test_gather_urgent();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();
