@@ -137,6 +137,12 @@ Reference model
    * - Configuration
      - Decodes descriptor entries into the idle image and applies the
        configuration checks, giving the expected STATUS_DESCRIPTOR cases
+   * - Gather
+     - The gather front end of each DMA gather input turns DATA references
+       into row addresses (address + reference x stride) in reference order,
+       reports SERR_REGION from the read streams unit for a row outside the
+       stream's length, and drops EMPTY references, stops and done. A GATHER
+       scanner takes the oldest row of its region for each DATA reference
    * - Cluster
      - Connects the primitive models by the crossbar routes and runs the
        graph to done, fork by fork. The merge-accumulator also gives the
@@ -197,8 +203,9 @@ Corner cases
        zero operands)
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
-     - Top-level ``fork_stall``. Crossbar unit test. Ring unit test (an
-       eject stalled for 5,000 cycles while the other lanes stream)
+     - Top-level ``fork_stall`` and ``gather_stall`` (a gather fork). Crossbar
+       unit test. Ring unit test (an eject stalled for 5,000 cycles while the
+       other lanes stream)
    * - A two-cluster job whose stream crosses the ring, beside a job on
        another cluster
      - Top-level ``ring``
@@ -217,7 +224,8 @@ Corner cases
        Merge-accumulator unit test (a spill that ends at the SPILL region's
        last word, and one that wraps)
    * - An abort in mid-job followed at once by a new job on the same cluster
-     - Top-level ``wdog``, ``axi_err`` and ``rand`` (abort chains). Cluster
+     - Top-level ``wdog``, ``axi_err``, ``gather_abort`` and ``rand`` (abort
+       chains). Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
@@ -310,6 +318,89 @@ region of one line, so that the four jobs whose spills pass its room end
 with STATUS_OVERFLOW from the merge-accumulator and the other two end
 normally.
 
+Gathered SpMM and SDDMM
+=======================
+
+In the gathered forms the dense operands stay in memory and GATHER read
+streams fetch their rows into GATHER regions (*Finback-SpTA architecture*,
+sections "SpMM", "SDDMM" and "Gather streams"). The generator draws only the
+rows that the sparse operand references, and the testbench stores them at
+address + row x stride, with a byte pattern in the padding after each row.
+Unless a test sets it, a GATHER region holds four rows and one line, and at
+least 33 lines, so that rows wrap at the region's end. For every job the
+testbench follows the row reads on AR (a burst that starts at address + r x
+stride) and compares them, in order, with the row addresses of the model's
+gather front end. A job that ends with STATUS_OK must have read exactly those
+rows, once each and in reference order.
+
+For SDDMM each output value is compared with SciPy with n = K + 1, counting
+the K products and the multiply by the mask value, and with the sum of
+|m x a_k x b_k|.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``gather_spmm_64``
+     - Gathered SpMM, N = 64, K = 4,096 (and one job of K = 512): BF16 at
+       0.3 % density with skewed rows and a row of 300 nonzeros, INT16 at
+       0.1 %, BF16 at 0.02 % with empty rows kept, BF16 at 10 %. All jobs
+       submitted together, read latency 100 to 400 cycles with backpressure
+   * - ``gather_spmm_128``
+     - N = 128, K of 2,048 and 1,024, BF16 and INT16, a row of 90 nonzeros
+   * - ``gather_spmm_512``
+     - N = 512, BF16 with K = 4,096 and INT16 with K = 8,192
+   * - ``gather_sddmm_64``, ``_128``, ``_512``
+     - Gathered SDDMM with K = 64, 128 and 512, BF16 and INT16, mask rows
+       stored with no nonzeros. ``gather_sddmm_64`` adds two entirely zero
+       masks, one with its rows stored and one without
+   * - ``gather_stall``
+     - Gathered SpMM with a GATHER region of two rows and one line and
+       output regions of 8 lines. Once rows are read, the write channel is
+       held for 6,000 cycles, so the merge and scanner 2 stall while gather
+       rows land until the region is full. The job must end exact, the fork
+       at scanner 1 must have waited over 3,000 cycles and the gather input
+       over 1,000
+   * - ``gather_abort``
+     - With one normal cluster: a gathered SpMM whose middle row is answered
+       9,000 cycles late ends by the watchdog (limit 3,000), and a gathered
+       SDDMM gets SLVERR on the middle row of its second gather stream. Each
+       is followed at once by a gathered job on the same cluster, which must
+       be exact
+   * - ``gather_err``
+     - DECERR on a SpMM row and SLVERR on an SDDMM row (STATUS_READ, with
+       ``err_addr`` the row's first burst). A stream length one beat short of
+       the largest referenced row, on gather input 0 of SpMM, on gather input
+       1 of SDDMM and on logical cluster 1 of a two-cluster job: STATUS_STREAM
+       with ``err_unit`` 21 of the right logical cluster and code 3. Then a
+       job that must be exact
+   * - ``gather_desc``
+     - Check 10: a GATHER stream into an INPUT region, row length 0, not a
+       multiple of 32 and above the region, a stride not a multiple of 32, an
+       array past 2^48, two streams on one source and region, a routed gather
+       input no stream reads, a stream turned off, a region no GATHER scanner
+       reads, a GATHER scanner with a root mode, a row that differs from the
+       stream's, two GATHER scanners on one region. The model must give
+       check 10 for each. Then a job that must be exact. ``desc_err`` adds a
+       GATHER region that no stream fills
+   * - ``gather_union``
+     - The reference output of a union feeds a GATHER scanner and gather
+       input 0, so EMPTY references reach the gather input. Checked against
+       the model only
+   * - ``gather_urgent``
+     - Three normal gathered SDDMM jobs with GATHER regions of 480 lines,
+       then an urgent gathered job once 40 reads are in flight. Its entry
+       read must appear on AR within 40 cycles of the doorbell, and all jobs
+       must be exact
+   * - ``gather_measure``
+     - Gathered SpMM alone at a fixed read latency of 400 cycles with
+       backpressure, N = 64 and N = 512. Prints the rates below
+   * - ``model_gather_spmm``, ``model_gather_sddmm``
+     - The model alone against SciPy on the inputs of ``gather_spmm_512``
+       and ``gather_sddmm_64``
+
 Registers and interrupts
 ========================
 
@@ -367,10 +458,12 @@ Cover points
 ============
 
 Cover points are covergroups with plain crosses and named cover properties in
-three collectors. ``fb_cov`` is instantiated in the testbench as ``u_cov`` and
+four collectors. ``fb_cov`` is instantiated in the testbench as ``u_cov`` and
 samples what the testbench draws and the records it reads. ``fb_axi_cov`` is
 bound into the memory model, and ``fb_xbar_cov`` into the crossbar of each
-cluster, where they see only the ports that the monitors use. Coverage is read
+cluster, where they see only the ports that the monitors use.
+``fb_gather_xbar_cov`` is bound into each crossbar beside it, and
+``fb_gather_row_cov`` samples the row reads that the testbench sees on AR. Coverage is read
 from the coverage data of a Verilator run, by covergroup, coverpoint and bin
 name. The token and stop-pair covergroups sample a bin once per crossbar, on
 its first hit, to keep simulation fast.
@@ -410,6 +503,14 @@ its first hit, to keep simulation fast.
      - A segment, coordinate and value array whose last element is the last
        entry of its region
      - ``u_cov.cg_region_edge``
+   * - Gather
+     - A gather row inside its region, one that ends at the region's last
+       line and one that wraps to its first. Each control code at each gather
+       input, EMPTY references included. A gather input held with ready low
+       for 1 to 15, 16 to 999, and 1,000 or more cycles (the last only
+       while its region is full, because tags free within a round trip)
+     - ``u_gather_row_cov.cg_gather_row``, ``cg_gather_token`` and
+       ``cg_gather_wait`` in ``fb_gather_xbar_cov``
    * - Memory
      - Read latency from AR to the first R beat at 100 and at 400 cycles,
        64 reads in flight, latency profiles fixed at 100, fixed at 400 and
@@ -536,6 +637,16 @@ Measured targets
      - 1 beat a cycle
      - DMA unit test (``dma_beats_per_cycle``): fills into four tiles with
        eight-beat bursts
+   * - Gathered SpMM multiply rate
+     - none
+     - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,
+       ``gather_spmm_n512_mults_per_cycle``): nonzeros of B times N over the
+       cycles of the job's record, at 400 cycles of read latency
+   * - Gather read rate
+     - none
+     - Top-level ``gather_measure`` (``gather_spmm_n64_read_beats_per_cycle``,
+       ``gather_spmm_n512_read_beats_per_cycle``): all R beats from the
+       doorbell to the record, over the cycles of the job's record
    * - Error bound
      - (n - 1) x 2^-24 x sum
      - Scoreboard, on all output values of all top-level tests
