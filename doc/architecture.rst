@@ -201,7 +201,11 @@ order (see `Gather streams`_). An EMPTY reference gives a bare S0 and takes
 no row, as the gather stream reads none for it. The scanner reads the row's
 words in order from the row's first line, stalling on a word not yet
 filled, and frees the whole row (DIM values rounded up to whole lines)
-after it has read its last word. A GATHER scanner has no root mode.
+after it has read its last word. Its reads wrap from the region's last line
+to its first, so a read never passes the end of a GATHER region. Freeing a
+row also drops the scanner's line and its memory of the last word read,
+because the next row can land in the same words. A GATHER scanner has no
+root mode.
 
 A root scanner reads the fiber at reference 0. With root ONCE it has no
 input and emits that fiber once as soon as the job starts, followed by done
@@ -935,11 +939,13 @@ unrouted). Writer 0 writes X level i, and writer 1 writes N values for each
 stored row i, zeros for a stored row of B that is empty. While C sits in the
 level buffer, it must fit one region (see `Largest job shapes`_).
 
-In the gathered form C stays in memory, and K is limited only by the 32-bit
-reference. Scanner 2 is in GATHER mode with DIM = N and its VAL array in a
-GATHER region, and read stream g is a GATHER stream from DMA gather input 0
-into that region, with row length 2N bytes for BF16 and INT16 (rounded up
-to 32) and the stride of C's rows. Scanner 1 out0 is a fork to scanner 2
+In the gathered form C stays in memory. K is limited by the stream's
+32-bit length, which bounds K times the row stride to 4 GB (K up to
+4,194,303 for N = 512 BF16 rows packed at a 1,024-byte stride). Scanner 2
+is in GATHER mode with DIM = N and its VAL array in a GATHER region, and
+read stream g is a GATHER stream from DMA gather input 0 into that region,
+with row length 2N bytes for BF16 and INT16, or 4N with ``val_wide``
+(rounded up to 32), and the stride of C's rows. Scanner 1 out0 is a fork to scanner 2
 and DMA gather input 0 (route 38 from 2), and the cluster's gather sink
 bit is set. The rest of the graph is unchanged.
 
@@ -1208,7 +1214,17 @@ too. Room is therefore freed without any token of the fork beyond those
 already delivered to both branches, which is a lead of one token, and the
 region must hold at least one row, which the configuration check enforces
 (code 10). Reads behind a stalled scanner wait for room, and the ones in
-flight land. A gather branch stalled for any time, for example by a
+flight land.
+
+In gathered SDDMM the scanners' outputs meet at value unit 0, so scanner 3
+frees its rows only while scanner 2 keeps pace, and scanner 2's input comes
+from the repeater, whose signal is a branch of the same scanner 1 fork that
+gather input 1 holds. Both gathers reserve rows in pair order. For the
+oldest pair p not yet joined, the signal j_p has reached every branch of the
+fork before scanner 3 could read its row, so each full region's oldest row
+belongs to p or later, and both of p's rows are reserved or waiting at
+their front ends with room already counted. The pair is then joined, a row
+of each region is freed, and the fork moves on. A gather branch stalled for any time, for example by a
 consumer of the scanner's output that stalls for thousands of cycles,
 therefore holds the fork only as long as the stall lasts.
 Descriptors outside the documented mappings may deadlock, and the watchdog
@@ -1415,10 +1431,14 @@ hands the row (read stream number and start address) to the DMA through a
 registered request port. EMPTY references and stops are dropped there, and
 done marks the gather input done for the gather sink.
 
-The region's free count starts at the region's size when the job starts,
-falls by a row when a row is handed to the DMA, and rises by a row when the
-GATHER scanner frees one. So every row issued has room in the region, and
-the DMA never waits on the tile for room beyond its fill queue.
+The region's free count starts at the region's size when the job starts.
+A row is reserved when the count holds the row's lines, at most one row a
+cycle, and the count falls in that cycle, before the row waits for the
+request port. A free from the GATHER scanner raises it by a row. When both
+happen in one cycle, the count becomes count - row + row, and the check in
+that cycle is made against the count before either. So every row issued
+has room in the region, and the DMA never waits on the tile for room beyond
+its fill queue.
 
 In the DMA a gather row is a short fill: its bursts cover the row's bytes
 from its start address, split at 256-byte boundaries, and take tags under
@@ -1432,9 +1452,39 @@ drops a gather like any other read, and the cluster flush clears the front
 end, its reserved count and the region's pointers.
 
 A 512-column BF16 row is 32 beats and feeds 512 multiply cycles, so one
-gather stream needs about 0.06 beats a cycle. To hide 400 cycles of latency
-the region must hold the rows that the scanner consumes in that time (for
-N = 64 BF16 rows of four lines, a region of 32 lines or more).
+gather stream needs about 0.06 beats a cycle. A row is reserved only after
+an older row is freed, and it lands about T = 425 cycles later at 400 cycles
+of memory latency (the front end, the DMA and the fill add about 25). A
+scanner that takes R cycles a row therefore runs at full rate when its
+region holds ceil(T / R) + 1 rows or more.
+
+.. list-table:: Gather region for full rate at 400 cycles of latency, BF16 rows
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Row (N values)
+     - Cycles a row
+     - Rows
+     - Lines
+   * - 64
+     - 65
+     - 8
+     - 32
+   * - 128
+     - 129
+     - 5
+     - 40
+   * - 512
+     - 513
+     - 2
+     - 64
+
+The rows in flight are also bounded by the fork that feeds the gather
+input. The front end runs ahead of its scanner only by the references that
+the scanner's branch holds (its destination stage, its input FIFO and the
+row it reads, about seven), so rows shorter than about 60 cycles cannot
+hide 400 cycles of latency whatever the region's size. Gathered SDDMM with
+K below about 64 therefore runs below one multiply a cycle.
 
 Tag classes
 -----------
@@ -1544,9 +1594,13 @@ so a job starts while its inputs load. A GATHER region is circular: the
 DMA fill appends at its write pointer, a read is eligible only for a word
 that has been filled and not yet freed, and a POP request from the GATHER
 scanner frees the oldest words of the region (its offset field carries the
-row's word count minus one) and returns no data. The region's free events
-go to its gather front end, which counts its room. An output region is circular: a
-writer's append is eligible only while the region has room, and a drain pop
+row's word count minus one) and returns no data. A POP is eligible only
+once every word it frees has been filled, padding included, so no word is
+freed before its fill lands. The region keeps a count of words filled and
+not yet freed, which tells a full region from an empty one. The region's
+free events go to its gather front end, which counts its room.
+
+An output region is circular: a writer's append is eligible only while the region has room, and a drain pop
 only while it holds a word. A SPILL region belongs to the merge-accumulator,
 which reads and writes it at any offset inside the region. Its pointers
 are not used.
@@ -1663,8 +1717,9 @@ uses lie inside its run and are flushed with it. A link between clusters of
 two different jobs carries no token, so emptying it touches neither job, and
 the stops and links of other jobs keep their tokens and keep moving.
 
-The ring checks compare the shadow copies of neighbouring clusters, so they
-are reported two cycles after the write that caused them, not one.
+The ring checks compare the shadow copies of neighbouring clusters and are
+reported, like a cluster's own checks, at most two cycles after the write
+that caused them.
 
 Largest job shapes
 ==================
@@ -1692,7 +1747,9 @@ drained during the job, so an output array is limited by its capacity
 register, not by the tile. For SpMM with C in the level buffer, K x N BF16
 values must fit one region: K up to 256 for N = 64, 128 for N = 128 and 32
 for N = 512. The gathered forms of SpMM and SDDMM keep their dense operands
-in memory, so only one region of rows is needed, of at least one row. The inner-product SpMSpM mapping uses ten input arrays and five
+in memory, so one GATHER region for each gathered operand is needed, of at
+least one row, and of the size given under `Gather streams`_ for full
+rate. The inner-product SpMSpM mapping uses ten input arrays and five
 output arrays, well within the 32 regions and 16 read streams of a cluster.
 
 In row-wise SpMSpM the merge-accumulator spills a group whose partial rows

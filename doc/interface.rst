@@ -797,7 +797,8 @@ Error fields
 address of the burst that received the first error response (for a summary
 write, the address of the failed summary beat). Otherwise it is zero.
 ``err_info`` holds, for STATUS_STREAM and STATUS_OVERFLOW reported by a
-writer or another primitive, the stream error code in bits [2:0]. For
+writer, the read streams unit or another primitive, the stream error code
+in bits [2:0]. For
 STATUS_DESCRIPTOR and STATUS_FETCH, ``err_unit`` and ``err_info`` are
 diagnostic only and carry no value that software may rely on.
 
@@ -881,8 +882,8 @@ ring order.
 #. **Check.** An entry with a logical cluster out of range, or a failed
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
-   goes on. A cluster reports its own checks one cycle after the write that
-   caused them and the ring checks (code 14) two cycles after it. The check
+   goes on. A cluster reports its own checks and the ring checks (code 14)
+   at most two cycles after the write that caused them. The check
    stage samples them three cycles after the last entry is written, so a
    last entry that fails a ring check rejects the job, and the job never
    starts.
@@ -1215,7 +1216,7 @@ region.
    * - 4
      - [7:0]
      - Gather source: [0] the DMA gather input (0 or 1) whose references
-       the stream reads. Bits [7:1] are reserved
+       the stream reads. Bits [7:1] are reserved (code 11 when set)
    * - 5
      - [15:0]
      - Gather row length in bytes, a multiple of 32
@@ -1412,9 +1413,9 @@ lowest code is reported.
    * - 6
      - A route from a source number above 31
    * - 7
-     - A fill stream whose length exceeds its region's size in bytes
+     - A FILL read stream whose length exceeds its region's size in bytes
    * - 8
-     - A fill stream whose region is not an INPUT region
+     - A FILL read stream whose region is not an INPUT region
    * - 9
      - An enabled write stream whose region is not an OUTPUT region
    * - 10
@@ -1424,12 +1425,14 @@ lowest code is reported.
        bytes, whose stride is not a multiple of 32, or whose address plus
        length passes 2^48; two GATHER read streams with one gather source
        or one destination region; a routed DMA gather input that no GATHER
-       read stream reads; a GATHER region that no GATHER read stream fills,
+       read stream reads; a GATHER read stream whose gather input is
+       unrouted; a GATHER region that no GATHER read stream fills,
        or that no enabled GATHER scanner reads; a scanner in GATHER mode
        whose root mode is not OFF, whose VAL array is not in a GATHER
        region, or whose row (DIM values, rounded up to whole lines) differs
-       from the row length of the stream that fills its region; and two
-       GATHER scanners on one region
+       from the row length of the stream that fills its region, or whose
+       reference input selects another source than the gather input of
+       that stream; and two GATHER scanners on one region
    * - 11
      - A reserved value marked in the tables above
    * - 12
@@ -1557,6 +1560,13 @@ Where requests meet
      - The reader stalls until the word has been filled
    * - A GATHER scanner reaches a row not yet filled
      - The scanner stalls until the word has been filled
+   * - A free from the GATHER scanner and a row reserved by the gather
+       front end in the same cycle
+     - Both take effect. The reservation is checked against the room before
+       either
+   * - A GATHER scanner's POP before the fill of the row's last word,
+       padding included
+     - The POP waits until that word has been filled
    * - A gather reference while its region has no room for the row
      - The reference waits at the DMA gather input until the scanner has
        freed enough rows. References behind it wait too
