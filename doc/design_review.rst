@@ -10,7 +10,9 @@ written. A second review of the updated plan found the cases R2-1 to R2-5,
 and a review of the changes to class isolation found R3-1 to R3-6. The
 specification of the merge-accumulator, the ring and the later class-isolation
 changes was reviewed while their RTL was being written, and that review found
-R4-1 to R4-16, whose fixes went into the specification and the RTL.
+R4-1 to R4-16, whose fixes went into the specification and the RTL. The
+specification of gather streams was reviewed before their RTL was merged,
+and that review found R5-1 to R5-11.
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -369,6 +371,98 @@ in the README, and a test that fails there is listed among the known issues.
        the limit.
      - Top-level ``rowwise_overflow`` (a SPILL region of one line),
        ``rowwise_bf16`` and ``rowwise_int``. The 17-row case is not a test
+
+   * - R5-1
+     - SDDMM with K = 16: a row is one line in a GATHER region of one
+       line. After row p is freed, row p + 1 lands in the same words, and
+       the scanner serves its first word from its line, so row p's values
+       leave as row p + 1.
+     - high
+     - Freeing a row drops the scanner's line and its memory of the last
+       word read.
+     - Scanner unit test (region of exactly one row, DIM 1 and 16)
+   * - R5-2
+     - SDDMM with K = 100: rows of 25 words are padded to 28. The scanner
+       reads word 24, and its POP of 28 words is granted before the fill
+       writes words 25 to 27, so the region frees words not yet filled and
+       the next row's reads are granted on stale words.
+     - high
+     - A POP of a GATHER region is eligible only once every word it frees
+       has been filled.
+     - Scanner unit test (DIM 17 and 15, fills at random delays), top-level
+       gathered SDDMM
+   * - R5-3
+     - The free count fell when a row was handed to the DMA, after the
+       room check. Two rows that pass the check while one waits in the
+       request port take the same room, and the third row overwrites a row
+       the scanner still reads.
+     - medium
+     - The count falls in the cycle the row is reserved, one row a cycle,
+       and a free in the same cycle is applied with it.
+     - Cluster unit test (region of two rows, DMA port held not ready)
+   * - R5-4
+     - A region table with a fill pointer and a consumer pointer cannot
+       tell a full GATHER region from an empty one, so a full region looks
+       empty and the scanner waits for ever.
+     - medium
+     - The region keeps a count of words filled and not yet freed.
+     - Scanner unit test (region exactly one row large), top-level gather
+       fork stall
+   * - R5-5
+     - A row that wraps at the region's end read past the end by the
+       scanner's region rule, which reports SERR_REGION.
+     - medium
+     - GATHER reads wrap from the region's last line to its first, and
+       never pass its end.
+     - Scanner unit test (rows that wrap)
+   * - R5-6
+     - The region size rule left out the row being read: one row of 512
+       values gives about 55% of the rate at 400 cycles of latency.
+     - medium
+     - ceil(T / R) + 1 rows, with a table for N of 64, 128 and 512.
+     - Top-level gathered SpMM measurement at N = 64 and 512
+   * - R5-7
+     - Read-ahead is bounded by the references that the scanner's branch of
+       the fork holds, about seven, whatever the region's size, so short
+       rows cannot hide 400 cycles of latency.
+     - medium
+     - Stated, with the SDDMM rate below K of about 64. No deeper FIFOs,
+       because no rate is required for gathered SDDMM.
+     - Top-level gathered SDDMM at K = 64 (rate printed)
+   * - R5-8
+     - "K is limited only by the 32-bit reference" ignores the stream's
+       32-bit length, which bounds K times the stride to 4 GB.
+     - medium
+     - The limit is stated with K for N = 512.
+     - None (document only)
+   * - R5-9
+     - A gathered SpMM descriptor with the gather input unrouted passes its
+       checks, and scanner 2 waits for ever on row 0. A gather input fed
+       from another source than its scanner's input gives wrong rows.
+     - medium
+     - Code 10 also rejects a GATHER stream whose gather input is
+       unrouted, and a GATHER scanner whose input selects another source
+       than the gather input of the stream that fills its region.
+     - Cluster unit test (both cases)
+   * - R5-10
+     - The gather fork argument assumed the scanner frees rows once their
+       references reach it, which in SDDMM needs its partner scanner to
+       keep pace through a repeater fed from the same fork.
+     - low
+     - The argument gives the step for SDDMM.
+     - Top-level gathered SDDMM and gather fork stall
+   * - R5-11
+     - Wording: codes 7 and 8 named fill streams where a GATHER stream's
+       length is the dense array's; ``err_info`` did not name the read
+       streams unit; reserved gather source bits had no outcome; the check
+       report delay read one cycle in one place and two in another; the
+       SpMM row length left out ``val_wide``.
+     - low
+     - Codes 7 and 8 name FILL read streams, ``err_info`` covers the read
+       streams unit, reserved bits are code 11, checks are reported at
+       most two cycles after the write, and the row length gives 4N with
+       ``val_wide``.
+     - None (document only)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
