@@ -39,6 +39,7 @@ rtl/cluster/fb_ring_stop.sv
 rtl/cluster/fb_cluster.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/dma/fb_dma_first.sv
+rtl/dma/fb_dma_gather.sv
 rtl/dma/fb_dma_rd_req.sv
 rtl/dma/fb_dma_tags.sv
 rtl/dma/fb_dma_rob.sv

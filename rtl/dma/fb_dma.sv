@@ -67,10 +67,8 @@ module fb_dma
     output fb_tile_req_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_req_o,
     input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_gnt_i,
     input  fb_tile_rsp_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_rsp_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // gather streams are not built yet
     input  logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_valid_i,
     input  fb_gather_req_t    [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the class of each cluster comes with its job start
     input  logic              [NUM_CLUSTERS-1:0]                       urgent_clusters_i
@@ -142,6 +140,26 @@ module fb_dma
   logic ar_fire;
   logic ar_command;
   logic [JOB_W-1:0] ar_job;
+  logic [DATA_STREAMS-1:0] row_idle;
+  logic [DATA_STREAMS-1:0] row_take;
+  logic [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr;
+  logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats;
+
+  fb_dma_gather u_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_i         (run_q),
+      .load_i        (load),
+      .discard_i     (cluster_discard),
+      .rd_stream_i   (rd_stream_i),
+      .gather_valid_i(gather_valid_i),
+      .gather_req_i  (gather_req_i),
+      .gather_ready_o(gather_ready_o),
+      .idle_i        (row_idle),
+      .row_take_o    (row_take),
+      .row_addr_o    (row_addr),
+      .row_beats_o   (row_beats)
+  );
 
   fb_dma_rd_req u_rd_req (
       .clk_i          (clk_i),
@@ -150,6 +168,10 @@ module fb_dma
       .cluster_job_i  (cluster_job_q),
       .cluster_cls_i  (cluster_cls_q),
       .rd_stream_i    (rd_stream_i),
+      .row_idle_o     (row_idle),
+      .row_take_i     (row_take),
+      .row_addr_i     (row_addr),
+      .row_beats_i    (row_beats),
       .discard_i      (job_discard_i),
       .discard_job_i  (job_discard_job_i),
       .cmd_rd_req_i   (cmd_rd_req_i),
@@ -404,9 +426,6 @@ module fb_dma
   assign job_idle_o = job_idle_q;
   assign job_writes_done_o = job_writes_done_q;
   assign job_active_o = job_active_q;
-
-  // gather streams are not built; their inputs are held off
-  assign gather_ready_o = '0;
 
   `FB_ASSERT(start_on_idle_clusters, job_start_i.valid |-> (job_start_i.clusters & run_q) == '0)
   `FB_ASSERT(start_not_discarded,

@@ -21,6 +21,8 @@ package fb_dma_pkg;
   localparam int unsigned BURST_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned BEAT_INDEX_W = $clog2(BURST_BEATS);
   localparam int unsigned READ_BEATS_W = 28;
+  // gather row length field of the read stream table, in beats
+  localparam int unsigned ROW_BEATS_W = 16 - BEAT_OFFSET_W;
   localparam int unsigned WRITE_BEATS_W = 30;
   localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / WORD_W;
   localparam int unsigned BURST_WORDS = BURST_BEATS * WORDS_PER_BEAT;

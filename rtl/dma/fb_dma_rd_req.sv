@@ -4,34 +4,38 @@ module fb_dma_rd_req
   import fb_pkg::*;
   import fb_dma_pkg::*;
 (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    input  logic              [NUM_CLUSTERS-1:0]                 load_i,
-    input  logic              [NUM_CLUSTERS-1:0][     JOB_W-1:0] cluster_job_i,
-    input  fb_class_e         [NUM_CLUSTERS-1:0]                 cluster_cls_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // gather fields are read by gather streams only
-    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream_i,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic              [NUM_CLUSTERS-1:0]                  load_i,
+    input  logic              [NUM_CLUSTERS-1:0][      JOB_W-1:0] cluster_job_i,
+    input  fb_class_e         [NUM_CLUSTERS-1:0]                  cluster_cls_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the gather unit reads the gather fields
+    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][ RD_STREAMS-1:0] rd_stream_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                 discard_i,
-    input  logic              [       JOB_W-1:0]                 discard_job_i,
-    input  fb_cmd_rd_req_t    [             1:0]                 cmd_rd_req_i,
-    output logic              [             1:0]                 cmd_rd_ready_o,
-    input  logic                                                 free_found_i,
-    input  logic              [       TAG_W-1:0]                 free_tag_i,
-    input  logic                                                 retire_valid_i,
-    input  logic              [    STREAM_W-1:0]                 retire_stream_i,
-    input  fb_dma_free_t                                         free_i,
-    output fb_dma_alloc_t                                        alloc_o,
-    output logic              [ NUM_STREAMS-1:0]                 purge_o,
-    output logic              [    AXI_ID_W-1:0]                 ar_id_o,
-    output logic              [  AXI_ADDR_W-1:0]                 ar_addr_o,
-    output logic              [             7:0]                 ar_len_o,
-    output logic              [             3:0]                 ar_qos_o,
-    output logic                                                 ar_valid_o,
-    input  logic                                                 ar_ready_i,
-    output logic                                                 ar_fire_o,
-    output logic                                                 ar_command_o,
-    output logic              [       JOB_W-1:0]                 ar_job_o
+    output logic              [DATA_STREAMS-1:0]                  row_idle_o,
+    input  logic              [DATA_STREAMS-1:0]                  row_take_i,
+    input  logic              [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr_i,
+    input  logic              [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats_i,
+    input  logic                                                  discard_i,
+    input  logic              [       JOB_W-1:0]                  discard_job_i,
+    input  fb_cmd_rd_req_t    [             1:0]                  cmd_rd_req_i,
+    output logic              [             1:0]                  cmd_rd_ready_o,
+    input  logic                                                  free_found_i,
+    input  logic              [       TAG_W-1:0]                  free_tag_i,
+    input  logic                                                  retire_valid_i,
+    input  logic              [    STREAM_W-1:0]                  retire_stream_i,
+    input  fb_dma_free_t                                          free_i,
+    output fb_dma_alloc_t                                         alloc_o,
+    output logic              [ NUM_STREAMS-1:0]                  purge_o,
+    output logic              [    AXI_ID_W-1:0]                  ar_id_o,
+    output logic              [  AXI_ADDR_W-1:0]                  ar_addr_o,
+    output logic              [             7:0]                  ar_len_o,
+    output logic              [             3:0]                  ar_qos_o,
+    output logic                                                  ar_valid_o,
+    input  logic                                                  ar_ready_i,
+    output logic                                                  ar_fire_o,
+    output logic                                                  ar_command_o,
+    output logic              [       JOB_W-1:0]                  ar_job_o
 );
 
   localparam logic [STREAM_COUNT_W-1:0] STREAM_CAP = STREAM_COUNT_W'(STREAM_TAG_CAP);
@@ -252,6 +256,11 @@ module fb_dma_rd_req
         addr_d[s] = addr_q[s] + BEAT_ADDR_W'(stream_burst[s]);
         left_d[s] = left_q[s] - READ_BEATS_W'(stream_burst[s]);
       end
+      // a gather stream takes its next row once the last burst of the row was granted
+      if (row_take_i[s]) begin
+        addr_d[s] = row_addr_i[s];
+        left_d[s] = READ_BEATS_W'(row_beats_i[s]);
+      end
     end
     for (int c = 0; c < 2; c++) begin
       if (grant && !sel_fill && (cmd_sel == fb_class_e'(c))) begin
@@ -288,11 +297,16 @@ module fb_dma_rd_req
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (load_i[c]) begin
         for (int r = 0; r < RD_STREAMS; r++) begin
-          active_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind == RD_FILL;
-          addr_d[c*RD_STREAMS+r] = rd_stream_i[c][r].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-          left_d[c*RD_STREAMS+r] =
-              stream_beats(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
-          dst_d[c*RD_STREAMS+r] = rd_stream_i[c][r].dst;
+          active_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind inside {RD_FILL, RD_GATHER};
+          addr_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+          // a gather stream's length bounds its rows, and it reads nothing until a row comes
+          if (rd_stream_i[c][r].kind == RD_FILL) begin
+            left_d[c*RD_STREAMS+r] =
+                stream_beats(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
+          end else begin
+            left_d[c*RD_STREAMS+r] = '0;
+          end
+          dst_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].dst;
           count_d[c*RD_STREAMS+r] = '0;
         end
       end
@@ -427,6 +441,12 @@ module fb_dma_rd_req
   end
 
   always_comb begin
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      row_idle_o[s] = active_q[s] && (left_q[s] == '0);
+    end
+  end
+
+  always_comb begin
     for (int c = 0; c < 2; c++) begin
       cmd_rd_ready_o[c] = cmd_rd_req_i[c].entry ? !entry_valid_q[c] : (cmd_left_q[c] == '0);
     end
@@ -472,6 +492,7 @@ module fb_dma_rd_req
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
     if (s < DATA_STREAMS) begin : gen_capped
       `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
+      `FB_ASSERT(row_whole, row_take_i[s] |-> row_idle_o[s] && !(arb_take && arb_gnt[s]))
     end else begin : gen_uncapped
       `FB_ASSERT(stream_count_no_wrap, count_q[s] != '1)
     end
