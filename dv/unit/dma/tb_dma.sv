@@ -127,6 +127,8 @@ module tb_dma;
   fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_req;
   logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_gnt;
   fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_rsp;
+  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid;
+  fb_gather_req_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready;
 
   fb_dma dut (
@@ -190,8 +192,8 @@ module tb_dma;
       .drain_req_o      (drain_req),
       .drain_gnt_i      (drain_gnt),
       .drain_rsp_i      (drain_rsp),
-      .gather_valid_i   ('0),
-      .gather_req_i     ('0),
+      .gather_valid_i   (gather_valid),
+      .gather_req_i     (gather_req),
       .gather_ready_o   (gather_ready),
       .urgent_clusters_i(URGENT_CLUSTERS_RESET)
   );
@@ -205,6 +207,8 @@ module tb_dma;
   int unsigned wready_rate = 80;
   int unsigned fill_rate = 60;
   int unsigned drain_rate = 70;
+  int unsigned r_rate = 100;
+  int unsigned gather_rate = 70;
   int unsigned writer_rate = 60;
   bit [NUM_CLUSTERS-1:0] fill_hold = '0;
 
@@ -246,7 +250,17 @@ module tb_dma;
     longint unsigned addr;
   } ar_log_t;
 
+  // bursts every live gather stream must issue, in order
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    logic urgent;
+  } burst_t;
+
   rd_burst_t rd_q[$];
+  burst_t burst_expect[int][$];
+  bit gather_live[int];
+  int unsigned gather_bursts = 0;
   ar_log_t ar_log[$];
   bit id_busy[NUM_TAGS];
   int out_key[int];
@@ -301,6 +315,26 @@ module tb_dma;
         if (!out_key.exists(b.key)) out_key[b.key] = 0;
         out_key[b.key]++;
         if (b.key < CMD_KEY && out_key[b.key] > int'(max_key_seen)) max_key_seen = out_key[b.key];
+        if (gather_live.exists(b.key) && gather_live[b.key]) begin
+          gather_bursts++;
+          if (burst_expect[b.key].size() == 0) begin
+            fail($sformatf("unexpected gather burst %h of stream %0d", a, b.key));
+          end else begin
+            burst_t e;
+            e = burst_expect[b.key].pop_front();
+            if (e.addr != a || e.beats != b.beats || e.urgent != b.urgent) begin
+              fail($sformatf(
+                   "gather burst %h of %0d beats urgent %0d, expected %h of %0d urgent %0d",
+                   a,
+                   b.beats,
+                   b.urgent,
+                   e.addr,
+                   e.beats,
+                   e.urgent
+                   ));
+            end
+          end
+        end
         if (b.key < CMD_KEY && out_key[b.key] > STREAM_TAG_CAP) begin
           fail($sformatf("stream %0d holds %0d tags", b.key, out_key[b.key]));
         end
@@ -336,7 +370,7 @@ module tb_dma;
           if (!reorder) break;
         end
       end
-      if (eligible.size() != 0) begin
+      if (eligible.size() != 0 && (r_rate >= 100 || chance(r_rate))) begin
         int i;
         rd_burst_t b;
         i = reorder ? eligible[$urandom_range(eligible.size()-1, 0)] : eligible[0];
@@ -578,6 +612,16 @@ module tb_dma;
       end
     end
   end
+
+  // gather front ends: rows wait per input, a flush drops those of the ended job
+  typedef struct {
+    int job;
+    int stream;
+    longint unsigned addr;
+  } row_t;
+
+  row_t row_q[NUM_CLUSTERS][NUM_GATHERS][$];
+  int unsigned rows_taken = 0;
 
   // writers and tile drain clients
   typedef struct {
@@ -828,6 +872,82 @@ module tb_dma;
     writers.push_back(w);
   endtask
 
+  // gather streams: a row r is read at base + r * stride
+  typedef struct {
+    int key;
+    int t;
+    int r;
+    int input_index;
+    longint unsigned base;
+    int row_bytes;
+    int stride;
+    logic urgent;
+  } gather_t;
+
+  gather_t gathers[NUM_CLUSTERS][RD_STREAMS];
+
+  function automatic longint unsigned gather_base(input int job, input int c, input int s);
+    return 64'h0000_3000_0000 + 64'(job) * 64'h0100_0000 + 64'(c) * 64'h0010_0000 +
+        64'(s) * 64'h0001_0000;
+  endfunction
+
+  task automatic add_gather(input int job, input int c, input int s, input int t, input int r,
+                            input int input_index, input longint unsigned base,
+                            input int array_bytes, input int row_bytes, input int stride,
+                            input logic urgent);
+    gather_t gs;
+    rd_table[c][s] = '0;
+    rd_table[c][s].kind = RD_GATHER;
+    rd_table[c][s].dst.tile = 2'(t);
+    rd_table[c][s].dst.region = 3'(r);
+    rd_table[c][s].addr = 48'(base);
+    rd_table[c][s].len = 32'(array_bytes);
+    rd_table[c][s].gather_src = 8'(input_index);
+    rd_table[c][s].row_bytes = 16'(row_bytes);
+    rd_table[c][s].stride = 32'(stride);
+    gs.key = job * 100 + c * RD_STREAMS + s;
+    gs.t = t;
+    gs.r = r;
+    gs.input_index = input_index;
+    gs.base = base;
+    gs.row_bytes = row_bytes;
+    gs.stride = stride;
+    gs.urgent = urgent;
+    gathers[c][s] = gs;
+    ranges.push_back('{base, base + 64'(array_bytes), gs.key});
+    gather_live[gs.key] = 1'b1;
+    burst_expect[gs.key].delete();
+  endtask
+
+  // hands rows to the gather input; the words and bursts they must give come from the
+  // row address alone
+  task automatic add_rows(input int job, input int c, input int s, input int refs[$]);
+    gather_t gs;
+    gs = gathers[c][s];
+    foreach (refs[i]) begin
+      longint unsigned a;
+      longint unsigned row_end;
+      a = gs.base + 64'(refs[i]) * 64'(gs.stride);
+      row_end = a + 64'(gs.row_bytes);
+      row_q[c][gs.input_index].push_back('{job, s, a});
+      for (longint unsigned w = a; w < row_end; w += 8) begin
+        expect_q[region_index(c, gs.t, gs.r)].push_back(mem_word(w));
+      end
+      while (a < row_end) begin
+        longint unsigned next;
+        next = (a | 64'hFF) + 1;
+        if (next > row_end) next = row_end;
+        burst_expect[gs.key].push_back('{a, int'((next - a) / 32), gs.urgent});
+        a = next;
+      end
+    end
+  endtask
+
+  function automatic void random_refs(output int refs[$], input int count, input int rows);
+    refs.delete();
+    for (int i = 0; i < count; i++) refs.push_back($urandom_range(rows - 1, 0));
+  endfunction
+
   // random fills of one cluster into distinct tile regions
   task automatic random_fills(input int job, input int c, input int streams, input int max_len);
     int used[int];
@@ -877,6 +997,12 @@ module tb_dma;
     job_discard_job = JOB_W'(job);
     @(negedge clk);
     job_discard = 1'b0;
+    foreach (gather_live[k]) begin
+      if (k / 100 == job) begin
+        gather_live[k] = 1'b0;
+        burst_expect[k].delete();
+      end
+    end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (cluster_job[c] == -1) begin
         rd_stream[c] = '0;
@@ -1570,6 +1696,169 @@ module tb_dma;
     $display("tb_dma: cold descriptor loads done");
   endtask
 
+  function automatic logic gathers_done();
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        if (row_q[c][g].size() != 0) return 1'b0;
+      end
+    end
+    foreach (gather_live[k]) begin
+      if (gather_live[k] && burst_expect[k].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_gathers();
+    int unsigned start;
+    start = cycle;
+    while (!gathers_done()) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for gather rows");
+    end
+  endtask
+
+  // gather streams of both classes beside fills, rows of 32, 128 and 1024 bytes, strides that
+  // leave rows across 256-byte boundaries, one row in a SLVERR window
+  task automatic phase_gather();
+    int refs[$];
+    int unsigned start;
+    int unsigned bursts0;
+    start   = cycle;
+    bursts0 = gather_bursts;
+    r_rate  = 70;
+    random_fills(1, 0, 2, 6000);
+    add_gather(1, 0, 4, 1, 4, 0, gather_base(1, 0, 4), 65536, 32, 96, 1'b0);
+    add_gather(1, 0, 5, 2, 5, 1, gather_base(1, 0, 5), 65536, 1024, 1056, 1'b0);
+    random_fills(2, 3, 2, 4000);
+    add_gather(2, 3, 2, 0, 6, 0, gather_base(2, 3, 2), 65536, 128, 160, 1'b1);
+    add_gather(2, 3, 3, 3, 7, 1, gather_base(2, 3, 3), 65536, 1024, 1024, 1'b1);
+    add_gather(3, 2, 0, 0, 4, 0, gather_base(3, 2, 0), 65536, 128, 224, 1'b0);
+    add_gather(3, 2, 1, 1, 4, 1, R_SLVERR_BASE + 64'hF800, 4096, 32, 32, 1'b0);
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    start_job(2, CLASS_URGENT, 4'b1000);
+    start_job(3, CLASS_NORMAL, 4'b0100);
+    random_refs(refs, 200, 65536 / 96 - 1);
+    add_rows(1, 0, 4, refs);
+    random_refs(refs, 40, 65536 / 1056 - 1);
+    add_rows(1, 0, 5, refs);
+    random_refs(refs, 150, 65536 / 160 - 1);
+    add_rows(2, 3, 2, refs);
+    random_refs(refs, 30, 64);
+    add_rows(2, 3, 3, refs);
+    random_refs(refs, 60, 65536 / 224 - 1);
+    add_rows(3, 2, 0, refs);
+    // rows 64 and up lie past the window, row 62 is its last 32 bytes
+    random_refs(refs, 60, 64);
+    foreach (refs[i]) refs[i] += 64;
+    refs.insert(30, 62);
+    add_rows(3, 2, 1, refs);
+    wait_gathers();
+    wait_fills(4'b1101);
+    if (active_seen[3] == 0) fail("gather reads of job 3 not reported as activity");
+    if (count_errors(3, DMA_ERR_READ, start) != 1) begin
+      fail($sformatf("%0d gather read errors, expected 1", count_errors(3, DMA_ERR_READ, start)));
+    end
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= start && err_log[i].job == 3 &&
+          err_log[i].addr != R_SLVERR_BASE + 64'hFFC0) begin
+        fail($sformatf("gather read error address %h", err_log[i].addr));
+      end
+      if (err_log[i].cycle >= start && err_log[i].job != 3) fail("read error on a good gather");
+    end
+    discard_job(1);
+    discard_job(2);
+    discard_job(3);
+    for (int j = 1; j <= 3; j++) wait_job(j, 1'b1);
+    r_rate = 100;
+    $display("tb_dma: gathers done, %0d rows, %0d bursts", rows_taken, gather_bursts - bursts0);
+  endtask
+
+  // a gather stream of each class alone on a held cluster runs into its cap of sixteen
+  task automatic phase_gather_cap();
+    int refs[$];
+    int keys[2];
+    lat_min = 400;
+    lat_max = 400;
+    arready_rate = 100;
+    fill_hold = 4'b1001;
+    add_gather(4, 0, 7, 2, 3, 1, gather_base(4, 0, 7), 65536, 256, 256, 1'b0);
+    add_gather(5, 3, 9, 1, 2, 0, gather_base(5, 3, 9), 65536, 256, 512, 1'b1);
+    @(negedge clk);
+    start_job(4, CLASS_NORMAL, 4'b0001);
+    start_job(5, CLASS_URGENT, 4'b1000);
+    keys[0] = gathers[0][7].key;
+    keys[1] = gathers[3][9].key;
+    random_refs(refs, 64, 256);
+    add_rows(4, 0, 7, refs);
+    random_refs(refs, 64, 128);
+    add_rows(5, 3, 9, refs);
+    repeat (200) @(negedge clk);
+    foreach (keys[i]) begin
+      if (out_key[keys[i]] != STREAM_TAG_CAP) begin
+        fail($sformatf("gather stream %0d holds %0d tags", keys[i], out_key[keys[i]]));
+      end
+    end
+    $display("MEASURE dma_gather_stream_tags=%0d",
+             out_key[keys[0]] > out_key[keys[1]] ? out_key[keys[0]] : out_key[keys[1]]);
+    fill_hold = '0;
+    lat_min = 100;
+    lat_max = 400;
+    arready_rate = 80;
+    wait_gathers();
+    wait_fills(4'b1001);
+    discard_job(4);
+    discard_job(5);
+    wait_job(4, 1'b1);
+    wait_job(5, 1'b1);
+    $display("tb_dma: gather cap done");
+  endtask
+
+  // a discard in mid-gather, then at once a new job on the cluster with the same streams
+  task automatic phase_gather_discard();
+    int refs[$];
+    int unsigned mark;
+    int in_flight;
+    fill_rate = 30;
+    r_rate = 70;
+    add_gather(6, 1, 0, 0, 4, 0, gather_base(6, 1, 0), 65536, 1024, 1056, 1'b0);
+    add_gather(6, 1, 1, 1, 4, 1, gather_base(6, 1, 1), 65536, 128, 160, 1'b0);
+    add_fill(6, 1, 2, 2, 4, fill_base(6, 1, 2), 8000);
+    @(negedge clk);
+    mark = appends;
+    start_job(6, CLASS_NORMAL, 4'b0010);
+    random_refs(refs, 60, 65536 / 1056 - 1);
+    add_rows(6, 1, 0, refs);
+    random_refs(refs, 200, 65536 / 160 - 1);
+    add_rows(6, 1, 1, refs);
+    while (appends < mark + 1500) @(negedge clk);
+    repeat ($urandom_range(30, 0)) @(negedge clk);
+    discard_job(6);
+    in_flight = 0;
+    foreach (rd_q[i]) begin
+      if (rd_q[i].key >= 600 && rd_q[i].key < 700) in_flight++;
+    end
+    mark = cycle;
+    add_gather(7, 1, 0, 0, 4, 0, gather_base(7, 1, 0), 65536, 1024, 1056, 1'b0);
+    add_gather(7, 1, 1, 1, 4, 1, gather_base(7, 1, 1), 65536, 128, 160, 1'b0);
+    start_job(7, CLASS_NORMAL, 4'b0010);
+    if (in_flight != 0 && job_idle[6]) fail("job 6 idle with gather reads in flight");
+    random_refs(refs, 20, 65536 / 1056 - 1);
+    add_rows(7, 1, 0, refs);
+    random_refs(refs, 80, 65536 / 160 - 1);
+    add_rows(7, 1, 1, refs);
+    wait_gathers();
+    wait_fills(4'b0010);
+    wait_job(6, 1'b1);
+    if (count_errors(6, DMA_ERR_READ, mark) != 0) fail("read error of a discarded job reported");
+    discard_job(7);
+    wait_job(7, 1'b1);
+    if (stale_appends != 0) fail("stale appends seen");
+    fill_rate = 60;
+    r_rate = 100;
+    $display("tb_dma: gather discard done, %0d reads of the old job in flight", in_flight);
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -1595,6 +1884,9 @@ module tb_dma;
     phase_held_address();
     phase_urgent_writes();
     phase_bandwidth();
+    phase_gather();
+    phase_gather_cap();
+    phase_gather_discard();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
@@ -1605,6 +1897,41 @@ module tb_dma;
       $display("FAIL tb_dma: %0d errors", errors);
     end
     $finish;
+  end
+
+  // gather input driver, declared last to leave the random streams of the other processes as
+  // they were
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gather_valid <= '0;
+      gather_req   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int g = 0; g < NUM_GATHERS; g++) begin
+          bit hold;
+          if (gather_valid[c][g] && gather_ready[c][g]) begin
+            void'(row_q[c][g].pop_front());
+            rows_taken++;
+          end
+          hold = gather_valid[c][g] && !gather_ready[c][g];
+          if (job_discard) begin
+            for (int i = row_q[c][g].size() - 1; i >= 0; i--) begin
+              if (row_q[c][g][i].job == int'(job_discard_job)) begin
+                row_q[c][g].delete(i);
+                hold = 1'b0;
+              end
+            end
+          end
+          if (row_q[c][g].size() != 0 && (hold || chance(gather_rate))) begin
+            gather_valid[c][g] <= 1'b1;
+            gather_req[c][g].stream <= RD_STREAM_W'(row_q[c][g][0].stream);
+            gather_req[c][g].addr <= 48'(row_q[c][g][0].addr);
+          end else begin
+            gather_valid[c][g] <= 1'b0;
+          end
+        end
+      end
+    end
   end
 
 endmodule
