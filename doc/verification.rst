@@ -249,6 +249,14 @@ Corner cases
    * - Urgent descriptors of 256 and 4,096 entries just after normal fills
        took 56 tags (R4-10)
      - DMA unit test, measured and reported
+   * - Gather rows at the DMA: rows of 32, 128 and 1,024 bytes at strides
+       that cross 256-byte boundaries, streams of both classes beside fills
+       at 100 to 400 cycles of latency with gaps on R, a stream held at its
+       16 tags, a SLVERR on one gather burst, and a discard in mid-gather
+       followed at once by a new job on the cluster
+     - DMA unit test: each stream's bursts, their class and the appended
+       words in reference order, computed from the row addresses, the one
+       error address, and no append of the ended job
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry

@@ -252,14 +252,15 @@ module fb_dma_rd_req
 
     // issue
     for (int s = 0; s < DATA_STREAMS; s++) begin
-      if (arb_take && arb_gnt[s]) begin
-        addr_d[s] = addr_q[s] + BEAT_ADDR_W'(stream_burst[s]);
-        left_d[s] = left_q[s] - READ_BEATS_W'(stream_burst[s]);
-      end
-      // a gather stream takes its next row once the last burst of the row was granted
+      // a gather stream takes its next row once the last burst of the row was granted. The row
+      // is never taken in a grant cycle, and it is selected first to keep the grant's path short
       if (row_take_i[s]) begin
         addr_d[s] = row_addr_i[s];
         left_d[s] = READ_BEATS_W'(row_beats_i[s]);
+      end
+      if (arb_take && arb_gnt[s]) begin
+        addr_d[s] = addr_q[s] + BEAT_ADDR_W'(stream_burst[s]);
+        left_d[s] = left_q[s] - READ_BEATS_W'(stream_burst[s]);
       end
     end
     for (int c = 0; c < 2; c++) begin
