@@ -10,10 +10,12 @@ rtl/common/fb_fp32_add.sv
 rtl/common/fb_fp32_mul.sv
 rtl/common/fb_fp32_minmax.sv
 rtl/cluster/fb_lb_tile.sv
+rtl/cluster/fb_scanner_pkg.sv
 rtl/cluster/fb_scanner_port.sv
 rtl/cluster/fb_scanner_fetch.sv
 rtl/cluster/fb_scanner_mem.sv
 rtl/cluster/fb_scanner_out.sv
+rtl/cluster/fb_scanner_task.sv
 rtl/cluster/fb_scanner.sv
 rtl/cluster/fb_writer_pack.sv
 rtl/cluster/fb_writer_port.sv
