@@ -16,9 +16,6 @@ module fb_lb_tile
     output logic           [ NUM_REGIONS-1:0] gather_free_o
 );
 
-  // GATHER regions are not built yet, and the configuration check rejects them
-  assign gather_free_o = '0;
-
   // pointers count words and reach the full region size
   localparam int unsigned PTR_W = TILE_ADDR_W + 1;
   localparam int unsigned CLIENT_W = $clog2(TILE_CLIENTS);
@@ -44,6 +41,9 @@ module fb_lb_tile
   fb_region_kind_e [TILE_CLIENTS-1:0] req_kind;
   logic [TILE_CLIENTS-1:0] req_in_range;
   logic [TILE_CLIENTS-1:0] req_fill_ok;
+  logic [TILE_CLIENTS-1:0] req_gather_filled;
+  logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_offset;
+  logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_used;
 
   logic [CLIENT_W-1:0] grant_client;
   /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is implied by the grant
@@ -53,9 +53,13 @@ module fb_lb_tile
   logic [PTR_W-1:0] grant_limit;
   logic grant_in_range;
   logic grant_fill_ok;
+  logic [PTR_W-1:0] grant_gather_offset;
+  logic [PTR_W-1:0] grant_gather_used;
   logic [NUM_REGIONS-1:0] fill_en;
   logic [NUM_REGIONS-1:0] append_en;
   logic [NUM_REGIONS-1:0] pop_en;
+  logic [NUM_REGIONS-1:0] gather_pop_en;
+  logic [NUM_REGIONS-1:0] gather_free_q;
 
   // access stage
   logic access_d;
@@ -112,11 +116,14 @@ module fb_lb_tile
       req_kind[c] = region_i[region].kind;
       req_in_range[c] = in_range;
       req_fill_ok[c] = req_i[c].job == job_i && head_q[region] != limit[region];
+      req_gather_filled[c] = {1'b0, req_i[c].offset} < used_q[region];
 
       unique case (req_i[c].op)
         TILE_READ: begin
           if (region_i[region].kind == REGION_INPUT) begin
             eligible[c] = !in_range || ({1'b0, req_i[c].offset} < head_q[region]);
+          end else if (region_i[region].kind == REGION_GATHER) begin
+            eligible[c] = !in_range || req_gather_filled[c];
           end else begin
             eligible[c] = 1'b1;
           end
@@ -124,6 +131,9 @@ module fb_lb_tile
         TILE_APPEND: begin
           if (region_i[region].kind == REGION_OUTPUT) begin
             eligible[c] = !full[region];
+          end else if (region_i[region].kind == REGION_GATHER) begin
+            // a fill of a discarded job is granted and dropped
+            eligible[c] = !full[region] || !req_fill_ok[c];
           end else begin
             eligible[c] = 1'b1;
           end
@@ -131,12 +141,30 @@ module fb_lb_tile
         TILE_POP: begin
           if (region_i[region].kind == REGION_OUTPUT) begin
             eligible[c] = !empty[region];
+          end else if (region_i[region].kind == REGION_GATHER) begin
+            eligible[c] = !in_range || req_gather_filled[c];
           end else begin
             eligible[c] = 1'b1;
           end
         end
         default: eligible[c] = 1'b1;
       endcase
+    end
+  end
+
+  // A GATHER offset counts words from the region's oldest word still held.
+  // The region offset and the count left after a POP are formed per client,
+  // beside the eligibility compare, so the grant only selects them.
+  always_comb begin
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      logic [REGION_W-1:0] region;
+      logic [PTR_W-1:0] sum;
+      logic [PTR_W:0] over;
+      region = req_i[c].region;
+      sum = tail_q[region] + {1'b0, req_i[c].offset} + PTR_W'(req_i[c].op == TILE_POP);
+      over = {1'b0, sum} - {1'b0, limit[region]};
+      req_gather_offset[c] = over[PTR_W] ? sum : over[PTR_W-1:0];
+      req_gather_used[c] = used_q[region] + ~{1'b0, req_i[c].offset};
     end
   end
 
@@ -164,6 +192,8 @@ module fb_lb_tile
     grant_kind = REGION_OFF;
     grant_in_range = 1'b0;
     grant_fill_ok = 1'b0;
+    grant_gather_offset = '0;
+    grant_gather_used = '0;
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       if (grant[c]) begin
         grant_client = CLIENT_W'(c);
@@ -173,6 +203,8 @@ module fb_lb_tile
           fb_region_kind_e'(grant_kind | (req_kind[c] & {$bits(fb_region_kind_e) {grant[c]}}));
       grant_in_range = grant_in_range | (req_in_range[c] & grant[c]);
       grant_fill_ok = grant_fill_ok | (req_fill_ok[c] & grant[c]);
+      grant_gather_offset = grant_gather_offset | (req_gather_offset[c] & {PTR_W{grant[c]}});
+      grant_gather_used = grant_gather_used | (req_gather_used[c] & {PTR_W{grant[c]}});
     end
   end
 
@@ -183,6 +215,7 @@ module fb_lb_tile
     fill_en = '0;
     append_en = '0;
     pop_en = '0;
+    gather_pop_en = '0;
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       logic [REGION_W-1:0] region;
       region = req_i[c].region;
@@ -193,8 +226,16 @@ module fb_lb_tile
       if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_OUTPUT) begin
         append_en[region] = 1'b1;
       end
+      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_GATHER
+          && req_fill_ok[c]) begin
+        append_en[region] = 1'b1;
+      end
       if (grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_OUTPUT) begin
         pop_en[region] = 1'b1;
+      end
+      if (grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_GATHER
+          && req_in_range[c]) begin
+        gather_pop_en[region] = 1'b1;
       end
     end
   end
@@ -218,6 +259,9 @@ module fb_lb_tile
           respond_d = 1'b1;
           error_d   = !grant_in_range || grant_kind == REGION_OFF;
           access_d  = !error_d;
+          if (grant_kind == REGION_GATHER) begin
+            offset_d = grant_gather_offset[TILE_ADDR_W-1:0];
+          end
         end
         TILE_APPEND: begin
           offset_d = head_q[region][TILE_ADDR_W-1:0];
@@ -230,15 +274,20 @@ module fb_lb_tile
           end else if (grant_kind == REGION_OUTPUT) begin
             access_d = 1'b1;
             write_d  = 1'b1;
+          end else if (grant_kind == REGION_GATHER) begin
+            access_d = grant_fill_ok;
+            write_d  = grant_fill_ok;
           end
         end
         TILE_POP: begin
-          respond_d = 1'b1;
-          offset_d  = tail_q[region][TILE_ADDR_W-1:0];
+          offset_d = tail_q[region][TILE_ADDR_W-1:0];
+          // a GATHER pop only frees words and has no response
           if (grant_kind == REGION_OUTPUT) begin
-            access_d = 1'b1;
-          end else begin
-            error_d = 1'b1;
+            respond_d = 1'b1;
+            access_d  = 1'b1;
+          end else if (grant_kind != REGION_GATHER) begin
+            respond_d = 1'b1;
+            error_d   = 1'b1;
           end
         end
         TILE_WRITE: begin
@@ -260,6 +309,10 @@ module fb_lb_tile
       if (pop_en[r]) begin
         tail_d[r] = tail_next[r];
         used_d[r] = used_dec[r];
+      end
+      if (gather_pop_en[r]) begin
+        tail_d[r] = grant_gather_offset;
+        used_d[r] = grant_gather_used;
       end
     end
 
@@ -297,6 +350,17 @@ module fb_lb_tile
       client_q <= grant_client;
     end
   end
+
+  // free events, one cycle after the pop's grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_free_q <= '0;
+    end else begin
+      gather_free_q <= flush_i ? '0 : gather_pop_en;
+    end
+  end
+
+  assign gather_free_o = gather_free_q;
 
   always_ff @(posedge clk_i) begin
     if (access_d && write_d) begin
@@ -354,10 +418,14 @@ module fb_lb_tile
 
   for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_client_assert
     `FB_ASSERT_STABLE(req_held, req_i[c].valid, gnt_o[c] || flush_i, req_i[c])
+    `FB_ASSERT(gather_pop_held,
+               grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_GATHER
+               |-> !req_in_range[c] || {1'b0, req_i[c].offset} < used_q[req_i[c].region])
   end
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_assert
-    `FB_ASSERT(used_bounded, used_q[r] <= limit[r] || region_i[r].kind != REGION_OUTPUT)
+    `FB_ASSERT(used_bounded,
+               used_q[r] <= limit[r] || !(region_i[r].kind inside {REGION_OUTPUT, REGION_GATHER}))
     `FB_ASSERT(fill_bounded, head_q[r] <= limit[r] || region_i[r].kind != REGION_INPUT)
   end
 
@@ -366,6 +434,50 @@ module fb_lb_tile
       (|grant) && grant_req.op == TILE_APPEND && grant_kind == REGION_INPUT && grant_req.job == job_i |-> head_q[grant_req.region] != grant_limit)
 
 `ifdef FB_ASSERTIONS_ON
+  // A map of the GATHER words filled and not yet freed, kept apart from the
+  // pointers, checks every GATHER read at its grant.
+  logic [TILE_WORDS-1:0] gather_held_q;
+  logic gather_append;
+  logic gather_read;
+  logic gather_pop;
+  logic [TILE_ADDR_W-1:0] grant_base;
+  logic [TILE_ADDR_W-1:0] gather_append_addr;
+  logic [TILE_ADDR_W-1:0] gather_read_addr;
+
+  assign grant_base = {region_i[grant_req.region].base, 2'b00};
+  assign gather_append = (|grant) && grant_req.op == TILE_APPEND && grant_kind == REGION_GATHER
+      && grant_fill_ok;
+  assign gather_read = (|grant) && grant_req.op == TILE_READ && grant_kind == REGION_GATHER
+      && grant_in_range;
+  assign gather_pop = |gather_pop_en;
+  assign gather_append_addr = grant_base + head_q[grant_req.region][TILE_ADDR_W-1:0];
+  assign gather_read_addr = grant_base + grant_gather_offset[TILE_ADDR_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_held_q <= '0;
+    end else if (flush_i) begin
+      gather_held_q <= '0;
+    end else if (gather_append) begin
+      gather_held_q[gather_append_addr] <= 1'b1;
+    end else if (gather_pop) begin
+      for (int i = 0; i < TILE_WORDS; i++) begin
+        logic [PTR_W:0] word;
+        word = PTR_W'(tail_q[grant_req.region]) + (PTR_W + 1)'(i);
+        if (word >= {1'b0, grant_limit}) begin
+          word = word - {1'b0, grant_limit};
+        end
+        if (i <= int'(grant_req.offset)) begin
+          gather_held_q[grant_base+word[TILE_ADDR_W-1:0]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `FB_ASSERT(gather_read_filled, gather_read |-> gather_held_q[gather_read_addr])
+  `FB_ASSERT(gather_pop_filled,
+             gather_pop |-> gather_held_q[grant_base+tail_q[grant_req.region][TILE_ADDR_W-1:0]])
+
   // a client that stays eligible waits at most TILE_CLIENTS - 1 cycles
   localparam int unsigned WAIT_W = $clog2(TILE_CLIENTS + 1);
   for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_wait
