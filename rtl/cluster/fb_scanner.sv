@@ -45,6 +45,7 @@ module fb_scanner
   logic mode_seg;
   logic mode_dense;
   logic mode_lookup;
+  logic mode_gather;
   logic mode_bad;
   logic val_fiber;
   logic run;
@@ -53,9 +54,10 @@ module fb_scanner
   assign mode_seg = cfg_i.mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
   assign mode_dense = cfg_i.mode inside {SCAN_DENSE, SCAN_DENSE_VAL};
   assign mode_lookup = cfg_i.mode == SCAN_LOOKUP;
-  assign mode_bad = !(mode_seg || mode_dense || mode_lookup);
-  assign val_fiber = cfg_i.mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL};
-  assign data_kind = mode_seg ? TASK_SCAN : (mode_dense ? TASK_RANGE : TASK_VALUE);
+  assign mode_gather = cfg_i.mode == SCAN_GATHER;
+  assign mode_bad = !(mode_seg || mode_dense || mode_lookup || mode_gather);
+  assign val_fiber = cfg_i.mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_GATHER};
+  assign data_kind = mode_seg ? TASK_SCAN : ((mode_dense || mode_gather) ? TASK_RANGE : TASK_VALUE);
 
   fb_unit_err_t err_q;
   fb_unit_err_t err_d;
@@ -70,11 +72,17 @@ module fb_scanner
   logic [ARRAYS-1:0][WORD_W-1:0] word_data;
   logic [ARRAYS-1:0] word_pop;
   fb_array_loc_t [ARRAYS-1:0] loc;
+  logic [ARRAYS-1:0] pop;
   logic mem_err;
 
   assign loc[ARRAY_SEG] = cfg_i.seg;
   assign loc[ARRAY_CRD] = cfg_i.crd;
   assign loc[ARRAY_VAL] = cfg_i.val;
+
+  // a GATHER row is freed once its words have been read
+  assign pop[ARRAY_SEG] = 1'b0;
+  assign pop[ARRAY_CRD] = 1'b0;
+  assign pop[ARRAY_VAL] = mode_gather;
 
   // input, decode, dense multiply and task queue
   logic           task_valid;
@@ -95,6 +103,7 @@ module fb_scanner
       .run_i          (run),
       .mode_bad_i     (mode_bad),
       .mode_lookup_i  (mode_lookup),
+      .mode_gather_i  (mode_gather),
       .data_kind_i    (data_kind),
       .in_valid_i     (in_valid_i[0]),
       .in_token_i     (in_token_i[0]),
@@ -302,6 +311,7 @@ module fb_scanner
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .loc_i       (loc),
+      .pop_i       (pop),
       .cmd_valid_i (cmd_valid),
       .cmd_first_i (cmd_first),
       .cmd_last_i  (cmd_last),
@@ -463,6 +473,10 @@ module fb_scanner
         val_held_valid_q <= 1'b1;
         val_held_addr_q  <= val_word;
       end
+      // rows share word offsets, so a new row never hits the held word
+      if (cur_load && mode_gather) begin
+        val_held_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -520,5 +534,6 @@ module fb_scanner
 
   // assertions
   `FB_ASSERT(emit_after_done, !(cur_valid_q && emit_done_q))
+  `FB_ASSERT(gather_load_no_pop, cur_load && mode_gather |-> !word_pop[ARRAY_VAL])
 
 endmodule

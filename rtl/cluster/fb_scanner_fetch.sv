@@ -12,12 +12,14 @@ module fb_scanner_fetch
     input  logic                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                    flush_i,
+    input  logic                    pop_i,
     input  logic                    cmd_valid_i,
     input  logic [WORD_INDEX_W-1:0] cmd_first_i,
     input  logic [WORD_INDEX_W-1:0] cmd_last_i,
     output logic                    cmd_ready_o,
     output logic                    req_valid_o,
     output logic [ TILE_ADDR_W-1:0] req_offset_o,
+    output logic                    req_pop_o,
     input  logic                    req_take_i,
     input  logic                    rsp_valid_i,
     input  logic [      WORD_W-1:0] rsp_data_i,
@@ -48,11 +50,15 @@ module fb_scanner_fetch
   logic [CREDIT_W-1:0] reserved_d;
   logic range_err_q;
   logic range_err_d;
+  logic popping_q;
+  logic popping_d;
 
   logic [WORD_INDEX_W-1:0] word;
   logic skip;
   logic outside;
   logic advance;
+  logic last_word;
+  logic word_take;
   logic buf_ready;
 
   // word ranges
@@ -82,10 +88,17 @@ module fb_scanner_fetch
   assign word = active_q ? next_q : cmd_first;
   assign skip = issued_valid_q && (word == issued_q);
   assign outside = |word[WORD_INDEX_W-1:TILE_ADDR_W];
-  assign req_valid_o = cmd_valid && !skip && !outside && (reserved_q != CREDIT_W'(BUF_DEPTH));
-  assign req_offset_o = word[TILE_ADDR_W-1:0];
-  assign advance = cmd_valid && (skip || req_take_i);
-  assign cmd_pop = advance && (word == cmd_last);
+  assign req_valid_o = cmd_valid
+      && (popping_q || (!skip && !outside && (reserved_q != CREDIT_W'(BUF_DEPTH))));
+  assign advance = cmd_valid && !popping_q && (skip || req_take_i);
+  assign last_word = advance && (word == cmd_last);
+  assign word_take = req_take_i && !popping_q;
+
+  // A popping fetcher frees each range after its last word has been taken.
+  // The pop covers the range's whole last line, because rows fill whole lines.
+  assign req_pop_o = popping_q;
+  assign req_offset_o = popping_q ? {cmd_last[TILE_ADDR_W-1:2], 2'b11} : word[TILE_ADDR_W-1:0];
+  assign cmd_pop = pop_i ? (popping_q && req_take_i) : last_word;
 
   always_comb begin
     active_d = active_q;
@@ -93,20 +106,30 @@ module fb_scanner_fetch
     issued_valid_d = issued_valid_q;
     issued_d = issued_q;
     reserved_d = reserved_q;
-    range_err_d = range_err_q || (cmd_valid && !skip && outside);
+    popping_d = popping_q;
+    range_err_d = range_err_q || (cmd_valid && !popping_q && !skip && outside);
 
     if (advance) begin
-      active_d = !cmd_pop;
+      active_d = !last_word;
       next_d   = word + 1'b1;
     end
-    if (req_take_i) begin
+    if (word_take) begin
       issued_valid_d = 1'b1;
       issued_d = word;
     end
-    if (req_take_i && !(word_pop_i && word_valid_o)) begin
+    if (word_take && !(word_pop_i && word_valid_o)) begin
       reserved_d = reserved_q + 1'b1;
-    end else if (!req_take_i && word_pop_i && word_valid_o) begin
+    end else if (!word_take && word_pop_i && word_valid_o) begin
       reserved_d = reserved_q - 1'b1;
+    end
+
+    // the next range holds other words at the same offsets, so none is skipped
+    if (last_word && pop_i) begin
+      popping_d = 1'b1;
+    end
+    if (popping_q && req_take_i) begin
+      popping_d = 1'b0;
+      issued_valid_d = 1'b0;
     end
 
     if (flush_i) begin
@@ -114,6 +137,7 @@ module fb_scanner_fetch
       issued_valid_d = 1'b0;
       reserved_d = '0;
       range_err_d = 1'b0;
+      popping_d = 1'b0;
     end
   end
 
@@ -125,6 +149,7 @@ module fb_scanner_fetch
       issued_q <= '0;
       reserved_q <= '0;
       range_err_q <= 1'b0;
+      popping_q <= 1'b0;
     end else begin
       active_q <= active_d;
       next_q <= next_d;
@@ -132,6 +157,7 @@ module fb_scanner_fetch
       issued_q <= issued_d;
       reserved_q <= reserved_d;
       range_err_q <= range_err_d;
+      popping_q <= popping_d;
     end
   end
 
@@ -160,5 +186,25 @@ module fb_scanner_fetch
   `FB_ASSERT(rsp_has_room, rsp_valid_i |-> buf_ready)
   `FB_ASSERT(range_ordered, cmd_valid |-> cmd_first <= cmd_last)
   `FB_ASSERT(credit_bounded, reserved_q <= CREDIT_W'(BUF_DEPTH))
+  `FB_ASSERT(pop_only_popping, popping_q |-> pop_i)
+
+`ifdef FB_ASSERTIONS_ON
+  // A pop frees exactly the range just read, after its last word and before
+  // any word of the next range.
+  logic [WORD_INDEX_W-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (flush_i || (popping_q && req_take_i)) begin
+      taken_q <= '0;
+    end else if (word_take) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
+
+  `FB_ASSERT(pop_after_range, popping_q && req_take_i |-> taken_q == cmd_last - cmd_first + 1'b1)
+  `FB_ASSERT(range_before_pop, word_take && pop_i |-> taken_q == word - cmd_first)
+`endif
 
 endmodule

@@ -13,6 +13,7 @@ module fb_scanner_mem
     input  logic                                            rst_ni,
     input  logic                                            flush_i,
     input  fb_array_loc_t [   ARRAYS-1:0]                   loc_i,
+    input  logic          [   ARRAYS-1:0]                   pop_i,
     input  logic          [   ARRAYS-1:0]                   cmd_valid_i,
     input  logic          [   ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_first_i,
     input  logic          [   ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_last_i,
@@ -28,6 +29,7 @@ module fb_scanner_mem
 
   logic [ARRAYS-1:0] fetch_req_valid;
   logic [ARRAYS-1:0][TILE_ADDR_W-1:0] fetch_req_offset;
+  logic [ARRAYS-1:0] fetch_req_pop;
   logic [ARRAYS-1:0] fetch_take;
   logic [ARRAYS-1:0] fetch_rsp_valid;
   logic [ARRAYS-1:0][WORD_W-1:0] fetch_rsp_data;
@@ -50,12 +52,14 @@ module fb_scanner_mem
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (flush_i),
+        .pop_i       (pop_i[a]),
         .cmd_valid_i (cmd_valid_i[a]),
         .cmd_first_i (cmd_first_i[a]),
         .cmd_last_i  (cmd_last_i[a]),
         .cmd_ready_o (cmd_ready_o[a]),
         .req_valid_o (fetch_req_valid[a]),
         .req_offset_o(fetch_req_offset[a]),
+        .req_pop_o   (fetch_req_pop[a]),
         .req_take_i  (fetch_take[a]),
         .rsp_valid_i (fetch_rsp_valid[a]),
         .rsp_data_i  (fetch_rsp_data[a]),
@@ -85,6 +89,7 @@ module fb_scanner_mem
         .flush_i    (flush_i),
         .want_i     (port_want[t]),
         .offset_i   (fetch_req_offset),
+        .pop_i      (fetch_req_pop),
         .region_i   (array_region),
         .take_o     (port_take[t]),
         .tile_req_o (tile_req_o[t]),

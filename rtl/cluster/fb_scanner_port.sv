@@ -13,6 +13,7 @@ module fb_scanner_port
     input  logic                                       flush_i,
     input  logic         [ARRAYS-1:0]                  want_i,
     input  logic         [ARRAYS-1:0][TILE_ADDR_W-1:0] offset_i,
+    input  logic         [ARRAYS-1:0]                  pop_i,
     input  logic         [ARRAYS-1:0][   REGION_W-1:0] region_i,
     output logic         [ARRAYS-1:0]                  take_o,
     output fb_tile_req_t                               tile_req_o,
@@ -34,6 +35,7 @@ module fb_scanner_port
   logic tag_valid;
   logic free;
   logic load;
+  logic owner_pop;
 
   // lowest array first: segments, then coordinates, then values
   always_comb begin
@@ -51,11 +53,13 @@ module fb_scanner_port
     end
   end
 
+  assign owner_pop = (32'(owner) < ARRAYS) && pop_i[owner];
+
   always_comb begin
     req_d = req_q;
     if (free) begin
       req_d.valid = load;
-      req_d.op = TILE_READ;
+      req_d.op = owner_pop ? TILE_POP : TILE_READ;
       req_d.region = (32'(owner) < ARRAYS) ? region_i[owner] : '0;
       req_d.offset = (32'(owner) < ARRAYS) ? offset_i[owner] : '0;
       req_d.wdata = '0;
@@ -76,7 +80,7 @@ module fb_scanner_port
 
   assign tile_req_o = req_q;
 
-  // owner of every request in flight, in issue order
+  // owner of every read in flight, in issue order; a pop has no response
   fb_fifo #(
       .WIDTH(ARRAY_W),
       .DEPTH(TAG_DEPTH)
@@ -84,7 +88,7 @@ module fb_scanner_port
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (load),
+      .in_valid_i (load && !owner_pop),
       .in_data_i  (owner),
       .in_ready_o (tag_ready),
       .out_valid_o(tag_valid),

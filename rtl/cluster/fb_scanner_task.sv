@@ -17,6 +17,7 @@ module fb_scanner_task
     input  logic                              run_i,
     input  logic                              mode_bad_i,
     input  logic                              mode_lookup_i,
+    input  logic                              mode_gather_i,
     input  task_kind_e                        data_kind_i,
     input  logic                              in_valid_i,
     input  fb_token_t                         in_token_i,
@@ -96,7 +97,8 @@ module fb_scanner_task
           if (root_i == ROOT_PER_TOKEN) begin
             decode_task.index = '0;
           end else begin
-            decode_task.index = in_head.data;
+            // a gather row is the next one of the region, whatever the reference
+            decode_task.index = mode_gather_i ? '0 : in_head.data;
             if (in_head.ctl == CTL_EMPTY) begin
               decode_task.kind = mode_lookup_i ? TASK_ZERO : TASK_EMPTY;
             end

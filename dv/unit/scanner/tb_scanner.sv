@@ -34,6 +34,7 @@ module tb_scanner;
   fb_tile_req_t [TILE_CLIENTS-1:0] tb_req[NUM_TILES];
   logic [TILE_CLIENTS-1:0] tile_gnt[NUM_TILES];
   fb_tile_rsp_t [TILE_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  logic [NUM_REGIONS-1:0] gather_free[NUM_TILES];
 
   // units
   fb_scanner_cfg_t scan_cfg[SCANNERS];
@@ -77,7 +78,7 @@ module tb_scanner;
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
-        .gather_free_o()
+        .gather_free_o(gather_free[t])
     );
 
     assign wr_gnt[t] = tile_gnt[t][CLIENT_WRITER0];
@@ -205,6 +206,25 @@ module tb_scanner;
               wdata: '0,
               job: '0
           };
+        end
+      end
+    end
+  end
+
+  // free events of GATHER regions
+  int unsigned free_count[NUM_TILES][NUM_REGIONS];
+
+  for (genvar t = 0; t < NUM_TILES; t++) begin : gen_free
+    initial begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        free_count[t][r] = 0;
+      end
+      forever begin
+        @(posedge clk);
+        for (int r = 0; r < NUM_REGIONS; r++) begin
+          if (gather_free[t][r] === 1'b1) begin
+            free_count[t][r]++;
+          end
         end
       end
     end
@@ -412,9 +432,13 @@ module tb_scanner;
                                 output fb_token_t exp0[$], output fb_token_t exp1[$]);
     fb_token_t stream[$];
     bit lookup;
+    bit values;
+    int unsigned row;
     lookup = cfg.mode == SCAN_LOOKUP;
-    exp0   = {};
-    exp1   = {};
+    values = cfg.mode inside {SCAN_DENSE_VAL, SCAN_GATHER};
+    row = 0;
+    exp0 = {};
+    exp1 = {};
     stream = ins;
     if (cfg.root == ROOT_ONCE) begin
       stream = {tok(CTL_DATA, 0), tok(CTL_DONE)};
@@ -437,13 +461,14 @@ module tb_scanner;
                 exp1.push_back(tok(CTL_DATA, cfg.mode == SCAN_CMP_VALUE ? val_a[s][p] : p));
               end
             end else begin
+              // a GATHER ref takes the next row of its region, whatever its value
               for (int unsigned i = 0; i < cfg.dim; i++) begin
                 int unsigned position;
-                position = r * cfg.dim + i;
+                position = (cfg.mode == SCAN_GATHER ? row : r) * cfg.dim + i;
                 exp0.push_back(tok(CTL_DATA, i));
-                exp1.push_back(
-                    tok(CTL_DATA, cfg.mode == SCAN_DENSE_VAL ? val_a[s][position] : position));
+                exp1.push_back(tok(CTL_DATA, values ? val_a[s][position] : position));
               end
+              row++;
             end
           end
           exp0.push_back(tok(CTL_S0));
@@ -957,6 +982,215 @@ module tb_scanner;
     $display("case spill: done");
   endtask
 
+  // GATHER rows: val_a holds row k at k x dim, each row packed into whole lines
+  function automatic void gather_rows(input int s, input int unsigned region,
+                                      input int unsigned dim, input int unsigned rows,
+                                      input bit wide, output fill_item_t items[$]);
+    val_a[s] = {};
+    items = {};
+    for (int k = 0; k < rows; k++) begin
+      int unsigned entries[$];
+      logic [WORD_W-1:0] words[$];
+      entries = {};
+      for (int i = 0; i < dim; i++) begin
+        entries.push_back(wide ? $urandom() : $urandom_range(32'hFFFF, 0));
+      end
+      val_a[s] = {val_a[s], entries};
+      pack(entries, wide ? 32 : 16, words);
+      foreach (words[w]) begin
+        items.push_back('{region: region, word: words[w], job: job});
+      end
+    end
+  endfunction
+
+  // names built with if, because a ternary of string literals pads the shorter one in Verilator
+  function automatic string width_name(input bit wide);
+    if (wide) begin
+      return "wide";
+    end
+    return "narrow";
+  endfunction
+
+  function automatic int unsigned data_refs(input fb_token_t refs[$]);
+    int unsigned count;
+    count = 0;
+    foreach (refs[k]) begin
+      if (refs[k].ctl == CTL_DATA) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // refs with back-to-back rows and an empty ref ahead of the random groups
+  function automatic void gather_refs(input int unsigned groups, output fb_token_t refs[$]);
+    make_refs(1 << 20, groups, refs);
+    refs.push_front(tok(CTL_S0));
+    refs.push_front(tok(CTL_DATA, 5));
+    refs.push_front(tok(CTL_EMPTY));
+    refs.push_front(tok(CTL_DATA, 32'hFFFF_FFFF));
+    refs.push_front(tok(CTL_DATA, 0));
+  endfunction
+
+  function automatic void gather_region(input int unsigned tile, input int unsigned region,
+                                        input int unsigned base, input int unsigned lines);
+    region_cfg[tile][region] = '{
+        kind: REGION_GATHER,
+        base: LINE_ADDR_W'(base),
+        size: LINE_SIZE_W'(lines)
+    };
+  endfunction
+
+  // one GATHER scanner, its rows appended by the fill client as the region makes room
+  task automatic case_gather(
+      input string name, input int s, input int unsigned tile, input int unsigned region,
+      input int unsigned base, input int unsigned lines, input int unsigned dim, input bit wide,
+      input int unsigned groups, input int unsigned stale = 0, input bit out0 = 1'b1);
+    fb_token_t refs[$];
+    fill_item_t items[$];
+    fb_scanner_cfg_t cfg;
+    int unsigned rows;
+    gather_refs(groups, refs);
+    rows = data_refs(refs);
+    gather_region(tile, region, base, lines);
+    gather_rows(s, region, dim, rows, wide, items);
+    // appends of another job are dropped
+    for (int i = 0; i < stale; i++) begin
+      fill_q[tile].push_back('{region: region, word: 64'hDEAD_BEEF_0BAD_F00D, job: job - 1'b1});
+    end
+    fill_q[tile] = {fill_q[tile], items};
+    free_count[tile][region] = 0;
+    cfg = scan_config(SCAN_GATHER, ROOT_OFF, wide, at(0, 0), at(0, 0), at(tile, region), dim);
+    cfg.out0_en = out0;
+    run_scan(s, name, cfg, refs);
+    // the last pop waits for the padding words of its row
+    for (int i = 0; i < 1000 && free_count[tile][region] < rows; i++) begin
+      @(posedge clk);
+    end
+    if (free_count[tile][region] != rows) begin
+      $error("%s: %0d rows freed, expected %0d", name, free_count[tile][region], rows);
+      errors++;
+    end
+  endtask
+
+  // two GATHER scanners on one tile, rows interleaved in the fill, a second reader beside them
+  task automatic case_gather_pair();
+    fb_token_t refs[SCANNERS][$];
+    fill_item_t items[SCANNERS][$];
+    int unsigned dims[SCANNERS];
+    int unsigned rows[SCANNERS];
+    int unsigned row_words[SCANNERS];
+    int unsigned next[SCANNERS];
+    dims = '{24, 40};
+    place(1, 0, 0, '{1, 2, 3, 4, 5, 6, 7, 8}, 32);
+    reader_region[1] = 0;
+    reader_words[1] = 4;
+    reader_on[1] = 1'b1;
+    gather_region(1, 2, 10, 7);
+    gather_region(1, 5, 300, 9);
+    for (int s = 0; s < SCANNERS; s++) begin
+      gather_refs(5, refs[s]);
+      rows[s] = data_refs(refs[s]);
+      row_words[s] = lines_of(dims[s], s == 0 ? 16 : 32) * LINE_WORDS;
+      next[s] = 0;
+    end
+    gather_rows(0, 2, dims[0], rows[0], 1'b0, items[0]);
+    gather_rows(1, 5, dims[1], rows[1], 1'b1, items[1]);
+    while (next[0] < items[0].size() || next[1] < items[1].size()) begin
+      for (int s = 0; s < SCANNERS; s++) begin
+        for (int w = 0; w < row_words[s] && next[s] < items[s].size(); w++) begin
+          fill_q[1].push_back(items[s][next[s]]);
+          next[s]++;
+        end
+      end
+    end
+    free_count[1][2] = 0;
+    free_count[1][5] = 0;
+    fork
+      run_scan(0, "gather_pair_narrow", scan_config(
+               SCAN_GATHER, ROOT_OFF, 1'b0, at(0, 0), at(0, 0), at(1, 2), dims[0]), refs[0]);
+      run_scan(1, "gather_pair_wide", scan_config(
+               SCAN_GATHER, ROOT_OFF, 1'b1, at(0, 0), at(0, 0), at(1, 5), dims[1]), refs[1]);
+    join
+    reader_on[1] = 1'b0;
+    for (
+        int i = 0; i < 1000 && (free_count[1][2] < rows[0] || free_count[1][5] < rows[1]); i++
+    ) begin
+      @(posedge clk);
+    end
+    if (free_count[1][2] != rows[0] || free_count[1][5] != rows[1]) begin
+      $error("gather_pair: rows freed %0d and %0d, expected %0d and %0d", free_count[1][2],
+             free_count[1][5], rows[0], rows[1]);
+      errors++;
+    end
+  endtask
+
+  // long rows already in the region, alone on the tile or beside a streaming second reader
+  task automatic measure_gather(input string name, input bit wide, input bit reader,
+                                output real rate, output int unsigned bubbles);
+    fb_token_t refs[$];
+    fill_item_t items[$];
+    fb_token_t exp0[$];
+    fb_token_t exp1[$];
+    fb_scanner_cfg_t cfg;
+    int unsigned dim;
+    int unsigned rows;
+    int unsigned tokens;
+    longint unsigned first;
+    longint unsigned last;
+    dim  = 512;
+    rows = 6;
+    place(0, 1, 0, '{1, 2, 3, 4, 5, 6, 7, 8}, 32);
+    gather_region(0, 3, 8, rows * lines_of(dim, wide ? 32 : 16));
+    gather_rows(0, 3, dim, rows, wide, items);
+    fill_q[0] = {fill_q[0], items};
+    while (fill_q[0].size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    for (int k = 0; k < rows; k++) begin
+      refs.push_back(tok(CTL_DATA, k));
+    end
+    refs.push_back(tok(CTL_S0));
+    refs.push_back(tok(CTL_DONE));
+    reader_region[0] = 1;
+    reader_words[0] = 4;
+    reader_on[0] = reader;
+    reader_grants[0] = 0;
+    repeat (4) @(posedge clk);
+    cfg = scan_config(SCAN_GATHER, ROOT_OFF, wide, at(0, 0), at(0, 0), at(0, 3), dim);
+    model(0, cfg, refs, exp0, exp1);
+    // values and the S0 of every row
+    tokens = rows * (dim + 1);
+    in_gap_pct = 0;
+    ready_pct = 100;
+    scan_in_q[0] = refs;
+    scan_cfg[0] <= cfg;
+    first = cycle;
+    while (scan_got[0][1].size() == 0 && cycle - first < CASE_CYCLES) begin
+      @(posedge clk);
+    end
+    first = cycle;
+    while (scan_got[0][1].size() < tokens && cycle - first < CASE_CYCLES) begin
+      @(posedge clk);
+    end
+    last = cycle;
+    while (scan_got[0][1].size() < exp1.size() && cycle - first < CASE_CYCLES) begin
+      @(posedge clk);
+    end
+    reader_on[0] = 1'b0;
+    repeat (10) @(posedge clk);
+    compare({name, " out0"}, scan_got[0][0], exp0);
+    compare({name, " out1"}, scan_got[0][1], exp1);
+    rate = real'(rows * dim) / real'(last - first + 1);
+    bubbles = int'(last - first + 1) - tokens;
+    $display(
+        "case %s: %0d values in rows of %0d, %0d tokens in %0d cycles, reader granted %0d times",
+        name, rows * dim, dim, tokens, last - first + 1, reader_grants[0]);
+    in_gap_pct = 30;
+    ready_pct  = 70;
+  endtask
+
   initial begin
     fb_token_t refs[$];
     fb_token_t none[$];
@@ -1118,8 +1352,8 @@ module tb_scanner;
     do_flush();
     run_scan_err(0, "reserved", cfg, {tok(CTL_RSVD)}, SERR_RESERVED);
     do_flush();
-    cfg.mode = SCAN_GATHER;
-    run_scan_err(0, "gather_mode", cfg, {tok(CTL_DATA, 0)}, SERR_TYPE);
+    cfg.mode = fb_scan_mode_e'(3'd6);
+    run_scan_err(0, "reserved_mode", cfg, {tok(CTL_DATA, 0)}, SERR_TYPE);
     do_flush();
     val_a[0] = {1, 2, 3, 4};
     place(0, 2, 20, val_a[0], 16);
@@ -1174,6 +1408,65 @@ module tb_scanner;
     case_spill();
     do_flush();
 
+    // gather rows of each width, in regions of one row or of rows that wrap mid-row, the fill
+    // running ahead of the scanner or behind it
+    begin
+      int unsigned dims[6] = '{1, 15, 16, 17, 64, 512};
+      foreach (dims[d]) begin
+        for (int w = 0; w < 2; w++) begin
+          int unsigned row_lines;
+          int unsigned lines;
+          string name;
+          row_lines = lines_of(dims[d], w ? 32 : 16);
+          unique case ((d + w) % 3)
+            0: lines = row_lines;
+            1: lines = 2 * row_lines + 1;
+            default: lines = 3 * row_lines + row_lines / 2 + 1;
+          endcase
+          fill_gap_max = ((d + w) % 2 == 0) ? 0 : 12;
+          name = $sformatf("gather_dim%0d_%s_%0d_lines", dims[d], width_name(w[0]), lines);
+          case_gather(name, 0, 2, 4, 40, lines, dims[d], w[0], dims[d] > 64 ? 2 : 5);
+          do_flush();
+        end
+      end
+      fill_gap_max = 4;
+    end
+    ready_pct = 100;
+    in_gap_pct = 0;
+    fill_gap_max = 0;
+    place(2, 0, 0, '{9, 8, 7, 6}, 32);
+    reader_region[2] = 0;
+    reader_words[2] = 4;
+    reader_on[2] = 1'b1;
+    case_gather("gather_back_to_back_reader_out0_off", 0, 2, 1, 100, 12, 48, 1'b1, 6, 0, 1'b0);
+    reader_on[2] = 1'b0;
+    ready_pct = 70;
+    in_gap_pct = 30;
+    fill_gap_max = 4;
+    do_flush();
+    case_gather_pair();
+    do_flush();
+    cfg = scan_config(SCAN_GATHER, ROOT_OFF, 1'b0, at(0, 0), at(0, 0), at(3, 6), 8);
+    run_scan_err(0, "gather_stop_too_deep", cfg, {tok(CTL_EMPTY), tok(CTL_S2), tok(CTL_S3)},
+                 SERR_STOP);
+    do_flush();
+
+    // flush in mid-row, then a new job on the same region with stale appends of the old one
+    fill_gap_max = 2;
+    fork
+      case_gather("gather_flush_victim", 0, 3, 6, 500, 9, 64, 1'b0, 6);
+    join_none
+    while (scan_got[0][1].size() < 100) begin
+      @(posedge clk);
+    end
+    disable fork;
+    abrupt_flush();
+    job = job + 1'b1;
+    case_gather("gather_after_flush", 0, 3, 6, 500, 9, 64, 1'b0, 4, 3);
+    job = job - 1'b1;
+    fill_gap_max = 4;
+    do_flush();
+
     // rates
     measure("rate_a", 1'b0, 0, rate_a);
     do_flush();
@@ -1184,6 +1477,29 @@ module tb_scanner;
     if (rate_a < 0.9 || rate_b < 0.9) begin
       $error("scanner rate below 0.9 coordinates a cycle");
       errors++;
+    end
+    // a row of 512 takes 513 cycles with its S0, so one value a cycle is 0.998
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < 2; w++) begin
+        string name;
+        real rate;
+        int unsigned bubbles;
+        name = $sformatf("gather_rate_%s", width_name(w[0]));
+        if (r) begin
+          name = {name, "_reader"};
+        end
+        measure_gather(name, w[0], r[0], rate, bubbles);
+        do_flush();
+        $display("MEASURE scanner_%s=%0.3f", name, rate);
+        if (!r && bubbles != 0) begin
+          $error("%s: %0d idle output cycles between rows that were present", name, bubbles);
+          errors++;
+        end
+        if (r && rate < 0.9) begin
+          $error("%s: below 0.9 values a cycle beside a second reader", name);
+          errors++;
+        end
+      end
     end
 
     if (errors != 0) begin
