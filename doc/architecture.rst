@@ -1544,12 +1544,17 @@ so a job starts while its inputs load. A GATHER region is circular: the
 DMA fill appends at its write pointer, a read is eligible only for a word
 that has been filled and not yet freed, and a POP request from the GATHER
 scanner frees the oldest words of the region (its offset field carries the
-row's word count minus one) and returns no data. The region's free events
-go to its gather front end, which counts its room. An output region is circular: a
-writer's append is eligible only while the region has room, and a drain pop
-only while it holds a word. A SPILL region belongs to the merge-accumulator,
-which reads and writes it at any offset inside the region. Its pointers
-are not used.
+row's word count minus one) and returns no data. The offset of a read or POP
+in a GATHER region counts words from the oldest word not yet freed, and the
+tile adds its read pointer and wraps at the region's end. The scanner
+therefore reads every row from offset 0 and needs no copy of the region's
+size. A POP waits until every word it frees has been filled, the padding of
+the row's last line included. The region's free events, one a POP in the
+cycle after its grant, go to its gather front end, which counts its room.
+An output region is circular: a writer's append is eligible only while the
+region has room, and a drain pop only while it holds a word. A SPILL region
+belongs to the merge-accumulator, which reads and writes it at any offset
+inside the region. Its pointers are not used.
 
 Scanner rate
 ------------
@@ -1582,6 +1587,12 @@ In both, the DMA fill of the tile has finished, no writer uses the tile, and
 the next segment pair is fetched while the current fiber streams. Random
 references with segments in the coordinate tile need 1.5 segment words per
 fiber and reach only about 0.8.
+
+In GATHER mode the scanner emits one token a cycle while its rows are in the
+region, so a row of DIM values takes DIM + 1 cycles with its S0. Each row
+takes one tile access for its POP beyond its words. Beside a second reader
+that streams continuously, a row of 32-bit values therefore loses about one
+cycle, because its words alone use the scanner's half of the port.
 
 Ring
 ----

@@ -49,6 +49,17 @@ subnormals, infinities and NaNs, small INT32 and INT32 near the wrap), with
 directed cases for the architecture's examples, each stream error, spill
 edges and overflow, flushes and a reset in mid-traffic.
 
+The scanner's testbench runs two scanners and a writer on four level-buffer
+tiles, whose fill, second reader and drain clients it drives itself. In
+GATHER mode it appends the rows through the fill client at random gaps, so
+that the fill runs ahead of the scanner or behind it. The cases cover DIM of
+1, 15, 16, 17, 64 and 512 at both value widths, regions of exactly one row
+and regions whose rows wrap in mid-row, EMPTY references and stops, two
+GATHER scanners and a second reader on one tile, and a flush in mid-row
+followed by a job whose region first receives appends of the old job. The
+outputs are compared with the testbench's model, and the region's free
+events are counted against the rows taken.
+
 Random regression
 =================
 
@@ -510,6 +521,15 @@ Measured targets
      - Scanner unit test (``scanner_rate_a``, ``scanner_rate_b``): fibers of
        16 coordinates at the two placements of the architecture, with a
        second reader streaming from the coordinate tile
+   * - Gather rate
+     - 1 value a cycle
+     - Scanner unit test (``scanner_gather_rate_narrow``,
+       ``scanner_gather_rate_wide``): six rows of 512 values already in the
+       region, output ready, from the first token to the last row's S0. The
+       test requires no idle output cycle, which is 0.998 values a cycle
+       with the S0 of each row. Beside a second reader streaming from the
+       tile (``scanner_gather_rate_narrow_reader``,
+       ``scanner_gather_rate_wide_reader``) it requires 0.9
    * - Merge output rate
      - 1 coordinate a cycle
      - Merge-accumulator unit test (``merge_crd_rate``): groups of eight
