@@ -36,6 +36,7 @@ rtl/cluster/fb_ring_check.sv
 rtl/cluster/fb_cluster_cfg.sv
 rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
+rtl/cluster/fb_gather.sv
 rtl/cluster/fb_cluster.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/dma/fb_dma_first.sv

@@ -28,4 +28,5 @@ rtl/cluster/fb_ring_check.sv
 rtl/cluster/fb_cluster_cfg.sv
 rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
+rtl/cluster/fb_gather.sv
 rtl/cluster/fb_cluster.sv

@@ -123,11 +123,6 @@ module fb_cluster
       .eject_ready_i (src_ready[SRC_RING+:RING_LANES])
   );
 
-  // gather front ends are not built yet, and the configuration check rejects gathers
-  assign gather_valid_o = '0;
-  assign gather_req_o = '0;
-  assign dst_ready[DST_GATHER+:NUM_GATHERS] = '0;
-
   // tile clients
   fb_tile_req_t [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_req;
   logic         [NUM_SCANNERS-1:0][   NUM_TILES-1:0] scanner_gnt;
@@ -167,9 +162,7 @@ module fb_cluster
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the gather front ends take the free events
   logic [NUM_TILES-1:0][NUM_REGIONS-1:0] tile_gather_free;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
     fb_lb_tile u_tile (
@@ -182,6 +175,32 @@ module fb_cluster
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
         .gather_free_o(tile_gather_free[t])
+    );
+  end
+
+  // gather front ends, one per dma gather input
+  logic         [NUM_GATHERS-1:0] gather_done;
+  fb_unit_err_t [NUM_GATHERS-1:0] gather_err;
+
+  for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather
+    fb_gather #(
+        .GATHER_INPUT(g)
+    ) u_gather (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .start_i    (cfg_start_i),
+        .rd_stream_i(rd_stream_o),
+        .region_i   (region_cfg),
+        .free_i     (tile_gather_free),
+        .in_valid_i (dst_valid[DST_GATHER+g]),
+        .in_token_i (dst_token[DST_GATHER+g]),
+        .in_ready_o (dst_ready[DST_GATHER+g]),
+        .req_valid_o(gather_valid_o[g]),
+        .req_o      (gather_req_o[g]),
+        .req_ready_i(gather_ready_i[g]),
+        .done_o     (gather_done[g]),
+        .err_o      (gather_err[g])
     );
   end
 
@@ -334,9 +353,18 @@ module fb_cluster
   // first stream error of the job
   fb_cluster_err_t err_d, err_q;
 
+  // the read streams unit reports the gather front ends, after every primitive
   always_comb begin
     err_d = err_q;
     if (!err_q.valid) begin
+      for (int g = NUM_GATHERS - 1; g >= 0; g--) begin
+        if (gather_err[g].valid) begin
+          err_d.valid  = 1'b1;
+          err_d.status = STATUS_STREAM;
+          err_d.unit   = UNIT_RDSTREAM;
+          err_d.info   = 32'(gather_err[g].code);
+        end
+      end
       for (int u = STREAM_UNITS - 1; u >= 0; u--) begin
         if (unit_err[u].valid) begin
           err_d.valid  = 1'b1;
@@ -361,25 +389,9 @@ module fb_cluster
   assign err_o = err_q;
 
   // sinks
-  logic [NUM_GATHERS-1:0] gather_done_q;
   logic [NUM_GATHERS-1:0] gather_routed;
   logic [NUM_WRITERS-1:0] writer_sink;
   logic                   gather_sink;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gather_done_q <= '0;
-    end else if (flush_i || cfg_start_i) begin
-      gather_done_q <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GATHERS; g++) begin
-        if (dst_valid[DST_GATHER+g] && dst_ready[DST_GATHER+g]
-            && dst_token[DST_GATHER+g].ctl == CTL_DONE) begin
-          gather_done_q[g] <= 1'b1;
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int g = 0; g < NUM_GATHERS; g++) begin
@@ -393,7 +405,7 @@ module fb_cluster
 
   // a cluster without a sink of its own (one that only feeds others) counts as done
   assign sinks_done_o = ((writer_sink & ~writer_done) == '0)
-      && (!gather_sink || ((gather_routed & ~gather_done_q) == '0));
+      && (!gather_sink || ((gather_routed & ~gather_done) == '0));
 
   // assertions
 `ifdef FB_ASSERTIONS_ON
