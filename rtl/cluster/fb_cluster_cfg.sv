@@ -3,31 +3,31 @@
 module fb_cluster_cfg
   import fb_pkg::*;
 (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
-  input  fb_cfg_wr_t                                            cfg_wr_i,
-  input  logic                                                  clear_i,
-  input  logic                                                  start_i,
-  input  logic                                                  flush_i,
-  input  logic                                                  link_up_i,
-  input  fb_ring_shadow_t                                       ring_below_i,
-  input  fb_ring_shadow_t                                       ring_above_i,
-  output fb_ring_shadow_t                                       ring_shadow_o,
-  output fb_cluster_err_t                                       shadow_err_o,
-  output fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_cfg_o,
-  output fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_cfg_o,
-  output fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_cfg_o,
-  output fb_repeat_cfg_t    [ NUM_REPEATS-1:0]                  repeat_cfg_o,
-  output fb_drop_cfg_t                                          drop_cfg_o,
-  output fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_cfg_o,
-  output fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_cfg_o,
-  output fb_merge_cfg_t                                         merge_cfg_o,
-  output logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] xbar_sel_o,
-  output fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_o,
-  output fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_o,
-  output fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_o,
-  output fb_cluster_cfg_t                                       cluster_cfg_o,
-  output fb_lane_mode_e     [  RING_LANES-1:0]                  ring_mode_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  fb_cfg_wr_t                                            cfg_wr_i,
+    input  logic                                                  clear_i,
+    input  logic                                                  start_i,
+    input  logic                                                  flush_i,
+    input  logic                                                  link_up_i,
+    input  fb_ring_shadow_t                                       ring_below_i,
+    input  fb_ring_shadow_t                                       ring_above_i,
+    output fb_ring_shadow_t                                       ring_shadow_o,
+    output fb_cluster_err_t                                       shadow_err_o,
+    output fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_cfg_o,
+    output fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_cfg_o,
+    output fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_cfg_o,
+    output fb_repeat_cfg_t    [ NUM_REPEATS-1:0]                  repeat_cfg_o,
+    output fb_drop_cfg_t                                          drop_cfg_o,
+    output fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_cfg_o,
+    output fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_cfg_o,
+    output fb_merge_cfg_t                                         merge_cfg_o,
+    output logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] xbar_sel_o,
+    output fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_o,
+    output fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_o,
+    output fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_o,
+    output fb_cluster_cfg_t                                       cluster_cfg_o,
+    output fb_lane_mode_e     [  RING_LANES-1:0]                  ring_mode_o
 );
 
   localparam int unsigned SCAN_REGS = 5;
@@ -316,38 +316,37 @@ module fb_cluster_cfg
   fb_cluster_err_t scanner_err;
 
   fb_cluster_cfg_check u_check (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .scanner_i     (shadow_q.scanner),
-    .writer_i      (shadow_q.writer),
-    .isect_i       (shadow_q.isect),
-    .repeat_i      (shadow_q.repeater),
-    .drop_i        (shadow_q.drop),
-    .value_i       (shadow_q.value),
-    .reducer_i     (shadow_q.reducer),
-    .merge_i       (shadow_q.merge),
-    .sel_i         (shadow_q.sel),
-    .region_i      (shadow_q.region),
-    .rd_stream_i   (shadow_q.rd_stream),
-    .wr_stream_i   (shadow_q.wr_stream),
-    .gather_sink_i (shadow_q.cluster.gather_sink),
-    .ring_i        (shadow_q.ring),
-    .err_o         (check_err),
-    .scanner_err_o (scanner_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .scanner_i    (shadow_q.scanner),
+      .writer_i     (shadow_q.writer),
+      .isect_i      (shadow_q.isect),
+      .repeat_i     (shadow_q.repeater),
+      .drop_i       (shadow_q.drop),
+      .value_i      (shadow_q.value),
+      .reducer_i    (shadow_q.reducer),
+      .merge_i      (shadow_q.merge),
+      .sel_i        (shadow_q.sel),
+      .region_i     (shadow_q.region),
+      .rd_stream_i  (shadow_q.rd_stream),
+      .wr_stream_i  (shadow_q.wr_stream),
+      .ring_i       (shadow_q.ring),
+      .err_o        (check_err),
+      .scanner_err_o(scanner_err)
   );
 
   // ring checks come after the cluster's own checks, except the scanner arrays of code 15
   fb_cluster_err_t ring_err;
 
   fb_ring_check u_ring_check (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(clear_i),
-    .own_i  (ring_shadow_o),
-    .below_i(ring_below_i),
-    .above_i(ring_above_i),
-    .sel_i  (shadow_q.sel),
-    .err_o  (ring_err)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .own_i  (ring_shadow_o),
+      .below_i(ring_below_i),
+      .above_i(ring_above_i),
+      .sel_i  (shadow_q.sel),
+      .err_o  (ring_err)
   );
 
   always_comb begin

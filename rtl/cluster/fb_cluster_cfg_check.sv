@@ -3,26 +3,25 @@
 module fb_cluster_cfg_check
   import fb_pkg::*;
 (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
-  input  fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_i,
-  input  fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_i,
-  input  fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_i,
-  input  fb_repeat_cfg_t    [ NUM_REPEATS-1:0]                  repeat_i,
-  input  fb_drop_cfg_t                                          drop_i,
-  input  fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_i,
-  input  fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the arithmetic type needs no check
-  input  fb_merge_cfg_t                                         merge_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] sel_i,
-  input  fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_i,
-  input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
-  input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
-  input  logic                                                  gather_sink_i,
-  input  fb_lane_mode_e     [  RING_LANES-1:0]                  ring_i,
-  output fb_cluster_err_t                                       err_o,
-  output fb_cluster_err_t                                       scanner_err_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  fb_scanner_cfg_t   [NUM_SCANNERS-1:0]                  scanner_i,
+    input  fb_writer_cfg_t    [ NUM_WRITERS-1:0]                  writer_i,
+    input  fb_isect_cfg_t     [  NUM_ISECTS-1:0]                  isect_i,
+    input  fb_repeat_cfg_t    [ NUM_REPEATS-1:0]                  repeat_i,
+    input  fb_drop_cfg_t                                          drop_i,
+    input  fb_value_cfg_t     [  NUM_VALUES-1:0]                  value_i,
+    input  fb_reducer_cfg_t   [NUM_REDUCERS-1:0]                  reducer_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the arithmetic type needs no check
+    input  fb_merge_cfg_t                                         merge_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              [   XBAR_DSTS-1:0][ XBAR_SEL_W-1:0] sel_i,
+    input  fb_region_cfg_t    [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_i,
+    input  fb_rd_stream_cfg_t [  RD_STREAMS-1:0]                  rd_stream_i,
+    input  fb_wr_stream_cfg_t [  WR_STREAMS-1:0]                  wr_stream_i,
+    input  fb_lane_mode_e     [  RING_LANES-1:0]                  ring_i,
+    output fb_cluster_err_t                                       err_o,
+    output fb_cluster_err_t                                       scanner_err_o
 );
 
   localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
@@ -33,6 +32,8 @@ module fb_cluster_cfg_check
   localparam int unsigned WIDE_PER_LINE_LOG2 = 3;
   localparam int unsigned NARROW_PER_LINE_LOG2 = 4;
   localparam int unsigned INDEX_W = 16;
+  localparam int unsigned ROW_BYTES_W = 16;
+  localparam int unsigned GATHER_LINES_W = DATA_W - WIDE_PER_LINE_LOG2 + 1;
   localparam int unsigned CODE_W = 8;
 
   // check codes, info[31:24]
@@ -44,10 +45,27 @@ module fb_cluster_cfg_check
   localparam logic [CODE_W-1:0] CHECK_FILL_LENGTH = 8'd7;
   localparam logic [CODE_W-1:0] CHECK_FILL_REGION = 8'd8;
   localparam logic [CODE_W-1:0] CHECK_WRITE_REGION = 8'd9;
-  localparam logic [CODE_W-1:0] CHECK_NOT_BUILT = 8'd10;
+  localparam logic [CODE_W-1:0] CHECK_GATHER = 8'd10;
   localparam logic [CODE_W-1:0] CHECK_ENCODING = 8'd11;
   localparam logic [CODE_W-1:0] CHECK_OUTPUT_REGION = 8'd12;
   localparam logic [CODE_W-1:0] CHECK_MERGE = 8'd13;
+
+  // gather cases, info[23:16]
+  localparam int unsigned GATHER_STREAM_CASES = 6;
+  localparam int unsigned CASE_STREAM_REGION = 0;
+  localparam int unsigned CASE_STREAM_ROW = 1;
+  localparam int unsigned CASE_STREAM_STRIDE = 2;
+  localparam int unsigned CASE_STREAM_RANGE = 3;
+  localparam int unsigned CASE_STREAM_SHARED_SOURCE = 4;
+  localparam int unsigned CASE_STREAM_SHARED_REGION = 5;
+  localparam int unsigned GATHER_REGION_CASES = 2;
+  localparam int unsigned CASE_REGION_NOT_FILLED = 0;
+  localparam int unsigned CASE_REGION_NOT_READ = 1;
+  localparam int unsigned GATHER_SCANNER_CASES = 4;
+  localparam int unsigned CASE_SCANNER_ROOT = 0;
+  localparam int unsigned CASE_SCANNER_REGION = 1;
+  localparam int unsigned CASE_SCANNER_ROW = 2;
+  localparam int unsigned CASE_SCANNER_SHARED = 3;
 
   // slot offsets, in priority order
   localparam int unsigned AT_PAST_TILE = 0;
@@ -58,17 +76,18 @@ module fb_cluster_cfg_check
   localparam int unsigned AT_FILL_LENGTH = AT_ROUTE + XBAR_DSTS;
   localparam int unsigned AT_FILL_REGION = AT_FILL_LENGTH + RD_STREAMS;
   localparam int unsigned AT_WRITE_REGION = AT_FILL_REGION + RD_STREAMS;
-  localparam int unsigned AT_GATHER_SCANNER = AT_WRITE_REGION + WR_STREAMS;
-  localparam int unsigned AT_GATHER_REGION = AT_GATHER_SCANNER + NUM_SCANNERS;
-  localparam int unsigned AT_GATHER_RD = AT_GATHER_REGION + NUM_TILES * NUM_REGIONS;
-  localparam int unsigned AT_GATHER_SINK = AT_GATHER_RD + RD_STREAMS;
-  localparam int unsigned AT_GATHER_ROUTE = AT_GATHER_SINK + 1;
-  localparam int unsigned AT_ENC_SCANNER = AT_GATHER_ROUTE + NUM_GATHERS;
+  localparam int unsigned AT_GATHER_STREAM = AT_WRITE_REGION + WR_STREAMS;
+  localparam int unsigned AT_GATHER_INPUT = AT_GATHER_STREAM + RD_STREAMS * GATHER_STREAM_CASES;
+  localparam int unsigned AT_GATHER_REGION = AT_GATHER_INPUT + NUM_GATHERS;
+  localparam int unsigned AT_GATHER_SCANNER = AT_GATHER_REGION
+      + NUM_TILES * NUM_REGIONS * GATHER_REGION_CASES;
+  localparam int unsigned AT_ENC_SCANNER = AT_GATHER_SCANNER + NUM_SCANNERS * GATHER_SCANNER_CASES;
   localparam int unsigned AT_ENC_WRITER = AT_ENC_SCANNER + NUM_SCANNERS;
   localparam int unsigned AT_ENC_REDUCER = AT_ENC_WRITER + NUM_WRITERS;
   localparam int unsigned AT_ENC_REGION = AT_ENC_REDUCER + NUM_REDUCERS;
   localparam int unsigned AT_ENC_RD = AT_ENC_REGION + NUM_TILES * NUM_REGIONS;
-  localparam int unsigned AT_ENC_WR = AT_ENC_RD + RD_STREAMS;
+  localparam int unsigned AT_ENC_SOURCE = AT_ENC_RD + RD_STREAMS;
+  localparam int unsigned AT_ENC_WR = AT_ENC_SOURCE + RD_STREAMS;
   localparam int unsigned AT_OUT_REGION = AT_ENC_WR + WR_STREAMS;
   localparam int unsigned AT_OUT_WRITER = AT_OUT_REGION + NUM_TILES * NUM_REGIONS;
   localparam int unsigned AT_MERGE = AT_OUT_WRITER + NUM_WRITERS * WRITER_ARRAYS;
@@ -212,6 +231,100 @@ module fb_cluster_cfg_check
     output_used[SRC_MERGE+1] = merge_i.enable && merge_i.val_en;
   end
 
+  // gather streams, their inputs, regions and scanners
+  logic [  RD_STREAMS-1:0]                                                    stream_gather;
+  logic [NUM_SCANNERS-1:0]                                                    scanner_gather;
+  logic [ NUM_GATHERS-1:0]                                                    input_read;
+  logic [   NUM_TILES-1:0][         NUM_REGIONS-1:0]                          region_filled;
+  logic [   NUM_TILES-1:0][         NUM_REGIONS-1:0]                          region_read;
+  logic [  RD_STREAMS-1:0][ GATHER_STREAM_CASES-1:0]                          stream_fault;
+  logic [   NUM_TILES-1:0][         NUM_REGIONS-1:0][GATHER_REGION_CASES-1:0] region_fault;
+  logic [NUM_SCANNERS-1:0][GATHER_SCANNER_CASES-1:0]                          scanner_fault;
+
+  always_comb begin
+    for (int s = 0; s < RD_STREAMS; s++) stream_gather[s] = rd_stream_i[s].kind == RD_GATHER;
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      scanner_gather[u] = scanner_i[u].enable && scanner_i[u].mode == SCAN_GATHER;
+    end
+
+    input_read = '0;
+    region_filled = '0;
+    region_read = '0;
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      automatic fb_array_loc_t dst = rd_stream_i[s].dst;
+      if (stream_gather[s]) begin
+        input_read[rd_stream_i[s].gather_src[0]] = 1'b1;
+        region_filled[dst.tile][dst.region] = 1'b1;
+      end
+    end
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      if (scanner_gather[u]) region_read[scanner_i[u].val.tile][scanner_i[u].val.region] = 1'b1;
+    end
+
+    // The address check needs only the low 32 bits added, because a length
+    // below 2^32 can pass 2^48 only from an address whose upper bits are all ones.
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      automatic fb_array_loc_t dst = rd_stream_i[s].dst;
+      automatic fb_region_kind_e target_kind = region_i[dst.tile][dst.region].kind;
+      automatic logic [LINE_SIZE_W-1:0] target_size = region_i[dst.tile][dst.region].size;
+      automatic logic [ROW_BYTES_W-1:0] row_bytes = rd_stream_i[s].row_bytes;
+      automatic
+      logic [DATA_W:0]
+      low_end = {1'b0, rd_stream_i[s].addr[DATA_W-1:0]} + {1'b0, rd_stream_i[s].len};
+      automatic logic shared_source = 1'b0;
+      automatic logic shared_region = 1'b0;
+      for (int t = 0; t < s; t++) begin
+        shared_source |= stream_gather[t]
+            && rd_stream_i[t].gather_src[0] == rd_stream_i[s].gather_src[0];
+        shared_region |= stream_gather[t] && rd_stream_i[t].dst == dst;
+      end
+      stream_fault[s][CASE_STREAM_REGION] = target_kind != REGION_GATHER;
+      stream_fault[s][CASE_STREAM_ROW] = row_bytes == '0 || row_bytes[LINE_BYTES_LOG2-1:0] != '0
+          || row_bytes > {target_size, LINE_BYTES_LOG2'(0)};
+      stream_fault[s][CASE_STREAM_STRIDE] = rd_stream_i[s].stride[LINE_BYTES_LOG2-1:0] != '0;
+      stream_fault[s][CASE_STREAM_RANGE] = (&rd_stream_i[s].addr[AXI_ADDR_W-1:DATA_W])
+          && low_end[DATA_W] && low_end[DATA_W-1:0] != '0;
+      stream_fault[s][CASE_STREAM_SHARED_SOURCE] = shared_source;
+      stream_fault[s][CASE_STREAM_SHARED_REGION] = shared_region;
+      stream_fault[s] &= {GATHER_STREAM_CASES{stream_gather[s]}};
+    end
+
+    for (int t = 0; t < NUM_TILES; t++) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        automatic logic gather_region = region_i[t][r].kind == REGION_GATHER;
+        region_fault[t][r][CASE_REGION_NOT_FILLED] = gather_region && !region_filled[t][r];
+        region_fault[t][r][CASE_REGION_NOT_READ]   = gather_region && !region_read[t][r];
+      end
+    end
+
+    // a row is DIM values rounded up to whole lines
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      automatic fb_array_loc_t val = scanner_i[u].val;
+      automatic logic [DATA_W:0] dim = {1'b0, scanner_i[u].dim};
+      automatic
+      logic [GATHER_LINES_W-1:0]
+      lines = scanner_i[u].val_wide
+          ? GATHER_LINES_W'((dim + 7) >> WIDE_PER_LINE_LOG2)
+          : GATHER_LINES_W'((dim + 15) >> NARROW_PER_LINE_LOG2);
+      automatic logic row_differs = 1'b0;
+      automatic logic shared = 1'b0;
+      for (int s = 0; s < RD_STREAMS; s++) begin
+        automatic logic [ROW_BYTES_W-1:0] row_bytes = rd_stream_i[s].row_bytes;
+        row_differs |= stream_gather[s] && rd_stream_i[s].dst == val
+            && (row_bytes[LINE_BYTES_LOG2-1:0] != '0
+                || GATHER_LINES_W'(row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2]) != lines);
+      end
+      for (int v = 0; v < u; v++) begin
+        shared |= scanner_gather[v] && scanner_i[v].val == val;
+      end
+      scanner_fault[u][CASE_SCANNER_ROOT] = scanner_i[u].root != ROOT_OFF;
+      scanner_fault[u][CASE_SCANNER_REGION] = region_i[val.tile][val.region].kind != REGION_GATHER;
+      scanner_fault[u][CASE_SCANNER_ROW] = row_differs;
+      scanner_fault[u][CASE_SCANNER_SHARED] = shared;
+      scanner_fault[u] &= {GATHER_SCANNER_CASES{scanner_gather[u]}};
+    end
+  end
+
   // findings in priority order
   finding_t slot[SLOTS];
   finding_t merge_finding;
@@ -245,7 +358,7 @@ module fb_cluster_cfg_check
           meet = ((LINE_SIZE_W+1)'(region_i[t][a].base) < b_end)
               && ((LINE_SIZE_W+1)'(region_i[t][b].base) < a_end);
           slot[AT_OVERLAP+(t*NUM_REGIONS+a)*NUM_REGIONS+b] =
-            finding(both_live && meet, UNIT_TILE + CFG_UNIT_W'(t), CHECK_REGION_OVERLAP, b, a);
+              finding(both_live && meet, UNIT_TILE + CFG_UNIT_W'(t), CHECK_REGION_OVERLAP, b, a);
         end
       end
     end
@@ -287,9 +400,11 @@ module fb_cluster_cfg_check
       slot[AT_FILL_LENGTH+s] = finding(filling && rd_stream_i[s].len > region_bytes, UNIT_RDSTREAM,
                                        CHECK_FILL_LENGTH, 0, s);
       slot[AT_FILL_REGION+s] =
-        finding(filling && target_kind != REGION_INPUT, UNIT_RDSTREAM, CHECK_FILL_REGION, 0, s);
+          finding(filling && target_kind != REGION_INPUT, UNIT_RDSTREAM, CHECK_FILL_REGION, 0, s);
       slot[AT_ENC_RD+s] =
-        finding(rd_stream_i[s].kind == fb_rd_kind_e'(2'd3), UNIT_RDSTREAM, CHECK_ENCODING, 0, s);
+          finding(rd_stream_i[s].kind == fb_rd_kind_e'(2'd3), UNIT_RDSTREAM, CHECK_ENCODING, 0, s);
+      slot[AT_ENC_SOURCE+s] =
+          finding(rd_stream_i[s].gather_src[7:1] != '0, UNIT_RDSTREAM, CHECK_ENCODING, 1, s);
     end
 
     for (int s = 0; s < WR_STREAMS; s++) begin
@@ -311,40 +426,34 @@ module fb_cluster_cfg_check
       );
     end
 
-    // gather functions land later
-    for (int u = 0; u < NUM_SCANNERS; u++) begin
-      slot[AT_GATHER_SCANNER+u] = finding(
-        scanner_i[u].enable && scanner_i[u].mode == SCAN_GATHER,
-        UNIT_SCANNER + CFG_UNIT_W'(u),
-        CHECK_NOT_BUILT,
-        0,
-        0
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      for (int c = 0; c < GATHER_STREAM_CASES; c++) begin
+        slot[AT_GATHER_STREAM+s*GATHER_STREAM_CASES+c] =
+            finding(stream_fault[s][c], UNIT_RDSTREAM, CHECK_GATHER, c, s);
+      end
+    end
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      slot[AT_GATHER_INPUT+g] = finding(
+        !dst_unrouted[DST_GATHER+g] && !input_read[g],
+        UNIT_XBAR,
+        CHECK_GATHER,
+        int'(sel_i[DST_GATHER+g]),
+        DST_GATHER + g
       );
     end
     for (int t = 0; t < NUM_TILES; t++) begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        slot[AT_GATHER_REGION+t*NUM_REGIONS+r] = finding(
-          region_i[t][r].kind == REGION_GATHER,
-          UNIT_TILE + CFG_UNIT_W'(t),
-          CHECK_NOT_BUILT,
-          0,
-          r
-        );
+        for (int c = 0; c < GATHER_REGION_CASES; c++) begin
+          slot[AT_GATHER_REGION+(t*NUM_REGIONS+r)*GATHER_REGION_CASES+c] =
+              finding(region_fault[t][r][c], UNIT_TILE + CFG_UNIT_W'(t), CHECK_GATHER, c, r);
+        end
       end
     end
-    for (int s = 0; s < RD_STREAMS; s++) begin
-      slot[AT_GATHER_RD+s] =
-        finding(rd_stream_i[s].kind == RD_GATHER, UNIT_RDSTREAM, CHECK_NOT_BUILT, 0, s);
-    end
-    slot[AT_GATHER_SINK] = finding(gather_sink_i, UNIT_CLUSTER, CHECK_NOT_BUILT, 0, 0);
-    for (int g = 0; g < NUM_GATHERS; g++) begin
-      slot[AT_GATHER_ROUTE+g] = finding(
-        !dst_unrouted[DST_GATHER+g],
-        UNIT_XBAR,
-        CHECK_NOT_BUILT,
-        int'(sel_i[DST_GATHER+g]),
-        DST_GATHER + g
-      );
+    for (int u = 0; u < NUM_SCANNERS; u++) begin
+      for (int c = 0; c < GATHER_SCANNER_CASES; c++) begin
+        slot[AT_GATHER_SCANNER+u*GATHER_SCANNER_CASES+c] =
+            finding(scanner_fault[u][c], UNIT_SCANNER + CFG_UNIT_W'(u), CHECK_GATHER, c, 0);
+      end
     end
 
     for (int u = 0; u < NUM_SCANNERS; u++) begin
@@ -378,7 +487,7 @@ module fb_cluster_cfg_check
     for (int t = 0; t < NUM_TILES; t++) begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
         slot[AT_ENC_REGION+t*NUM_REGIONS+r] = finding(
-          region_i[t][r].kind > REGION_SPILL, UNIT_TILE + CFG_UNIT_W'(t), CHECK_ENCODING, 0, r);
+            region_i[t][r].kind > REGION_SPILL, UNIT_TILE + CFG_UNIT_W'(t), CHECK_ENCODING, 0, r);
       end
     end
 
@@ -395,30 +504,40 @@ module fb_cluster_cfg_check
       end
     end
     for (int u = 0; u < NUM_WRITERS; u++) begin
-      automatic fb_array_loc_t [WRITER_ARRAYS-1:0] array_loc = {
+      automatic
+      fb_array_loc_t [WRITER_ARRAYS-1:0]
+      array_loc = {
         writer_i[u].val, writer_i[u].crd, writer_i[u].seg
       };
-      automatic logic [WRITER_ARRAYS-1:0] array_used = {
+      automatic
+      logic [WRITER_ARRAYS-1:0]
+      array_used = {
         writer_i[u].mode != WRITE_CRD,
         writer_i[u].mode != WRITE_DENSE,
         writer_i[u].mode != WRITE_DENSE
       };
-      automatic logic [WRITER_ARRAYS-1:0][31:0] array_cap = {
+      automatic
+      logic [WRITER_ARRAYS-1:0][31:0]
+      array_cap = {
         writer_i[u].val_cap, writer_i[u].crd_cap, writer_i[u].seg_cap
       };
       automatic logic [WRITER_ARRAYS-1:0] array_narrow = {!writer_i[u].val_wide, 2'b00};
       for (int a = 0; a < WRITER_ARRAYS; a++) begin
-        automatic fb_region_kind_e target_kind =
-            region_i[array_loc[a].tile][array_loc[a].region].kind;
-        automatic logic [LINE_SIZE_W-1:0] target_size =
-            region_i[array_loc[a].tile][array_loc[a].region].size;
-        automatic logic [31:0] held = array_narrow[a]
+        automatic
+        fb_region_kind_e
+        target_kind = region_i[array_loc[a].tile][array_loc[a].region].kind;
+        automatic
+        logic [LINE_SIZE_W-1:0]
+        target_size = region_i[array_loc[a].tile][array_loc[a].region].size;
+        automatic
+        logic [31:0]
+        held = array_narrow[a]
             ? 32'(target_size) << NARROW_PER_LINE_LOG2 : 32'(target_size) << WIDE_PER_LINE_LOG2;
-        automatic logic too_small = target_size < LINE_SIZE_W'(OUTPUT_MIN_LINES)
-            && array_cap[a] > held;
+        automatic
+        logic
+        too_small = target_size < LINE_SIZE_W'(OUTPUT_MIN_LINES) && array_cap[a] > held;
         slot[AT_OUT_WRITER+u*WRITER_ARRAYS+a] = finding(
-          writer_i[u].enable && array_used[a]
-              && (target_kind != REGION_OUTPUT || too_small),
+          writer_i[u].enable && array_used[a] && (target_kind != REGION_OUTPUT || too_small),
           UNIT_WRITER + CFG_UNIT_W'(u),
           CHECK_OUTPUT_REGION,
           a,
@@ -471,11 +590,15 @@ module fb_cluster_cfg_check
 
   always_comb begin
     for (int u = 0; u < NUM_SCANNERS; u++) begin
-      automatic fb_array_loc_t [SCANNER_ARRAYS-1:0] array_loc = {
+      automatic
+      fb_array_loc_t [SCANNER_ARRAYS-1:0]
+      array_loc = {
         scanner_i[u].val, scanner_i[u].crd, scanner_i[u].seg
       };
       automatic logic reads_seg = scanner_i[u].mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
-      automatic logic [SCANNER_ARRAYS-1:0] array_read = {
+      automatic
+      logic [SCANNER_ARRAYS-1:0]
+      array_read = {
         scanner_i[u].mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_LOOKUP}, reads_seg, reads_seg
       };
       for (int a = 0; a < SCANNER_ARRAYS; a++) begin
