@@ -3,7 +3,7 @@ module tb_cluster;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned JOB_CYCLES = 20000;
-  localparam int unsigned IN_LINES = 8;
+  localparam int unsigned IN_LINES = 16;
   localparam int unsigned OUT_LINES = 16;
   localparam int unsigned OUT_BASE = 64;
   localparam int unsigned OUT_REGION = 4;
@@ -17,7 +17,7 @@ module tb_cluster;
   localparam int unsigned CHECK_ROUTE = 6;
   localparam int unsigned CHECK_FILL_LENGTH = 7;
   localparam int unsigned CHECK_WRITE_REGION = 9;
-  localparam int unsigned CHECK_NOT_BUILT = 10;
+  localparam int unsigned CHECK_GATHER = 10;
   localparam int unsigned CHECK_ENCODING = 11;
   localparam int unsigned CHECK_MERGE = 13;
   localparam int unsigned CHECK_RING = 14;
@@ -109,18 +109,18 @@ module tb_cluster;
 
     function new(int unsigned rows, int unsigned cols, int unsigned depth, int unsigned pct);
       logic [15:0] table_bf16[12] = '{
-        16'h3F80,
-        16'h4000,
-        16'h4040,
-        16'h3F00,
-        16'h3FC0,
-        16'hBF80,
-        16'hC000,
-        16'h3E80,
-        16'hBF00,
-        16'h4080,
-        16'hC040,
-        16'h3F40
+          16'h3F80,
+          16'h4000,
+          16'h4040,
+          16'h3F00,
+          16'h3FC0,
+          16'hBF80,
+          16'hC000,
+          16'h3E80,
+          16'hBF00,
+          16'h4080,
+          16'hC040,
+          16'h3F40
       };
       logic [15:0] b[][];
       logic [15:0] c[][];
@@ -251,38 +251,38 @@ module tb_cluster;
   logic              [NUM_GATHERS-1:0]      gather_ready;
 
   fb_cluster dut (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .cfg_wr_i      (cfg_wr),
-    .cfg_clear_i   (cfg_clear),
-    .cfg_start_i   (cfg_start),
-    .flush_i       (flush),
-    .job_i         (job),
-    .shadow_err_o  (shadow_err),
-    .sinks_done_o  (sinks_done),
-    .err_o         (err),
-    .active_o      (active),
-    .rd_stream_o   (rd_stream),
-    .wr_stream_o   (wr_stream),
-    .array_count_o (array_count),
-    .fill_req_i    (fill_req),
-    .fill_gnt_o    (fill_gnt),
-    .drain_req_i   (drain_req),
-    .drain_gnt_o   (drain_gnt),
-    .drain_rsp_o   (drain_rsp),
-    .gather_valid_o(gather_valid),
-    .gather_req_o  (gather_req),
-    .gather_ready_i(gather_ready),
-    .link_up_i     (1'b0),
-    .ring_below_i  ('0),
-    .ring_above_i  ('0),
-    .ring_shadow_o (),
-    .arrive_valid_i('0),
-    .arrive_token_i('0),
-    .arrive_ready_o(),
-    .depart_valid_o(),
-    .depart_token_o(),
-    .depart_ready_i('0)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_wr_i      (cfg_wr),
+      .cfg_clear_i   (cfg_clear),
+      .cfg_start_i   (cfg_start),
+      .flush_i       (flush),
+      .job_i         (job),
+      .shadow_err_o  (shadow_err),
+      .sinks_done_o  (sinks_done),
+      .err_o         (err),
+      .active_o      (active),
+      .rd_stream_o   (rd_stream),
+      .wr_stream_o   (wr_stream),
+      .array_count_o (array_count),
+      .fill_req_i    (fill_req),
+      .fill_gnt_o    (fill_gnt),
+      .drain_req_i   (drain_req),
+      .drain_gnt_o   (drain_gnt),
+      .drain_rsp_o   (drain_rsp),
+      .gather_valid_o(gather_valid),
+      .gather_req_o  (gather_req),
+      .gather_ready_i(gather_ready),
+      .link_up_i     (1'b0),
+      .ring_below_i  ('0),
+      .ring_above_i  ('0),
+      .ring_shadow_o (),
+      .arrive_valid_i('0),
+      .arrive_token_i('0),
+      .arrive_ready_o(),
+      .depart_valid_o(),
+      .depart_token_o(),
+      .depart_ready_i('0)
   );
 
   initial clk = 1'b0;
@@ -323,6 +323,60 @@ module tb_cluster;
     for (int t = 0; t < NUM_TILES; t++) begin
       fill_req[t]  <= (fill_queue[t].size() != 0) ? fill_queue[t][0] : '0;
       drain_req[t] <= (drain_queue[t].size() != 0) ? drain_queue[t][0] : '0;
+    end
+  end
+
+  // gather requests and the GATHER scanner's free events
+  // The free events are driven from here, standing in for the scanners that
+  // read the gathered rows. A free is given for a request already seen, up to
+  // free_limit, at random gaps.
+  logic           [NUM_TILES-1:0][NUM_REGIONS-1:0] free_event;
+  fb_gather_req_t                                  gathered       [NUM_GATHERS] [$];
+  int unsigned                                     gather_accepted[NUM_GATHERS];
+  int unsigned                                     gather_freed   [NUM_GATHERS];
+  int unsigned                                     free_limit     [NUM_GATHERS];
+  int unsigned                                     free_tile      [NUM_GATHERS];
+  int unsigned                                     free_region    [NUM_GATHERS];
+  logic                                            ready_random;
+
+  initial force dut.tile_gather_free = free_event;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
+    end else begin
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        if (gather_valid[g] && gather_ready[g]) begin
+          gathered[g].push_back(gather_req[g]);
+          gather_accepted[g] <= gather_accepted[g] + 1;
+        end
+      end
+      if (flush) begin
+        for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
+      end
+    end
+  end
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_event   <= '0;
+      gather_ready <= '1;
+      for (int g = 0; g < NUM_GATHERS; g++) gather_freed[g] <= 0;
+    end else begin
+      automatic logic [NUM_TILES-1:0][NUM_REGIONS-1:0] next_event = '0;
+      for (int g = 0; g < NUM_GATHERS; g++) begin
+        if (flush) begin
+          gather_freed[g] <= 0;
+        end else if (gather_freed[g] < gather_accepted[g] && gather_freed[g] < free_limit[g]
+                     && $urandom_range(
+                1
+            ) == 1) begin
+          next_event[free_tile[g]][free_region[g]] = 1'b1;
+          gather_freed[g] <= gather_freed[g] + 1;
+        end
+      end
+      free_event   <= next_event;
+      gather_ready <= ready_random ? 2'($urandom_range(3)) : '1;
     end
   end
 
@@ -494,10 +548,10 @@ module tb_cluster;
       if (rd_stream[a].kind != RD_FILL || rd_stream[a].len != 8 * w.size()
           || rd_stream[a].addr != {16'h00AB, 32'h1000_0000 + 32'h100 * a}
           || rd_stream[a].dst.tile != 2'(input_tile(
-          input_e'(a)
-        )) || rd_stream[a].dst.region != 3'(input_region(
-          input_e'(a)
-        ))) begin
+              input_e'(a)
+          )) || rd_stream[a].dst.region != 3'(input_region(
+              input_e'(a)
+          ))) begin
         $error("tb_cluster: read stream %0d table wrong", a);
         errors++;
       end
@@ -552,8 +606,8 @@ module tb_cluster;
       automatic int unsigned     waited = 0;
       if (!count.final_count || count.elements != want || count.elem_bytes != 3'd4) begin
         $error(
-          "tb_cluster: %s: array %s count %0d final %0b bytes %0d, expected %0d final 1 bytes 4",
-          name, array.name(), count.elements, count.final_count, count.elem_bytes, want);
+            "tb_cluster: %s: array %s count %0d final %0b bytes %0d, expected %0d final 1 bytes 4",
+            name, array.name(), count.elements, count.final_count, count.elem_bytes, want);
         errors++;
       end
       drained[t].delete();
@@ -587,6 +641,265 @@ module tb_cluster;
     cfg_start = 1'b0;
   endtask
 
+  // gather jobs
+  // Scanners 0 and 1 walk root fibers whose coordinates serve as the
+  // references, and a union of the two puts EMPTY tokens between them. The
+  // union's reference outputs feed DMA gather inputs 0 and 1.
+  localparam int unsigned GATHER_SEG_REGION[NUM_GATHERS] = '{0, 2};
+  localparam int unsigned GATHER_CRD_REGION[NUM_GATHERS] = '{1, 3};
+  localparam int unsigned GATHER_STREAM[NUM_GATHERS] = '{3, 9};
+  localparam int unsigned GATHER_TILE[NUM_GATHERS] = '{1, 2};
+  localparam int unsigned GATHER_REGION[NUM_GATHERS] = '{2, 5};
+  localparam int unsigned GATHER_BASE_LINE[NUM_GATHERS] = '{0, 100};
+  localparam longint unsigned GATHER_ADDR[NUM_GATHERS] = '{64'h00AB_0000_1000, 64'h0012_3456_7800};
+  localparam longint unsigned BOUNDARY_REF = 64'h02AA_AAA7;
+  localparam longint unsigned BOUNDARY_LEN = BOUNDARY_REF * 96 + 64;
+
+  typedef struct {
+    logic [31:0]     refs[$];
+    longint unsigned len;
+    int unsigned     row_bytes;
+    longint unsigned stride;
+    int unsigned     region_lines;
+  } gather_input_t;
+
+  gather_input_t gather_input[NUM_GATHERS];
+
+  task automatic queue_entries(int unsigned tile, int unsigned r, logic [31:0] entries[$],
+                               logic [JOB_W-1:0] fill_job);
+    int unsigned words = (entries.size() + 1) / 2;
+    words = (words + LINE_WORDS - 1) / LINE_WORDS * LINE_WORDS;
+    if (words == 0) words = LINE_WORDS;
+    for (int w = 0; w < words; w++) begin
+      automatic fb_tile_req_t req = '0;
+      req.valid = 1'b1;
+      req.op = TILE_APPEND;
+      req.region = REGION_W'(r);
+      req.job = fill_job;
+      for (int e = 0; e < 2; e++) begin
+        if (2 * w + e < entries.size()) req.wdata[32*e+:32] = entries[2*w+e];
+      end
+      fill_queue[tile].push_back(req);
+    end
+  endtask
+
+  task automatic load_gather_job();
+    pulse(cfg_clear);
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      automatic int unsigned s = GATHER_STREAM[g];
+      region(0, GATHER_SEG_REGION[g], IN_LINES * GATHER_SEG_REGION[g], IN_LINES, REGION_INPUT);
+      region(0, GATHER_CRD_REGION[g], IN_LINES * GATHER_CRD_REGION[g], IN_LINES, REGION_INPUT);
+      cfg_write(UNIT_SCANNER + g, SCAN_REG_CTRL,
+                1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6));
+      cfg_write(UNIT_SCANNER + g, SCAN_REG_SEG, loc_word(0, GATHER_SEG_REGION[g]));
+      cfg_write(UNIT_SCANNER + g, SCAN_REG_CRD, loc_word(0, GATHER_CRD_REGION[g]));
+      route(DST_ISECT + 2 * g, SRC_SCANNER + 2 * g);
+      route(DST_ISECT + 2 * g + 1, SRC_SCANNER + 2 * g);
+      route(DST_GATHER + g, SRC_ISECT + 1 + g);
+      region(GATHER_TILE[g], GATHER_REGION[g], GATHER_BASE_LINE[g], gather_input[g].region_lines,
+             REGION_GATHER);
+      cfg_write(UNIT_RDSTREAM, 8 * s + 0, GATHER_ADDR[g][31:0]);
+      cfg_write(UNIT_RDSTREAM, 8 * s + 1, 32'(GATHER_ADDR[g][47:32]));
+      cfg_write(UNIT_RDSTREAM, 8 * s + 2, gather_input[g].len[31:0]);
+      cfg_write(UNIT_RDSTREAM, 8 * s + 3,
+                RD_GATHER | (GATHER_TILE[g] << 2) | (GATHER_REGION[g] << 4));
+      cfg_write(UNIT_RDSTREAM, 8 * s + 4, g);
+      cfg_write(UNIT_RDSTREAM, 8 * s + 5, gather_input[g].row_bytes);
+      cfg_write(UNIT_RDSTREAM, 8 * s + 6, gather_input[g].stride[31:0]);
+      free_tile[g]   = GATHER_TILE[g];
+      free_region[g] = GATHER_REGION[g];
+    end
+    cfg_write(UNIT_ISECT, 0, 1 | (1 << 1) | (1 << 3) | (1 << 4));
+    cfg_write(UNIT_CLUSTER, 0, 32'b100);
+  endtask
+
+  task automatic start_gather_job(logic [JOB_W-1:0] number);
+    for (int g = 0; g < NUM_GATHERS; g++) gathered[g].delete();
+    start_job(number);
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      automatic logic [31:0] seg[$] = '{0, gather_input[g].refs.size()};
+      queue_entries(0, GATHER_SEG_REGION[g], seg, number);
+      queue_entries(0, GATHER_CRD_REGION[g], gather_input[g].refs, number);
+    end
+  endtask
+
+  // rows expected from a reference list, up to the first that does not fit
+  function automatic int unsigned rows_before_error(int unsigned g);
+    for (int n = 0; n < gather_input[g].refs.size(); n++) begin
+      automatic longint unsigned offset = 64'(gather_input[g].refs[n]) * gather_input[g].stride;
+      if (offset + gather_input[g].row_bytes > gather_input[g].len) return n;
+    end
+    return gather_input[g].refs.size();
+  endfunction
+
+  task automatic wait_gathered(string name, int unsigned g, int unsigned count);
+    int unsigned waited = 0;
+    while (gathered[g].size() < count) begin
+      @(negedge clk);
+      if (++waited > JOB_CYCLES) begin
+        $fatal(1, "tb_cluster: %s: %0d of %0d rows on gather input %0d", name, gathered[g].size(),
+               count, g);
+      end
+    end
+  endtask
+
+  task automatic check_gathered(string name, int unsigned g, int unsigned count);
+    $display("tb_cluster: %s: %0d rows on gather input %0d", name, gathered[g].size(), g);
+    if (gathered[g].size() != count) begin
+      $error("tb_cluster: %s: %0d rows on gather input %0d, expected %0d", name,
+             gathered[g].size(), g, count);
+      errors++;
+    end
+    for (int n = 0; n < gathered[g].size() && n < count; n++) begin
+      automatic
+      longint unsigned
+      want = GATHER_ADDR[g] + 64'(gather_input[g].refs[n]) * gather_input[g].stride;
+      if (gathered[g][n].stream != RD_STREAM_W'(GATHER_STREAM[g])
+          || gathered[g][n].addr != want[AXI_ADDR_W-1:0]) begin
+        $error("tb_cluster: %s: gather input %0d row %0d stream %0d address %h, expected %0d %h",
+               name, g, n, gathered[g][n].stream, gathered[g][n].addr, GATHER_STREAM[g],
+               want[AXI_ADDR_W-1:0]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic expect_gather_error(string name);
+    int unsigned waited = 0;
+    while (!err.valid) begin
+      @(negedge clk);
+      if (++waited > JOB_CYCLES) $fatal(1, "tb_cluster: %s: no stream error", name);
+    end
+    if (err.status != STATUS_STREAM || err.unit != UNIT_RDSTREAM || err.info != 32'(SERR_REGION))
+    begin
+      $error("tb_cluster: %s: error status %0d unit %0d info %h, expected %0d %0d %h", name,
+             err.status, err.unit, err.info, STATUS_STREAM, UNIT_RDSTREAM, SERR_REGION);
+      errors++;
+    end
+  endtask
+
+  // gathered forms of SpMM and SDDMM, shadow copy only
+  localparam int unsigned SPMM_COLUMNS = 64;
+  localparam int unsigned SPMM_ROW_BYTES = 128;
+  localparam int unsigned SPMM_STREAM = 6;
+  localparam int unsigned SDDMM_DEPTH = 100;
+  localparam int unsigned SDDMM_ROW_BYTES = 224;
+  localparam int unsigned GATHER_LINES = 32;
+
+  task automatic input_array(int unsigned unit, int unsigned register, int unsigned tile,
+                             int unsigned r);
+    region(tile, r, IN_LINES * r, IN_LINES, REGION_INPUT);
+    cfg_write(unit, register, loc_word(tile, r));
+  endtask
+
+  task automatic gather_stream(int unsigned s, int unsigned source, int unsigned tile,
+                               int unsigned r, int unsigned row_bytes, int unsigned stride);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 0, 32'h4000_0000 + 32'h0100_0000 * s);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 1, 32'h0000_0012);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 2, 32'h0010_0000);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 3, RD_GATHER | (tile << 2) | (r << 4));
+    cfg_write(UNIT_RDSTREAM, 8 * s + 4, source);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 5, row_bytes);
+    cfg_write(UNIT_RDSTREAM, 8 * s + 6, stride);
+  endtask
+
+  task automatic output_writers(logic writer1_dense);
+    region(0, 4, 64, 16, REGION_OUTPUT);
+    region(0, 5, 80, 16, REGION_OUTPUT);
+    region(1, 4, 64, 16, REGION_OUTPUT);
+    region(1, 5, 80, 16, REGION_OUTPUT);
+    region(1, 6, 96, 16, REGION_OUTPUT);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_CRD << 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG, loc_word(0, 4));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(0, 5));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL,
+              1 | ((writer1_dense ? WRITE_DENSE : WRITE_CRD_VAL) << 1) | (1 << 3));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_SEG, loc_word(1, 4));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CRD, loc_word(1, 5));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL, loc_word(1, 6));
+    for (int w = 0; w < NUM_WRITERS; w++) begin
+      cfg_write(UNIT_WRITER + w, WRITER_REG_SEG_CAP, CAP);
+      cfg_write(UNIT_WRITER + w, WRITER_REG_CRD_CAP, CAP);
+      cfg_write(UNIT_WRITER + w, WRITER_REG_VAL_CAP, CAP);
+    end
+  endtask
+
+  // C's rows (64 BF16 values, four lines) gathered into tile 3 region 2
+  task automatic load_gathered_spmm();
+    pulse(cfg_clear);
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CTRL,
+              1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
+    input_array(UNIT_SCANNER + 0, SCAN_REG_SEG, 2, 0);
+    input_array(UNIT_SCANNER + 0, SCAN_REG_CRD, 2, 1);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+    input_array(UNIT_SCANNER + 1, SCAN_REG_SEG, 2, 2);
+    input_array(UNIT_SCANNER + 1, SCAN_REG_CRD, 2, 3);
+    input_array(UNIT_SCANNER + 1, SCAN_REG_VAL, 2, 4);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_VAL, loc_word(3, 2));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS);
+    region(3, 2, 0, GATHER_LINES, REGION_GATHER);
+    gather_stream(SPMM_STREAM, 0, 3, 2, SPMM_ROW_BYTES, SPMM_ROW_BYTES);
+    cfg_write(UNIT_REPEAT, 0, 1);
+    cfg_write(UNIT_VALUE, 0, 1 | (OP_MUL << 1) | (VT_BF16 << 3) | (VT_BF16 << 5));
+    cfg_write(UNIT_MERGE, 0, 1 | (MERGE_DENSE << 1) | (SPMM_COLUMNS << 3) | (1 << 15));
+    output_writers(1'b1);
+    route(DST_WRITER + 0, SRC_SCANNER + 0);
+    route(DST_SCANNER + 1, SRC_SCANNER + 1);
+    route(DST_SCANNER + 2, SRC_SCANNER + 2);
+    route(DST_GATHER + 0, SRC_SCANNER + 2);
+    route(DST_REPEAT + 0, SRC_SCANNER + 3);
+    route(DST_REPEAT + 1, SRC_SCANNER + 4);
+    route(DST_MERGE + 0, SRC_SCANNER + 4);
+    route(DST_VALUE + 1, SRC_SCANNER + 5);
+    route(DST_VALUE + 0, SRC_REPEAT + 0);
+    route(DST_MERGE + 1, SRC_VALUE + 0);
+    route(DST_WRITER + 3, SRC_MERGE + 1);
+    cfg_write(UNIT_CLUSTER, 0, 32'b111);
+  endtask
+
+  // rows of A and B (100 BF16 values, rounded up to seven lines) in tile 3 regions 2 and 3
+  task automatic load_gathered_sddmm();
+    pulse(cfg_clear);
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CTRL,
+              1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
+    input_array(UNIT_SCANNER + 0, SCAN_REG_SEG, 2, 0);
+    input_array(UNIT_SCANNER + 0, SCAN_REG_CRD, 2, 1);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+    input_array(UNIT_SCANNER + 1, SCAN_REG_SEG, 2, 2);
+    input_array(UNIT_SCANNER + 1, SCAN_REG_CRD, 2, 3);
+    input_array(UNIT_SCANNER + 1, SCAN_REG_VAL, 2, 4);
+    for (int u = 2; u < 4; u++) begin
+      cfg_write(UNIT_SCANNER + u, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1) | (1 << 7));
+      cfg_write(UNIT_SCANNER + u, SCAN_REG_VAL, loc_word(3, u));
+      cfg_write(UNIT_SCANNER + u, SCAN_REG_DIM, SDDMM_DEPTH);
+      region(3, u, GATHER_LINES * (u - 2), GATHER_LINES, REGION_GATHER);
+    end
+    gather_stream(4, 0, 3, 2, SDDMM_ROW_BYTES, 32'h800);
+    gather_stream(11, 1, 3, 3, SDDMM_ROW_BYTES, 32'h800);
+    cfg_write(UNIT_REPEAT, 0, 1);
+    cfg_write(UNIT_VALUE + 0, 0, 1 | (OP_MUL << 1) | (VT_BF16 << 3) | (VT_BF16 << 5));
+    cfg_write(UNIT_REDUCER + 0, 0, 1 | (OP_ADD << 1));
+    cfg_write(UNIT_VALUE + 1, 0, 1 | (OP_MUL << 1) | (VT_FP32 << 3) | (VT_BF16 << 5));
+    output_writers(1'b0);
+    route(DST_WRITER + 0, SRC_SCANNER + 0);
+    route(DST_REPEAT + 0, SRC_SCANNER + 0);
+    route(DST_SCANNER + 1, SRC_SCANNER + 1);
+    route(DST_REPEAT + 1, SRC_SCANNER + 2);
+    route(DST_SCANNER + 3, SRC_SCANNER + 2);
+    route(DST_WRITER + 2, SRC_SCANNER + 2);
+    route(DST_GATHER + 1, SRC_SCANNER + 2);
+    route(DST_VALUE + 3, SRC_SCANNER + 3);
+    route(DST_SCANNER + 2, SRC_REPEAT + 0);
+    route(DST_GATHER + 0, SRC_REPEAT + 0);
+    route(DST_VALUE + 0, SRC_SCANNER + 5);
+    route(DST_VALUE + 1, SRC_SCANNER + 7);
+    route(DST_REDUCER + 0, SRC_VALUE + 0);
+    route(DST_VALUE + 2, SRC_REDUCER + 0);
+    route(DST_WRITER + 3, SRC_VALUE + 1);
+    cfg_write(UNIT_CLUSTER, 0, 32'b111);
+  endtask
+
   ip_example first;
   ip_example second;
   ip_example third;
@@ -599,11 +912,12 @@ module tb_cluster;
     cfg_start = 1'b0;
     flush = 1'b0;
     job = '0;
-    gather_ready = '1;
+    ready_random = 1'b0;
+    for (int g = 0; g < NUM_GATHERS; g++) free_limit[g] = 0;
     errors = 0;
-    first = new(5, 4, 12, 40);
+    first  = new(5, 4, 12, 40);
     second = new(7, 6, 16, 60);
-    third = new(6, 5, 14, 35);
+    third  = new(6, 5, 14, 35);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -680,19 +994,18 @@ module tb_cluster;
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4));
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_SEG, (0 << 2) | 1);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, (2 << 2) | 1);
-    expect_shadow("scanner array in the spill region", 1'b1, UNIT_SCANNER + 3,
-                  CHECK_SCANNER_REGION, 1, 0);
+    expect_shadow("scanner array in the spill region", 1'b1, UNIT_SCANNER + 3, CHECK_SCANNER_REGION,
+                  1, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1) | (ROOT_ONCE << 4));
     expect_shadow("dense scanner reads no array", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_DENSE_VAL << 1) | (ROOT_ONCE << 4));
-    expect_shadow("dense values from an idle region", 1'b1, UNIT_SCANNER + 3,
-                  CHECK_SCANNER_REGION, 2, 0);
+    expect_shadow("dense values from an idle region", 1'b1, UNIT_SCANNER + 3, CHECK_SCANNER_REGION,
+                  2, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, (0 << 2) | 1);
     expect_shadow("dense values from an input region", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_LOOKUP << 1) | (ROOT_ONCE << 4));
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, (2 << 2) | 1);
-    expect_shadow("lookup in the spill region", 1'b1, UNIT_SCANNER + 3, CHECK_SCANNER_REGION, 2,
-                  0);
+    expect_shadow("lookup in the spill region", 1'b1, UNIT_SCANNER + 3, CHECK_SCANNER_REGION, 2, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 0);
     expect_shadow("disabled scanner", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_LOOKUP << 1) | (ROOT_ONCE << 4));
@@ -701,8 +1014,7 @@ module tb_cluster;
     expect_shadow("ring lane ahead of a scanner array", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
     pulse(cfg_clear);
     route(DST_SCANNER + 1, 35);
-    expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35,
-                  DST_SCANNER + 1);
+    expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35, DST_SCANNER + 1);
     pulse(cfg_clear);
 
     // ring checks come one cycle later, and this cluster has no neighbour in its run
@@ -722,6 +1034,91 @@ module tb_cluster;
     pulse(cfg_clear);
     @(negedge clk);
     expect_shadow("clear after ring writes", 1'b0, 0, 0, 0, 0);
+
+    // gathered SpMM and SDDMM pass, and each gather case on top of them fails with code 10
+    load_gathered_spmm();
+    expect_shadow("gathered SpMM", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 3, RD_GATHER | (2 << 2) | (0 << 4));
+    expect_shadow("gather stream into an input region", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 0,
+                  SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 3, RD_GATHER | (3 << 2) | (2 << 4));
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 5, 0);
+    expect_shadow("gather row of 0 bytes", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 1, SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 5, SPMM_ROW_BYTES + 16);
+    expect_shadow("gather row not whole lines", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 1, SPMM_STREAM);
+    region(3, 2, 0, 3, REGION_GATHER);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 5, SPMM_ROW_BYTES);
+    expect_shadow("gather row above its region", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 1, SPMM_STREAM);
+    region(3, 2, 0, 4, REGION_GATHER);
+    expect_shadow("gather region of one row", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 6, 32'h90);
+    expect_shadow("gather stride not whole lines", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 2,
+                  SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 6, 0);
+    expect_shadow("gather stride of 0", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 0, 32'hFFFF_FF00);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 1, 32'h0000_FFFF);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 2, 32'h100);
+    expect_shadow("gather array ends at 2^48", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 2, 32'h101);
+    expect_shadow("gather array past 2^48", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 3, SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 1, 32'h0000_FFFE);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 2, 32'hFFFF_FFFF);
+    expect_shadow("gather array below 2^48", 1'b0, 0, 0, 0, 0);
+    region(3, 5, 64, 8, REGION_GATHER);
+    gather_stream(13, 0, 3, 5, SPMM_ROW_BYTES, 0);
+    expect_shadow("two gather streams on one input", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 4, 13);
+    gather_stream(13, 1, 3, 2, SPMM_ROW_BYTES, 0);
+    expect_shadow("two gather streams into one region", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 5, 13);
+    gather_stream(13, 1, 3, 5, SPMM_ROW_BYTES, 0);
+    expect_shadow("gather region that no scanner reads", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 1, 5);
+    cfg_write(UNIT_RDSTREAM, 8 * 13 + 3, RD_OFF);
+    expect_shadow("gather region that no stream fills", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 0, 5);
+    region(3, 5, 64, 8, REGION_OFF);
+    route(DST_GATHER + 1, SRC_SCANNER + 2);
+    expect_shadow("gather input that no stream reads", 1'b1, UNIT_XBAR, CHECK_GATHER,
+                  SRC_SCANNER + 2, DST_GATHER + 1);
+    route(DST_GATHER + 1, XBAR_NONE);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL,
+              1 | (SCAN_GATHER << 1) | (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
+    expect_shadow("gather scanner with a root mode", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 0, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS + 1);
+    expect_shadow("gather scanner row of five lines", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 2, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS - 15);
+    expect_shadow("gather scanner row rounded up", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL,
+              1 | (SCAN_GATHER << 1) | (1 << 6) | (1 << 7) | (1 << 8));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS / 2);
+    expect_shadow("gather scanner with wide values", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS / 2 + 1);
+    expect_shadow("gather scanner wide row of five lines", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 2,
+                  0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, 32'hFFFF_FFFF);
+    expect_shadow("gather scanner row past 32 bits", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 2, 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1) | (1 << 6) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, loc_word(2, 4));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SPMM_COLUMNS);
+    route(DST_SCANNER + 3, SRC_SCANNER + 2);
+    expect_shadow("gather scanner on an input region", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 1, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, loc_word(3, 2));
+    expect_shadow("two gather scanners on one region", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 3, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 0);
+    route(DST_SCANNER + 3, XBAR_NONE);
+    expect_shadow("gathered SpMM again", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 4, 32'h2);
+    expect_shadow("gather source reserved bits", 1'b1, UNIT_RDSTREAM, CHECK_ENCODING, 1,
+                  SPMM_STREAM);
+    load_gathered_sddmm();
+    expect_shadow("gathered SDDMM", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 12);
+    expect_shadow("SDDMM rows of different length", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 13);
+    expect_shadow("SDDMM row past its stream's", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 2, 0);
+    pulse(cfg_clear);
+    expect_shadow("clear after gather checks", 1'b0, 0, 0, 0, 0);
 
     // first job, run to the end
     load_inner_product(first);
@@ -775,6 +1172,83 @@ module tb_cluster;
     queue_fill(third, 3);
     wait_sinks("third job");
     drain_and_compare("third job", third);
+    pulse(flush);
+
+    // gather rows: references 0 to the last that fits the stream's length, with
+    // EMPTY tokens and stops between them, through both inputs
+    gather_input[0].refs = '{0, 3, 32'h155, 32'h1_0000, 32'(BOUNDARY_REF)};
+    gather_input[0].len = BOUNDARY_LEN;
+    gather_input[0].row_bytes = 64;
+    gather_input[0].stride = 96;
+    gather_input[0].region_lines = 4;
+    gather_input[1].refs = '{0, 2, 5, 32'h155, 32'h7FF};
+    gather_input[1].len = 64'hFFFF_FFFF;
+    gather_input[1].row_bytes = 128;
+    gather_input[1].stride = 64'h0020_0000;
+    gather_input[1].region_lines = 16;
+    load_gather_job();
+    for (int g = 0; g < NUM_GATHERS; g++) free_limit[g] = '1;
+    ready_random = 1'b1;
+    start_gather_job(4);
+    wait_sinks("gather rows");
+    for (int g = 0; g < NUM_GATHERS; g++) check_gathered("gather rows", g, 5);
+    ready_random = 1'b0;
+    pulse(flush);
+
+    // a region of two rows: the third waits for a free event, and one free gives one row
+    free_limit[0] = 0;
+    start_gather_job(5);
+    wait_gathered("room", 0, 2);
+    repeat (100) @(negedge clk);
+    if (gathered[0].size() != 2 || sinks_done) begin
+      $error("tb_cluster: room: %0d rows without a free event, sinks done %0b", gathered[0].size(),
+             sinks_done);
+      errors++;
+    end
+    free_limit[0] = 1;
+    wait_gathered("room", 0, 3);
+    repeat (100) @(negedge clk);
+    if (gathered[0].size() != 3) begin
+      $error("tb_cluster: room: %0d rows after one free event", gathered[0].size());
+      errors++;
+    end
+
+    // a flush with rows reserved leaves the next job the whole region
+    pulse(flush);
+    if (gather_valid != '0) begin
+      $error("tb_cluster: gather request left after the flush");
+      errors++;
+    end
+    free_limit[0] = '1;
+    start_gather_job(6);
+    wait_sinks("gather after a flush");
+    for (int g = 0; g < NUM_GATHERS; g++) check_gathered("gather after a flush", g, 5);
+    pulse(flush);
+
+    // a row one byte past the stream's length
+    gather_input[0].len = BOUNDARY_LEN - 1;
+    load_gather_job();
+    start_gather_job(7);
+    expect_gather_error("row past the length");
+    repeat (50) @(negedge clk);
+    check_gathered("row past the length", 0, rows_before_error(0));
+    pulse(flush);
+
+    // an offset at or above 2^32, whose low bits would fit
+    gather_input[0].len = BOUNDARY_LEN;
+    gather_input[1].refs = '{0, 2, 5};
+    gather_input[1].row_bytes = 32;
+    gather_input[1].stride = 64'hFFFF_FFE0;
+    load_gather_job();
+    start_gather_job(8);
+    expect_gather_error("offset past 32 bits");
+    repeat (50) @(negedge clk);
+    check_gathered("offset past 32 bits", 1, rows_before_error(1));
+    if (rows_before_error(1) != 1) begin
+      $error("tb_cluster: offset past 32 bits: the case has %0d rows ahead of the error",
+             rows_before_error(1));
+      errors++;
+    end
     pulse(flush);
 
     if (moved_before == 0) begin
