@@ -121,7 +121,8 @@
   endtask
 
   // writes held for thousands of cycles: the merge, then scanner 2 stall, and gather rows land until
-  // the region of two rows and a line is full
+  // the region of two rows and a line is full; the output region and the two write buffers hold
+  // three rows of X first, so the hold starts a quarter into the job and outlasts them
   task automatic test_gather_stall();
     fb_job a;
     fb_gather_watch w;
@@ -135,10 +136,9 @@
     gather_wait_max = 0;
     gather_submit(a);
     w = gather_watches[$];
-    for (int k = 0; k < 20000 && w.seen == 0; k++) wait_cycles(1);
-    wait_cycles(300);
+    for (int k = 0; k < 100000 && w.seen < w.expect_rows.size() / 4; k++) wait_cycles(1);
     $display("tb_top: gather_stall: writes held from row read %0d of %0d", w.seen, w.expect_rows.size());
-    u_mem.stall_writes(6000);
+    u_mem.stall_writes(15000);
     collect();
     check_gather_rows();
     $display("MEASURE gather_stall_job_cycles=%0d", a.done_cycle - a.submit_cycle);
