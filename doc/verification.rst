@@ -390,7 +390,9 @@ the K products and the multiply by the mask value, and with the sum of
        be exact
    * - ``gather_err``
      - DECERR on a SpMM row and SLVERR on an SDDMM row (STATUS_READ, with
-       ``err_addr`` the row's first burst). A stream length one beat short of
+       ``err_addr`` the row's first burst), and DECERR on the last beat of a
+       row that crosses a 256-byte boundary, at a stride one beat above the
+       row length (``err_addr`` the row's second burst). A stream length one beat short of
        the largest referenced row, on gather input 0 of SpMM, on gather input
        1 of SDDMM and on logical cluster 1 of a two-cluster job: STATUS_STREAM
        with ``err_unit`` 21 of the right logical cluster and code 3. Then a

@@ -243,6 +243,29 @@
     check_err_addr(j, row);
     u_mem.clear_ranges();
 
+    // rows one beat apart from their stride, so that some cross a 256-byte boundary; the error
+    // hits the last beat of such a row, which its second burst reads
+    j = gather_job("decerr_split_row", 6, 0);
+    j.data.gather.pad_bytes[0] = 32;
+    j.build();
+    j.store(store);
+    j.predict(store);
+    begin
+      logic [47:0] rows[$];
+      logic [47:0] beat;
+      fb_gather::expected_rows(j, 0, rows);
+      row = '0;
+      foreach (rows[i]) if (row == '0 && i >= rows.size() / 2 && rows[i][7:0] >= 8'd160) row = rows[i];
+      if (row == '0) $fatal(1, "tb_top: no row of job %s crosses a 256-byte boundary", j.name);
+      beat = row + 48'(j.data.gather.row_bytes[0]) - 32;
+      u_mem.add_err_range(beat, beat + 31, AXI_DECERR, 1, 0);
+      expect_read_error(j, beat);
+      gather_submit(j, 0);
+      collect();
+      check_err_addr(j, beat & ~48'hFF);
+      u_mem.clear_ranges();
+    end
+
     // the largest referenced row ends one beat past the stream's length
     for (int k = 0; k < 3; k++) begin
       int g = (k == 1) ? 1 : 0;
