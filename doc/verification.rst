@@ -300,7 +300,8 @@ Corner cases
        with a dense row of 0 and of 1,025 columns, a SPILL location in an
        input region and a SPILL region of size 0, check 14 with a lane that
        leaves a one-cluster job as the last entry, and check 15 with a
-       scanner array in the SPILL region. The cluster unit test covers check
+       scanner array in the SPILL region. ``gather_desc`` reaches check 10
+       with each of its gather cases. The cluster unit test covers check
        15 in each scanner mode and behind check 14
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
