@@ -1544,17 +1544,18 @@ so a job starts while its inputs load. A GATHER region is circular: the
 DMA fill appends at its write pointer, a read is eligible only for a word
 that has been filled and not yet freed, and a POP request from the GATHER
 scanner frees the oldest words of the region (its offset field carries the
-row's word count minus one) and returns no data. The offset of a read or POP
-in a GATHER region counts words from the oldest word not yet freed, and the
-tile adds its read pointer and wraps at the region's end. The scanner
-therefore reads every row from offset 0 and needs no copy of the region's
-size. A POP waits until every word it frees has been filled, the padding of
-the row's last line included. The region's free events, one a POP in the
-cycle after its grant, go to its gather front end, which counts its room.
-An output region is circular: a writer's append is eligible only while the
-region has room, and a drain pop only while it holds a word. A SPILL region
-belongs to the merge-accumulator, which reads and writes it at any offset
-inside the region. Its pointers are not used.
+row's word count minus one) and returns no data. The region's free events
+go to its gather front end, which counts its room. An output region is circular: a
+writer's append is eligible only while the region has room, and a drain pop
+only while it holds a word. A SPILL region belongs to the merge-accumulator,
+which reads and writes it at any offset inside the region. Its pointers
+are not used.
+
+In a GATHER region the offset of a read or POP counts words from the oldest
+word not yet freed. The tile adds the region's read pointer to it and wraps
+at the region's end, so the scanner reads every row from offset 0 and needs
+no copy of the region's size. A free event is raised in the cycle after the
+POP's grant.
 
 Scanner rate
 ------------
