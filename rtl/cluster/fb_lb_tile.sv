@@ -41,7 +41,8 @@ module fb_lb_tile
   fb_region_kind_e [TILE_CLIENTS-1:0] req_kind;
   logic [TILE_CLIENTS-1:0] req_in_range;
   logic [TILE_CLIENTS-1:0] req_fill_ok;
-  logic [TILE_CLIENTS-1:0] req_gather_filled;
+  logic [NUM_REGIONS-1:0][PTR_W-1:0] read_bound;
+  logic [TILE_CLIENTS-1:0] req_below_bound;
   logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_offset;
   logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_used;
 
@@ -101,6 +102,9 @@ module fb_lb_tile
     assign tail_next[r] = (tail_q[r] + 1'b1 == limit[r]) ? '0 : tail_q[r] + 1'b1;
     assign used_inc[r] = used_q[r] + 1'b1;
     assign used_dec[r] = used_q[r] - 1'b1;
+
+    // a read waits below the fill pointer, or in a GATHER region below the words held
+    assign read_bound[r] = (region_i[r].kind == REGION_GATHER) ? used_q[r] : head_q[r];
   end
 
   // eligibility
@@ -116,14 +120,12 @@ module fb_lb_tile
       req_kind[c] = region_i[region].kind;
       req_in_range[c] = in_range;
       req_fill_ok[c] = req_i[c].job == job_i && head_q[region] != limit[region];
-      req_gather_filled[c] = {1'b0, req_i[c].offset} < used_q[region];
+      req_below_bound[c] = {1'b0, req_i[c].offset} < read_bound[region];
 
       unique case (req_i[c].op)
         TILE_READ: begin
-          if (region_i[region].kind == REGION_INPUT) begin
-            eligible[c] = !in_range || ({1'b0, req_i[c].offset} < head_q[region]);
-          end else if (region_i[region].kind == REGION_GATHER) begin
-            eligible[c] = !in_range || req_gather_filled[c];
+          if (region_i[region].kind inside {REGION_INPUT, REGION_GATHER}) begin
+            eligible[c] = !in_range || req_below_bound[c];
           end else begin
             eligible[c] = 1'b1;
           end
@@ -132,8 +134,10 @@ module fb_lb_tile
           if (region_i[region].kind == REGION_OUTPUT) begin
             eligible[c] = !full[region];
           end else if (region_i[region].kind == REGION_GATHER) begin
-            // a fill of a discarded job is granted and dropped
-            eligible[c] = !full[region] || !req_fill_ok[c];
+            // A fill of a discarded job is granted and dropped. The job compare
+            // stands alone here, to keep the pointer compare of req_fill_ok
+            // off the arbiter's inputs.
+            eligible[c] = !full[region] || req_i[c].job != job_i;
           end else begin
             eligible[c] = 1'b1;
           end
@@ -142,7 +146,7 @@ module fb_lb_tile
           if (region_i[region].kind == REGION_OUTPUT) begin
             eligible[c] = !empty[region];
           end else if (region_i[region].kind == REGION_GATHER) begin
-            eligible[c] = !in_range || req_gather_filled[c];
+            eligible[c] = !in_range || req_below_bound[c];
           end else begin
             eligible[c] = 1'b1;
           end
