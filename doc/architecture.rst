@@ -1600,8 +1600,9 @@ tile adds its read pointer and wraps at the region's end. The scanner
 therefore reads every row from offset 0 and needs no copy of the region's
 size. A POP waits until every word it frees has been filled, the padding of
 the row's last line included. The region keeps a count of words filled and
-not yet freed, which tells a full region from an empty one. The region's free events, one a POP in the
-cycle after its grant, go to its gather front end, which counts its room.
+not yet freed, which tells a full region from an empty one. The region's
+free events, one for each POP in the cycle after its grant, go to its gather
+front end, which counts its room.
 
 An output region is circular: a writer's append is eligible only while the
 region has room, and a drain pop only while it holds a word. A SPILL region
