@@ -44,19 +44,21 @@ module fb_gather
     logic [RD_STREAM_W-1:0] index;
     fb_array_loc_t          dst;
     logic [AXI_ADDR_W-1:0]  base;
-    logic [DATA_W-1:0]      len;
-    logic [ROW_BYTES_W-1:0] row_bytes;
     logic [STRIDE_W-1:0]    stride;
   } stream_t;
 
   // the stream that reads this input
   // The configuration check allows one such stream at most. The selection is
   // registered every cycle from the active copy, which is steady during a job.
-  stream_t stream_d;
-  stream_t stream_q;
+  stream_t                   stream_d;
+  stream_t                   stream_q;
+  logic    [     DATA_W-1:0] len;
+  logic    [ROW_BYTES_W-1:0] row_bytes;
 
   always_comb begin
     stream_d = '0;
+    len = '0;
+    row_bytes = '0;
     for (int s = RD_STREAMS - 1; s >= 0; s--) begin
       if (rd_stream_i[s].kind == RD_GATHER
           && rd_stream_i[s].gather_src[0] == 1'(GATHER_INPUT)) begin
@@ -64,9 +66,9 @@ module fb_gather
         stream_d.index = RD_STREAM_W'(s);
         stream_d.dst = rd_stream_i[s].dst;
         stream_d.base = rd_stream_i[s].addr;
-        stream_d.len = rd_stream_i[s].len;
-        stream_d.row_bytes = rd_stream_i[s].row_bytes;
         stream_d.stride = rd_stream_i[s].stride[DATA_W-1:LINE_BYTES_LOG2];
+        len = rd_stream_i[s].len;
+        row_bytes = rd_stream_i[s].row_bytes;
       end
     end
   end
@@ -80,8 +82,8 @@ module fb_gather
   logic [LINE_SIZE_W-1:0] size_d;
   logic [LINE_SIZE_W-1:0] size_q;
 
-  assign limit_d = {1'b0, stream_q.len} - LIMIT_W'(stream_q.row_bytes);
-  assign row_lines_d = stream_q.row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2];
+  assign limit_d = {1'b0, len} - LIMIT_W'(row_bytes);
+  assign row_lines_d = row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2];
   assign size_d = region_i[stream_q.dst.tile][stream_q.dst.region].size;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1114,7 +1114,7 @@ module tb_cluster;
     load_gathered_sddmm();
     expect_shadow("gathered SDDMM", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 12);
-    expect_shadow("SDDMM rows of different length", 1'b0, 0, 0, 0, 0);
+    expect_shadow("SDDMM depth rounded up to seven lines", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 13);
     expect_shadow("SDDMM row past its stream's", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 2, 0);
     pulse(cfg_clear);
