@@ -341,6 +341,23 @@ module tb_cluster;
 
   initial force dut.tile_gather_free = free_event;
 
+  // tokens taken at the gather inputs, for the rate check
+  int unsigned gather_takes[NUM_GATHERS];
+  int unsigned gather_first_take[NUM_GATHERS];
+  int unsigned gather_last_take[NUM_GATHERS];
+
+  always @(posedge clk) begin
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      if (cfg_start) begin
+        gather_takes[g] <= 0;
+      end else if (dut.dst_valid[DST_GATHER+g] && dut.dst_ready[DST_GATHER+g]) begin
+        if (gather_takes[g] == 0) gather_first_take[g] <= cycle;
+        gather_last_take[g] <= cycle;
+        gather_takes[g] <= gather_takes[g] + 1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
@@ -1224,6 +1241,25 @@ module tb_cluster;
     wait_sinks("gather after a flush");
     for (int g = 0; g < NUM_GATHERS; g++) check_gathered("gather after a flush", g, 5);
     pulse(flush);
+
+    // with room for every row, the front ends take the union's tokens as they come
+    gather_input[0].region_lines = 32;
+    gather_input[1].region_lines = 32;
+    load_gather_job();
+    start_gather_job(9);
+    wait_sinks("gather rate");
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      $display("tb_cluster: gather rate: input %0d took %0d tokens in %0d cycles", g,
+               gather_takes[g], gather_last_take[g] - gather_first_take[g] + 1);
+      if (gather_takes[g] != 10 || gather_last_take[g] - gather_first_take[g] + 1 != 10) begin
+        $error("tb_cluster: gather rate: input %0d took tokens with bubbles", g);
+        errors++;
+      end
+      check_gathered("gather rate", g, 5);
+    end
+    pulse(flush);
+    gather_input[0].region_lines = 4;
+    gather_input[1].region_lines = 16;
 
     // a row one byte past the stream's length
     gather_input[0].len = BOUNDARY_LEN - 1;
