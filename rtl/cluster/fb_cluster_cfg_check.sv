@@ -51,21 +51,23 @@ module fb_cluster_cfg_check
   localparam logic [CODE_W-1:0] CHECK_MERGE = 8'd13;
 
   // gather cases, info[23:16]
-  localparam int unsigned GATHER_STREAM_CASES = 6;
+  localparam int unsigned GATHER_STREAM_CASES = 7;
   localparam int unsigned CASE_STREAM_REGION = 0;
   localparam int unsigned CASE_STREAM_ROW = 1;
   localparam int unsigned CASE_STREAM_STRIDE = 2;
   localparam int unsigned CASE_STREAM_RANGE = 3;
   localparam int unsigned CASE_STREAM_SHARED_SOURCE = 4;
   localparam int unsigned CASE_STREAM_SHARED_REGION = 5;
+  localparam int unsigned CASE_STREAM_UNROUTED = 6;
   localparam int unsigned GATHER_REGION_CASES = 2;
   localparam int unsigned CASE_REGION_NOT_FILLED = 0;
   localparam int unsigned CASE_REGION_NOT_READ = 1;
-  localparam int unsigned GATHER_SCANNER_CASES = 4;
+  localparam int unsigned GATHER_SCANNER_CASES = 5;
   localparam int unsigned CASE_SCANNER_ROOT = 0;
   localparam int unsigned CASE_SCANNER_REGION = 1;
   localparam int unsigned CASE_SCANNER_ROW = 2;
   localparam int unsigned CASE_SCANNER_SHARED = 3;
+  localparam int unsigned CASE_SCANNER_SOURCE = 4;
 
   // slot offsets, in priority order
   localparam int unsigned AT_PAST_TILE = 0;
@@ -233,6 +235,7 @@ module fb_cluster_cfg_check
 
   // gather streams, their inputs, regions and scanners
   logic [  RD_STREAMS-1:0]                                                    stream_gather;
+  logic [  RD_STREAMS-1:0][          XBAR_SEL_W-1:0]                          stream_source;
   logic [NUM_SCANNERS-1:0]                                                    scanner_gather;
   logic [ NUM_GATHERS-1:0]                                                    input_read;
   logic [   NUM_TILES-1:0][         NUM_REGIONS-1:0]                          region_filled;
@@ -242,7 +245,10 @@ module fb_cluster_cfg_check
   logic [NUM_SCANNERS-1:0][GATHER_SCANNER_CASES-1:0]                          scanner_fault;
 
   always_comb begin
-    for (int s = 0; s < RD_STREAMS; s++) stream_gather[s] = rd_stream_i[s].kind == RD_GATHER;
+    for (int s = 0; s < RD_STREAMS; s++) begin
+      stream_gather[s] = rd_stream_i[s].kind == RD_GATHER;
+      stream_source[s] = sel_i[DST_GATHER+int'(rd_stream_i[s].gather_src[0])];
+    end
     for (int u = 0; u < NUM_SCANNERS; u++) begin
       scanner_gather[u] = scanner_i[u].enable && scanner_i[u].mode == SCAN_GATHER;
     end
@@ -286,6 +292,7 @@ module fb_cluster_cfg_check
           && low_end[DATA_W] && low_end[DATA_W-1:0] != '0;
       stream_fault[s][CASE_STREAM_SHARED_SOURCE] = shared_source;
       stream_fault[s][CASE_STREAM_SHARED_REGION] = shared_region;
+      stream_fault[s][CASE_STREAM_UNROUTED] = stream_source[s] == XBAR_NONE;
       stream_fault[s] &= {GATHER_STREAM_CASES{stream_gather[s]}};
     end
 
@@ -307,12 +314,14 @@ module fb_cluster_cfg_check
           ? GATHER_LINES_W'((dim + 7) >> WIDE_PER_LINE_LOG2)
           : GATHER_LINES_W'((dim + 15) >> NARROW_PER_LINE_LOG2);
       automatic logic row_differs = 1'b0;
+      automatic logic source_differs = 1'b0;
       automatic logic shared = 1'b0;
       for (int s = 0; s < RD_STREAMS; s++) begin
         automatic logic [ROW_BYTES_W-1:0] row_bytes = rd_stream_i[s].row_bytes;
-        row_differs |= stream_gather[s] && rd_stream_i[s].dst == val
-            && (row_bytes[LINE_BYTES_LOG2-1:0] != '0
-                || GATHER_LINES_W'(row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2]) != lines);
+        automatic logic fills = stream_gather[s] && rd_stream_i[s].dst == val;
+        row_differs |= fills && (row_bytes[LINE_BYTES_LOG2-1:0] != '0
+            || GATHER_LINES_W'(row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2]) != lines);
+        source_differs |= fills && stream_source[s] != sel_i[DST_SCANNER+u];
       end
       for (int v = 0; v < u; v++) begin
         shared |= scanner_gather[v] && scanner_i[v].val == val;
@@ -321,6 +330,7 @@ module fb_cluster_cfg_check
       scanner_fault[u][CASE_SCANNER_REGION] = region_i[val.tile][val.region].kind != REGION_GATHER;
       scanner_fault[u][CASE_SCANNER_ROW] = row_differs;
       scanner_fault[u][CASE_SCANNER_SHARED] = shared;
+      scanner_fault[u][CASE_SCANNER_SOURCE] = source_differs;
       scanner_fault[u] &= {GATHER_SCANNER_CASES{scanner_gather[u]}};
     end
   end

@@ -1088,14 +1088,29 @@ module tb_cluster;
     gather_stream(13, 1, 3, 2, SPMM_ROW_BYTES, 0);
     expect_shadow("two gather streams into one region", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 5, 13);
     gather_stream(13, 1, 3, 5, SPMM_ROW_BYTES, 0);
+    route(DST_GATHER + 1, SRC_SCANNER + 2);
     expect_shadow("gather region that no scanner reads", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 1, 5);
     cfg_write(UNIT_RDSTREAM, 8 * 13 + 3, RD_OFF);
+    route(DST_GATHER + 1, XBAR_NONE);
     expect_shadow("gather region that no stream fills", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 0, 5);
     region(3, 5, 64, 8, REGION_OFF);
     route(DST_GATHER + 1, SRC_SCANNER + 2);
     expect_shadow("gather input that no stream reads", 1'b1, UNIT_XBAR, CHECK_GATHER,
                   SRC_SCANNER + 2, DST_GATHER + 1);
     route(DST_GATHER + 1, XBAR_NONE);
+    route(DST_GATHER + 0, XBAR_NONE);
+    expect_shadow("gather stream with an unrouted input", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6,
+                  SPMM_STREAM);
+    route(DST_GATHER + 0, SRC_SCANNER + 2);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 4, 1);
+    expect_shadow("gather stream on the unrouted input", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6,
+                  SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 4, 0);
+    route(DST_SCANNER + 2, SRC_SCANNER + 3);
+    expect_shadow("gather scanner fed from another source", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 4,
+                  0);
+    route(DST_SCANNER + 2, SRC_SCANNER + 2);
+    expect_shadow("gather scanner fed like its stream", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL,
               1 | (SCAN_GATHER << 1) | (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
     expect_shadow("gather scanner with a root mode", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 0, 0);
@@ -1134,6 +1149,20 @@ module tb_cluster;
     expect_shadow("SDDMM depth rounded up to seven lines", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 13);
     expect_shadow("SDDMM row past its stream's", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 2, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH);
+    route(DST_SCANNER + 3, SRC_REPEAT + 0);
+    expect_shadow("SDDMM scanner fed from the other input's source", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_GATHER, 4, 0);
+    route(DST_SCANNER + 3, SRC_SCANNER + 2);
+    cfg_write(UNIT_RDSTREAM, 8 * 4 + 4, 1);
+    cfg_write(UNIT_RDSTREAM, 8 * 11 + 4, 0);
+    expect_shadow("SDDMM streams on swapped gather inputs", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 4,
+                  0);
+    cfg_write(UNIT_RDSTREAM, 8 * 4 + 4, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * 11 + 4, 1);
+    expect_shadow("gathered SDDMM again", 1'b0, 0, 0, 0, 0);
+    route(DST_GATHER + 1, XBAR_NONE);
+    expect_shadow("SDDMM second stream unrouted", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6, 11);
     pulse(cfg_clear);
     expect_shadow("clear after gather checks", 1'b0, 0, 0, 0, 0);
 
