@@ -1502,6 +1502,10 @@ module tb_scanner;
       end
     end
 
+    // one-line output regions drained far slower than the writer fills them
+    case_writer("writer_slow_drain", WRITE_CRD_VAL, 1'b0, 1, 40);
+    do_flush();
+
     if (errors != 0) begin
       $fatal(1, "FAIL tb_scanner: %0d errors", errors);
     end
