@@ -814,8 +814,9 @@ Stream error codes
      - Cause
    * - 1
      - SERR_RESERVED
-     - A token with control code 3, or an EMPTY token on a coordinate input of
-       an intersect unit, the dropper or the merge-accumulator
+     - A token with control code 3 (at a DMA gather input, reported by the
+       read streams unit), or an EMPTY token on a coordinate input of an
+       intersect unit, the dropper or the merge-accumulator
    * - 2
      - SERR_STOP
      - Stops that disagree in level between paired inputs, a stop against a
