@@ -4,6 +4,7 @@ module fb_merge_acc
   import fb_pkg::*;
 #(
     parameter  int unsigned FIFO_DEPTH  = IN_FIFO_DEPTH,
+    parameter  int unsigned CRD_DEPTH   = MERGE_CRD_FIFO_DEPTH,
     localparam int unsigned N_IN        = 2,
     localparam int unsigned N_OUT       = 2,
     localparam int unsigned OUT_DEPTH   = 4,
@@ -124,7 +125,7 @@ module fb_merge_acc
   for (genvar i = 0; i < N_IN; i++) begin : gen_in
     fb_fifo #(
         .WIDTH(TOKEN_W),
-        .DEPTH(FIFO_DEPTH)
+        .DEPTH(i == 0 ? CRD_DEPTH : FIFO_DEPTH)
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -314,6 +314,7 @@ package fb_pkg;
   localparam int unsigned DST_GATHER = 38;   // 2 DMA gather inputs
 
   localparam int unsigned IN_FIFO_DEPTH = 4;
+  localparam int unsigned MERGE_CRD_FIFO_DEPTH = 16;  // holds the lead of the row-wise value branch
 
   // ring: lanes 0 to 3 run up, 4 to 7 down
   localparam int unsigned RING_LANES = 2 * NUM_RING_LANES;
