@@ -466,7 +466,8 @@ Merge-accumulator
 -----------------
 
 The merge-accumulator sums groups of partial-sum fibers. Input 0 is a
-coordinate stream and input 1 a value stream, and the outputs are a
+coordinate stream, with an input FIFO of 16 entries (see `Deadlock
+freedom`_), and input 1 a value stream, and the outputs are a
 coordinate stream (output 0) and a value stream (output 1). Each input fiber
 ends with S0, and a group of fibers ends with S1. The unit emits one fiber
 per group, ended by S0, so an input stop Sk with k of 1 or more leaves as
@@ -1156,7 +1157,7 @@ which is at most six in this mapping.
      - repeater, value unit, merge val
      - Merge
      - 1
-     - 6
+     - 18
    * - Row-wise: scanner 1 out0 and out1
      - repeater ref
      - scanner 2, repeater signal
@@ -1194,7 +1195,11 @@ which is at most six in this mapping.
      - 1
      - 7
 
-The row-wise rows hold for SpMSpM and SpMM alike. The merge-accumulator
+The row-wise rows hold for SpMSpM and SpMM alike. The value branch of
+scanner 2 out0 is about 12 cycles longer than the coordinate branch (the
+repeater, the value unit's six stages and three hops), so the
+merge-accumulator's coordinate input holds 16 entries instead of four. With
+four, the fork ran at about half a token a cycle. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
 waits on the value branch only for the partner of the coordinate it already
 holds. What else holds its inputs back (a pass waiting for a free bank, a
