@@ -863,8 +863,9 @@ Job life cycle
 
 A job passes through the stages below. Each class has its own front end
 (entry read, descriptor read, checks and shadow load), so the two classes
-load jobs independently. Within a class, jobs are read, loaded and started in
-ring order.
+load jobs independently. Within a class, jobs are read and loaded in ring
+order. A loaded job starts as soon as its clusters are free, so a later job
+of the class on other clusters can start before it.
 
 #. **Entry read.** The front end reads each entry from HEAD up to TAIL as a
    one-beat command read of its class, up to four entries ahead of the
