@@ -121,7 +121,7 @@ Primitives
 ==========
 
 All primitives follow the same rules. An input FIFO of four entries, whose
-ready is a flop, sits on each input. Outputs are registers, held until
+ready is a flop, sits on each input, unless the unit states a deeper one. Outputs are registers, held until
 taken. An output whose
 enable bit is clear is a sink that takes and drops all tokens. A primitive
 does nothing while its enable bit is clear, stops consuming after it reports
@@ -500,8 +500,8 @@ add, as ``int`` selects (see `Arithmetic`_).
      - client 6 of each tile
      - Reads and writes of the SPILL region, sorted mode only
 
-Each input has the primitives' FIFO of four entries, and each output is a
-register held until taken. The unit presents a token pair on both enabled
+Input 0 has a FIFO of 16 entries and input 1 the primitives' four, and
+each output is a register held until taken. The unit presents a token pair on both enabled
 outputs and moves on once each has been taken, so the two outputs behave as
 a fork.
 
@@ -1163,7 +1163,7 @@ which is at most six in this mapping.
      - scanner 2, repeater signal
      - Repeater 0
      - 1
-     - 7
+     - 6
    * - Row-wise: scanner 2 out0 and out1
      - value unit 0 b
      - repeater signal, repeater, value unit 0 a
@@ -1196,8 +1196,8 @@ which is at most six in this mapping.
      - 7
 
 The row-wise rows hold for SpMSpM and SpMM alike. The value branch of
-scanner 2 out0 is about 12 cycles longer than the coordinate branch (the
-repeater, the value unit's six stages and three hops), so the
+scanner 2 out0 is 10 cycles longer than the coordinate branch (the
+repeater's two cycles, the value unit's six and two more hops), so the
 merge-accumulator's coordinate input holds 16 entries instead of four. With
 four, the fork ran at about half a token a cycle. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
