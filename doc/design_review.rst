@@ -12,7 +12,8 @@ specification of the merge-accumulator, the ring and the later class-isolation
 changes was reviewed while their RTL was being written, and that review found
 R4-1 to R4-16, whose fixes went into the specification and the RTL. The
 specification of gather streams was reviewed before their RTL was merged,
-and that review found R5-1 to R5-11.
+and that review found R5-1 to R5-11. The deeper coordinate input of the
+merge-accumulator was reviewed in the same way (R6-1 to R6-4).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -462,6 +463,34 @@ in the README, and a test that fails there is listed among the known issues.
        streams unit, reserved bits are code 11, checks are reported at
        most two cycles after the write, and the row length gives 4N with
        ``val_wide``.
+     - None (document only)
+
+   * - R6-1
+     - The merge-accumulator section gave input 0 a FIFO of 16 entries and,
+       a few lines below, four entries on each input, so a model built from
+       the later sentence runs the row-wise fork at half rate.
+     - medium
+     - The depths are given once (16 and 4), and the primitives' rule allows
+       a unit to state a deeper FIFO.
+     - Top-level ``gather_measure`` (multiplies a cycle at N = 64 and 512)
+   * - R6-2
+     - The value branch's extra latency was given as about 12 cycles. From
+       the unit latencies it is 10 (repeater 2, value unit 6, two hops).
+     - low
+     - 10 cycles, against 18 tokens held.
+     - None (document only)
+   * - R6-3
+     - Fused MTTKRP had no unit table or fork rows, and its merge outputs
+       feed a join in the far cluster, not only a writer.
+     - low
+     - The MTTKRP mapping gives its units, routes, lanes and forks, each
+       with its lead.
+     - Top-level ``mttkrp_bf16`` and ``mttkrp_int``
+   * - R6-4
+     - The row-wise scanner 1 fork's Held count read 7, where its short
+       branch ends at the join and holds 6.
+     - low
+     - 6.
      - None (document only)
 
 The reviews found these parts sound: the crossbar port counts against the
