@@ -1368,4 +1368,6 @@ package fb_model_pkg;
     endfunction
   endclass
 
+  `include "fb_model_ring.svh"
+
 endpackage
