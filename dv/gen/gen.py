@@ -335,6 +335,9 @@ def random_job(rng, vtype=None, size=None, density=None, skew=None, keep=None, w
 
 
 def build_case(name, rng):
+    import gen_mttkrp
+    if name in gen_mttkrp.CASES:
+        return gen_mttkrp.build_case(name, rng)
     path = os.path.join(CASE_DIR, name + ".txt")
     if os.path.exists(path):
         return parse_case_file(path)
@@ -455,7 +458,9 @@ def main():
     jobs = build_case(args.case, rng)
     meta = [len(jobs)] + [0] * (META_WORDS - 1)
     for idx, job in enumerate(jobs):
-        if job.kernel == KERNEL_INNER:
+        if hasattr(job, "write"):
+            m = job.write(args.out, idx)
+        elif job.kernel == KERNEL_INNER:
             m = write_job(args.out, idx, job)
         elif job.kernel in (KERNEL_ROW, KERNEL_SPMM):
             m = write_rowwise(args.out, idx, job)
