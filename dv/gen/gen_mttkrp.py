@@ -90,8 +90,14 @@ def mttkrp_job(rng, vtype, shape, density, skew=False, keep_i=False, keep_k=Fals
     n_i, n_k, n_l, n_j = shape
     if empty:
         bkl = gen.sp.csr_matrix((n_i * n_k, n_l))
-    else:
+    elif skew:
         bkl = gen.draw_matrix(rng, n_i * n_k, n_l, density, vtype, skew, wide_int)
+    else:
+        # exactly the density's share of B, placed uniformly, so that 0.01 % keeps a few nonzeros
+        size = n_i * n_k * n_l
+        flat = np.sort(rng.choice(size, max(int(round(density * size)), 1), replace=False))
+        vals = gen.draw_values(rng, len(flat), vtype, wide_int)
+        bkl = gen.sp.csr_matrix((vals, (flat // n_l, flat % n_l)), shape=(n_i * n_k, n_l))
     c = gen.draw_values(rng, n_k * n_j, vtype, wide_int).reshape(n_k, n_j)
     d = gen.draw_values(rng, n_l * n_j, vtype, wide_int).reshape(n_l, n_j)
     return MttkrpJob(vtype, shape, bkl, c, d, keep_i, keep_k)
