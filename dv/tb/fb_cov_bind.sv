@@ -34,3 +34,12 @@ bind fb_axi_mem fb_axi_cov u_fb_axi_cov (
     .rvalid_i (rvalid_o),
     .rready_i (rready_i)
 );
+
+bind fb_xbar fb_ring_xbar_cov u_fb_ring_xbar_cov (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .sel_i      (sel_i),
+    .dst_valid_o(dst_valid_o),
+    .dst_ready_i(dst_ready_i)
+);

@@ -22,7 +22,8 @@ package fb_tb_pkg;
     KERNEL_ADD,
     KERNEL_MUL,
     KERNEL_ROW,
-    KERNEL_SPMM
+    KERNEL_SPMM,
+    KERNEL_MTTKRP
   } fb_kernel_e;
 
   typedef class fb_rowwise;
@@ -394,6 +395,8 @@ package fb_tb_pkg;
     bit             check_outputs = 1;
     bit             ring_detour;
     bit             ring_break;
+    // logical cluster whose writers hold the outputs
+    int             out_cluster = 0;
     fb_record       record;
     bit             done;
     longint unsigned submit_cycle;
@@ -416,7 +419,7 @@ package fb_tb_pkg;
     endfunction
 
     // capacities, placement, then the descriptor of the job's kernel
-    function void build(int extra_lines = 0);
+    virtual function void build(int extra_lines = 0);
       logic [47:0] at = base + 48'h9000;
       int out_elems[5];
 
@@ -641,7 +644,7 @@ package fb_tb_pkg;
     endfunction
 
     // inputs into memory, guard bytes over the outputs and the summary
-    function void store(fb_sparse_mem mem);
+    virtual function void store(fb_sparse_mem mem);
       for (int a = 0; a < NUM_IN_ARRAYS; a++) begin
         int eb = data.elem_bytes(a);
         foreach (data.arr[a][i]) begin
@@ -654,7 +657,7 @@ package fb_tb_pkg;
     endfunction
 
     // reference model along the descriptor's configuration writes
-    function void predict(fb_sparse_mem mem);
+    virtual function void predict(fb_sparse_mem mem);
       int unit;
       string why;
       fb_model_config logical[$];
@@ -746,17 +749,20 @@ package fb_tb_pkg;
       if (!j.check_outputs || j.record.status != STATUS_OK) return;
       checked_jobs++;
 
-      // summary of logical cluster 0
-      for (int w = 0; w < NUM_WRITERS; w++) begin
-        for (int a = 0; a < 3; a++) begin
-          logic [31:0] seen = mem.rd32(j.summary_addr + 4 * (3 * w + a));
-          logic [31:0] exp = j.model.count(w, fb_array_e'(a));
-          if (seen !== exp) fail(j, $sformatf("summary writer %0d array %0d: %0d, expected %0d", w, a,
-                                              seen, exp));
+      // summary of the logical cluster that holds the writers; the others have none enabled
+      for (int c = 0; c < j.desc.clusters; c++) begin
+        logic [47:0] at = j.summary_addr + 32 * c;
+        for (int w = 0; w < NUM_WRITERS; w++) begin
+          for (int a = 0; a < 3; a++) begin
+            logic [31:0] seen = mem.rd32(at + 4 * (3 * w + a));
+            logic [31:0] exp = (c == j.out_cluster) ? j.model.count(w, fb_array_e'(a)) : 0;
+            if (seen !== exp) fail(j, $sformatf("summary of logical cluster %0d writer %0d array %0d: %0d, expected %0d",
+                                                c, w, a, seen, exp));
+          end
         end
-      end
-      for (int k = 6; k < 8; k++) begin
-        if (mem.rd32(j.summary_addr + 4 * k) !== 0) fail(j, $sformatf("summary word %0d not zero", k));
+        for (int k = 6; k < 8; k++) begin
+          if (mem.rd32(at + 4 * k) !== 0) fail(j, $sformatf("summary of logical cluster %0d word %0d not zero", c, k));
+        end
       end
 
       // arrays bit for bit, then guard bytes untouched past each array
@@ -786,7 +792,7 @@ package fb_tb_pkg;
       fb_model_writer wj;
       int unsigned e = 0;
       if (j.model == null || j.model.res.err || j.model.res.hang) return;
-      if (j.data.kernel == KERNEL_SPMM) begin
+      if (j.data.kernel inside {KERNEL_SPMM, KERNEL_MTTKRP}) begin
         fb_rowwise::check_dense(this, j);
         return;
       end
@@ -839,5 +845,6 @@ package fb_tb_pkg;
   endclass
 
   `include "fb_tb_rowwise.svh"
+  `include "fb_tb_mttkrp.svh"
 
 endpackage

@@ -12,6 +12,8 @@ dv/tb/fb_tb_bind.sv
 dv/tb/fb_cov.sv
 dv/tb/fb_axi_cov.sv
 dv/tb/fb_xbar_cov.sv
+dv/tb/fb_ring_cov.sv
+dv/tb/fb_ring_xbar_cov.sv
 dv/tb/fb_cov_bind.sv
 dv/tb/tb_top.sv
 dv/tb/fb_fp32_dpi.c

@@ -913,8 +913,11 @@ module tb_top;
   `include "tb_isolation.svh"
 
   fb_cov u_cov ();
+  fb_ring_cov u_ring_cov ();
 
   `include "fb_rand_test.svh"
+
+  `include "tb_mttkrp.svh"
 
   initial begin
     automatic int unsigned seed = 1;
@@ -971,6 +974,10 @@ module tb_top;
       "reg_irq": test_reg_irq();
       "reg_reset": test_reg_reset();
       "rand": test_rand();
+      "mttkrp": test_mttkrp();
+      "mttkrp_model": test_mttkrp_model();
+      "ring_abort": test_ring_abort();
+      "ring_fork_stall": test_ring_fork_stall();
       default: $fatal(1, "tb_top: unknown test %s", test_name);
     endcase
     finish();
