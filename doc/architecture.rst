@@ -1060,14 +1060,135 @@ it here, because the value stream would keep the fiber's S0.
 Fused MTTKRP
 ------------
 
-A(i, j) = sum over k and l of B(i, k, l) x C(k, j) x D(l, j), with B stored
-as three compressed levels and C and D dense. This mapping uses two clusters
-joined by the ring and the merge-accumulator in dense mode, and lands with
-the ring. Cluster 0 scans B and, for each (i, k), accumulates the dense row
-sum over l of B(i, k, l) x D(l, :). That row, with its k coordinate and the
-i coordinates, goes over the ring to cluster 1, which multiplies it by row k
-of C and accumulates the rows of each i into row i of A. The deepest stream
-has four stop levels.
+A(i, j) = sum over k and l of B(i, k, l) x C(k, j) x D(l, j). B is stored as
+three compressed levels (i, k, then l) with values, and C (K x J) and D
+(L x J) are dense value arrays, row after row. A is written as a compressed
+level i and J dense FP32 or INT32 values for each stored i. The job uses two
+logical clusters joined by lanes 0 to 2, and both merge-accumulators run in
+dense mode with ``columns`` = J.
+
+Logical cluster 0 scans B and, for each (i, k), accumulates the row
+sum over l of B(i, k, l) x D(l, :) in its merge-accumulator. Scanner 3 reads
+row l of D for each coordinate l, so its streams hold four stop levels. Each
+(i, k) is one group of the merge, ended by S1, and the merge emits its row of
+J values. The rows, the k coordinates and the i coordinates cross the ring
+on lanes 0, 1 and 2.
+
+.. list-table:: Logical cluster 0
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - Unit
+     - Configuration
+     - Inputs
+     - Outputs
+   * - Scanner 0 (Bi)
+     - COMPRESSED, root ONCE, B level i
+     - none
+     - out0 to lane 2, out1 to scanner 1
+   * - Scanner 1 (Bk)
+     - COMPRESSED, B level k
+     - scanner 0 out1
+     - out0 to lane 1, out1 to scanner 2
+   * - Scanner 2 (Bl)
+     - CMP_VALUE, B level l and values
+     - scanner 1 out1
+     - out0 to scanner 3, out1 to repeater 0 ref
+   * - Scanner 3 (D row l)
+     - DENSE_VAL, DIM = J, D values
+     - scanner 2 out0
+     - out0 to repeater 0 signal and merge crd (fork), out1 to value 0 b
+   * - Repeater 0
+     -
+     - ref from scanner 2 out1, signal from scanner 3 out0
+     - value 0 a
+   * - Value unit 0
+     - MUL, BF16 x BF16 (or INT16 x INT16)
+     - repeater 0, scanner 3 out1
+     - merge val
+   * - Merge
+     - DENSE, ``columns`` = J, FP32 (or ``int``), ``val_en`` set,
+       ``crd_en`` clear
+     - crd from scanner 3 out0, val from value unit 0
+     - val to lane 0
+   * - Ring stop
+     - lanes 0, 1 and 2 INJECT
+     - destinations 30, 31, 32
+     -
+
+Routes: 1 from 1, 2 from 3, 3 from 4, 16 from 5, 17 from 6, 28 from 6, 23
+from 7, 22 from 14, 29 from 18, 30 from 23, 31 from 2, 32 from 0. The
+cluster has no sink.
+
+Logical cluster 1 reads row k of C for each k coordinate, so its scanner's
+streams have the structure of the rows that arrive on lane 0, and its value
+unit pairs them token for token. Each i is one group of its merge, whose row
+is row i of A.
+
+.. list-table:: Logical cluster 1
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - Unit
+     - Configuration
+     - Inputs
+     - Outputs
+   * - Ring stop
+     - lanes 0, 1 and 2 EJECT
+     -
+     - sources 24, 25, 26
+   * - Scanner 0 (C row k)
+     - DENSE_VAL, DIM = J, C values
+     - lane 1
+     - out0 to merge crd, out1 to value 0 b
+   * - Value unit 0
+     - MUL, FP32 x BF16 (or INT32 x INT16)
+     - lane 0, scanner 0 out1
+     - merge val
+   * - Merge
+     - as in logical cluster 0
+     - crd from scanner 0 out0, val from value unit 0
+     - val to writer 1 val
+   * - Writer 0
+     - WRITE_CRD, A level i
+     - lane 2
+     - A i segments and coordinates
+   * - Writer 1
+     - WRITE_DENSE, ``val_wide``
+     - merge val
+     - A values
+
+Routes: 0 from 25, 28 from 0, 23 from 1, 22 from 24, 29 from 18, 7 from 23,
+4 from 26. Writers 0 and 1 are the sinks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Lane
+     - Stream
+     - Tokens for one stored i
+   * - 0
+     - Merge values of logical cluster 0
+     - J values and S0 for each k, then S1. S2 and done at the end
+   * - 1
+     - Scanner 1 out0 (k)
+     - One coordinate for each k, then S0. S1 and done at the end
+   * - 2
+     - Scanner 0 out0 (i)
+     - The coordinate i. S0 and done at the end
+
+An (i, k) whose l fiber is empty reaches merge 0 as a bare S1 and gives a
+row of zeros. A stored i whose k fiber is empty reaches merge 1 as a bare
+S1 and gives a row of zeros in A. An entirely empty B gives an empty i
+level and no values.
+
+Value unit 0 of logical cluster 1 multiplies an FP32 row value by a BF16
+value of C. Unlike the BF16 products, this product can need more than 24
+significant bits and is rounded, once for each row that holds a product.
+The test plan counts these roundings in the error bound. C and D must each
+fit one region (K x J and L x J BF16 values at most 16,384), and B's arrays
+and D share the four tiles of logical cluster 0.
 
 Deadlock freedom
 ================
@@ -1187,7 +1308,39 @@ which is at most six in this mapping.
      - Writer 1
      - 1
      - 7
+   * - MTTKRP: scanner 1 out0 and out1
+     - lane 1, scanner 0 and value unit 0 b of cluster 1
+     - scanners 2 and 3, repeater, value unit 0, merge, lane 0, value unit 0
+       a of cluster 1
+     - Value unit 0 of cluster 1
+     - 1
+     - 14
+   * - MTTKRP: scanner 2 out0 and out1
+     - repeater ref
+     - scanner 3, repeater signal
+     - Repeater 0
+     - 1
+     - 7
+   * - MTTKRP: scanner 3 out0
+     - merge crd
+     - repeater, value unit 0, merge val
+     - Merge
+     - 1
+     - 6
+   * - MTTKRP: scanner 3 out0 and out1
+     - value unit 0 b
+     - repeater signal, repeater, value unit 0 a
+     - Value unit 0
+     - 1
+     - 6
+   * - MTTKRP: scanner 0 out0 and out1 of cluster 1
+     - merge crd
+     - value unit 0 b, value unit 0, merge val
+     - Merge of cluster 1
+     - 1
+     - 6
 
+Units without a cluster in the MTTKRP rows belong to logical cluster 0.
 The row-wise rows hold for SpMSpM and SpMM alike. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
 waits on the value branch only for the partner of the coordinate it already
@@ -1225,6 +1378,18 @@ that crosses h hops holds 6h + 2 tokens more than it would inside one
 cluster (the inject destination stage, then four link entries and two
 arrival entries per hop), so its Held count only grows, and the lead of one
 token still suffices. A fork therefore cannot deadlock through the ring.
+
+In fused MTTKRP both branches of the fork at scanner 1 cross the ring, the
+short one on lane 1 (14 tokens with its destination stage and input FIFO)
+and the long one as the rows of merge 0 on lane 0. The join, value unit 0 of
+logical cluster 1, pairs the row of one (i, k) with the fiber that its
+scanner 0 reads for the same k, and both derive from the one token that
+scanner 1 emitted for that k. Scanner 0's outputs form a fork that does not
+reconverge: out0 reaches writer 0 of logical cluster 1 on lane 2, and out1
+feeds the rest of the graph. While writer 0 stalls (its output region full
+and the write path held), lane 2 fills back to scanner 0, the graph drains
+the references that scanner 0 has delivered, and the fork moves again as
+soon as the writer's region has room.
 
 The ring does cost throughput when the slow branch crosses it and the fast
 one does not. The slow branch's extra latency is 3h + 1 cycles (the eject
