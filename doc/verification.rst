@@ -142,6 +142,11 @@ Reference model
        graph to done, fork by fork. The merge-accumulator also gives the
        words it writes into its SPILL region, so that the unit testbench can
        check them
+   * - Multi-cluster job
+     - Runs the logical clusters of one job together. The eject source of a
+       lane carries the whole stream of the inject destination that feeds
+       it, found by walking back over PASS stops, because the ring neither
+       drops, adds nor reorders tokens
    * - Job
      - Header checks, cluster allocation, summary and record contents
    * - FP32
@@ -191,7 +196,7 @@ Corner cases
      - Top-level ``empty_fibers`` and ``rand``. Scanner, intersect and
        merge-accumulator unit tests
    * - An entirely zero operand
-     - Top-level ``zero`` and ``rowwise_zero``
+     - Top-level ``zero``, ``rowwise_zero`` and ``mttkrp_empty``
    * - A union where one input is empty for a whole level
      - Intersect unit test. Top-level ``ew_add`` and ``rand`` (entirely
        zero operands)
@@ -199,9 +204,13 @@ Corner cases
        drains
      - Top-level ``fork_stall``. Crossbar unit test. Ring unit test (an
        eject stalled for 5,000 cycles while the other lanes stream)
+   * - A fork whose ring branch stalls for thousands of cycles while its
+       local branch drains
+     - Top-level ``ring_fork_stall``
    * - A two-cluster job whose stream crosses the ring, beside a job on
        another cluster
-     - Top-level ``ring``
+     - Top-level ``ring``, ``ring_abort`` and the ``mttkrp`` tests (two
+       MTTKRP jobs on lanes 0 to 2 of disjoint segments)
    * - A flush of one job's stops and links while another job's lanes
        carry tokens
      - Ring unit test
@@ -217,7 +226,8 @@ Corner cases
        Merge-accumulator unit test (a spill that ends at the SPILL region's
        last word, and one that wraps)
    * - An abort in mid-job followed at once by a new job on the same cluster
-     - Top-level ``wdog``, ``axi_err`` and ``rand`` (abort chains). Cluster
+     - Top-level ``wdog``, ``axi_err``, ``rand`` (abort chains) and
+       ``ring_abort`` (a two-cluster job). Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
@@ -310,6 +320,64 @@ region of one line, so that the four jobs whose spills pass its room end
 with STATUS_OVERFLOW from the merge-accumulator and the other two end
 normally.
 
+Multi-cluster jobs and fused MTTKRP
+===================================
+
+The MTTKRP tests run the mapping of *Finback-SpTA architecture*, section
+"Fused MTTKRP", on two clusters. The generator draws B as a three-level
+tensor and C and D as dense BF16 or INT16 matrices, and writes NumPy's
+float64 (or int64) result of ``einsum("ikl,kj,lj->ij")`` for every stored i
+and every j. Outputs are compared with the model bit for bit, and INT32
+values with the low 32 bits of NumPy's result. For FP32 values the error
+bound counts n = N + R, where N is the number of products B(i, k, l) x
+C(k, j) x D(l, j) of the value and R the number of its rows of logical
+cluster 0 that hold a product, because the FP32 x BF16 product of logical
+cluster 1 is rounded once for each such row. The magnitude sum is that of
+the N products.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``mttkrp_bf16``, ``mttkrp_int``
+     - Four jobs each, of 6 to 24 rows of i, K of 6 to 16, L of 12 to 24 and
+       J of 8 to 64, at densities of 1 % to 30 % of B, with skewed fibers and
+       with stored empty i and k fibers. Normal jobs run on clusters 0 and 1
+       and urgent ones on clusters 2 and 3, so two jobs use lanes 0 to 2 at
+       once on disjoint segments
+   * - ``mttkrp_sparse``, ``mttkrp_dense``
+     - B at 0.01 % and 0.1 % (7 to 11 nonzeros in up to 73,728 positions),
+       and at 25 % and 40 %
+   * - ``mttkrp_empty``
+     - An entirely empty B, without stored fibers, with every i and k
+       stored and empty, and with every i stored and empty
+   * - ``mttkrp_model``, ``mttkrp_model_int``
+     - The model alone against NumPy, on the inputs of ``mttkrp_bf16`` and
+       ``mttkrp_int``
+   * - ``ring_abort``
+     - Three rounds. A two-cluster MTTKRP job runs on clusters 0 and 1 and
+       an inner-product job on cluster 2, with a second two-cluster job
+       loaded behind the first. The first job ends in mid-run by an error
+       response to its first write of A's values, by a DECERR on C's fill
+       that arrives 2,500 cycles late, or by the watchdog (WDOG_LIMIT 4,000)
+       while C's fill is held for 15,000 cycles. CLUSTER_STATUS is polled
+       throughout: the neighbour must run on cluster 2 beside the aborted
+       job, and cluster 0 must pass from the aborted job to the next one
+       within 32 cycles (``ring_abort<r>_restart_cycles``, the polling
+       interval included). The next job and the neighbour are compared
+       with the model
+   * - ``ring_fork_stall``
+     - One MTTKRP job of 360 stored rows of i, with writer 0's output
+       regions at eight lines and all writes held for 16,000 cycles. Writer
+       0's coordinate region fills, lane 2 stalls back to scanner 0, and its
+       other output drains the references already delivered. The test
+       requires a stall of 4,000 cycles or more on the inject destination
+       (``ring_fork_stall_wait_cycles``), tokens moved by the cluster
+       meanwhile (``ring_fork_stall_other_tokens``), no watchdog end and
+       outputs equal to the model
+
 Registers and interrupts
 ========================
 
@@ -367,10 +435,10 @@ Cover points
 ============
 
 Cover points are covergroups with plain crosses and named cover properties in
-three collectors. ``fb_cov`` is instantiated in the testbench as ``u_cov`` and
-samples what the testbench draws and the records it reads. ``fb_axi_cov`` is
-bound into the memory model, and ``fb_xbar_cov`` into the crossbar of each
-cluster, where they see only the ports that the monitors use. Coverage is read
+five collectors. ``fb_cov`` and ``fb_ring_cov`` are instantiated in the
+testbench as ``u_cov`` and ``u_ring_cov`` and sample what the testbench draws
+and the records it reads. ``fb_axi_cov`` is bound into the memory model, and
+``fb_xbar_cov`` and ``fb_ring_xbar_cov`` into the crossbar of each cluster, where they see only the ports that the monitors use. Coverage is read
 from the coverage data of a Verilator run, by covergroup, coverpoint and bin
 name. The token and stop-pair covergroups sample a bin once per crossbar, on
 its first hit, to keep simulation fast.
@@ -406,6 +474,16 @@ its first hit, to keep simulation fast.
      - A fork branch held with ready low for more than 1,000 cycles, a fork
        of three branches
      - ``cg_fork``
+   * - Ring
+     - A ring inject destination held with ready low for more than 1,000
+       cycles while other destinations of its cluster move tokens
+     - ``cg_ring_stall`` in ``fb_ring_xbar_cov``
+   * - Multi-cluster jobs
+     - A job of two or more clusters ended by the watchdog, a read error and
+       a write error, each followed at once by a job on the same clusters
+       that ends with STATUS_OK. MTTKRP jobs of each value type in each
+       class, with an empty B, few and many nonzeros
+     - ``u_ring_cov.cg_ring_abort``, ``u_ring_cov.cg_mttkrp``
    * - Tiles
      - A segment, coordinate and value array whose last element is the last
        entry of its region
