@@ -22,24 +22,24 @@ function automatic bit mt_is_value(int a);
 endfunction
 
 class fb_mttkrp_job extends fb_job;
-  logic        [31:0] arr                                  [NUM_MT_ARRAYS][$];
-  int unsigned        dim_i;
-  int unsigned        dim_k;
-  int unsigned        dim_l;
-  int unsigned        dim_j;
-  logic        [47:0] in_addr                              [NUM_MT_ARRAYS];
-  int unsigned        in_bytes                             [NUM_MT_ARRAYS];
-  fb_array_loc_t      in_loc                               [NUM_MT_ARRAYS];
+  logic [31:0]   arr[NUM_MT_ARRAYS][$];
+  int unsigned   dim_i;
+  int unsigned   dim_k;
+  int unsigned   dim_l;
+  int unsigned   dim_j;
+  logic [47:0]   in_addr[NUM_MT_ARRAYS];
+  int unsigned   in_bytes[NUM_MT_ARRAYS];
+  fb_array_loc_t in_loc[NUM_MT_ARRAYS];
   // output regions in lines: segment and coordinate arrays, values
-  int unsigned        crd_lines = 16;
-  int unsigned        val_lines = 32;
+  int unsigned   crd_lines = 16;
+  int unsigned   val_lines = 32;
   // longest run of clusters the job's class owns
-  int unsigned        class_run = 3;
-  fb_model_multi      multi;
+  int unsigned   class_run = 3;
+  fb_model_multi multi;
 
-  local int           used_lines                           [2][NUM_TILES];
-  local int           used_regions                         [2][NUM_TILES];
-  local int           streams                              [2];
+  local int      used_lines[2][NUM_TILES];
+  local int      used_regions[2][NUM_TILES];
+  local int      streams[2];
 
   function new(string n, int s, fb_job_data d);
     super.new(n, s, d);
