@@ -40,6 +40,8 @@ bind fb_xbar fb_ring_xbar_cov u_fb_ring_xbar_cov (
     .rst_ni     (rst_ni),
     .flush_i    (flush_i),
     .sel_i      (sel_i),
+    .src_valid_i(src_valid_i),
+    .src_ready_o(src_ready_o),
     .dst_valid_o(dst_valid_o),
     .dst_ready_i(dst_ready_i)
 );

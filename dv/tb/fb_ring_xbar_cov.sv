@@ -7,6 +7,8 @@ module fb_ring_xbar_cov
   input logic                                 rst_ni,
   input logic                                 flush_i,
   input logic [XBAR_DSTS-1:0][XBAR_SEL_W-1:0] sel_i,
+  input logic [XBAR_SRCS-1:0]                 src_valid_i,
+  input logic [XBAR_SRCS-1:0]                 src_ready_o,
   input logic [XBAR_DSTS-1:0]                 dst_valid_o,
   input logic [XBAR_DSTS-1:0]                 dst_ready_i
 );
@@ -23,6 +25,16 @@ module fb_ring_xbar_cov
 
   longint unsigned run[RING_LANES];
   longint unsigned moved[RING_LANES];
+
+  // tokens that enter and leave each lane, summed over the clusters
+  always @(posedge clk_i) begin
+    if (rst_ni && !flush_i) begin
+      for (int l = 0; l < RING_LANES; l++) begin
+        if (dst_valid_o[DST_RING+l] && dst_ready_i[DST_RING+l]) fb_tb_pkg::ring_injected[l]++;
+        if (src_valid_i[SRC_RING+l] && src_ready_o[SRC_RING+l]) fb_tb_pkg::ring_ejected[l]++;
+      end
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni || flush_i) begin

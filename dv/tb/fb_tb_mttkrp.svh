@@ -11,6 +11,10 @@ localparam int NUM_MT_ARRAYS = 9;
 longint unsigned ring_wait_max;
 longint unsigned ring_wait_moved;
 
+// tokens taken at the inject destinations and delivered at the eject sources of each lane
+longint unsigned ring_injected[RING_LANES];
+longint unsigned ring_ejected[RING_LANES];
+
 function automatic string mt_array_name(int a);
   string names[NUM_MT_ARRAYS] = '{"b_i_seg", "b_i_crd", "b_k_seg", "b_k_crd", "b_val", "b_l_seg",
                                   "b_l_crd", "c_val", "d_val"};

@@ -12,6 +12,17 @@ function automatic void build_any(fb_job j, int class_run);
   j.build();
 endfunction
 
+// with no job aborted, every token that entered a lane has left it
+function automatic void check_lanes();
+  for (int l = 0; l < RING_LANES; l++) begin
+    if (fb_tb_pkg::ring_injected[l] != 0) $display("tb_top: lane %0d carried %0d tokens", l, fb_tb_pkg::ring_injected[l]);
+    if (fb_tb_pkg::ring_injected[l] != fb_tb_pkg::ring_ejected[l]) begin
+      $error("lane %0d: %0d tokens injected, %0d ejected", l, fb_tb_pkg::ring_injected[l],
+             fb_tb_pkg::ring_ejected[l]);
+    end
+  end
+endfunction
+
 function automatic int unsigned b_nonzeros(fb_job j);
   fb_mttkrp_job m;
   if (!$cast(m, j)) return 0;
@@ -47,6 +58,7 @@ task automatic test_mttkrp();
   end
   $display("tb_top: %s: %0d tokens left the ring", test_name, fb_tb_pkg::ring_tokens);
   if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
+  check_lanes();
 endtask
 
 // the model alone against NumPy
@@ -176,4 +188,5 @@ task automatic test_ring_fork_stall();
     $error("ring_fork_stall: longest ring branch stall %0d cycles, expected thousands", fb_tb_pkg::ring_wait_max);
   end
   if (fb_tb_pkg::ring_wait_moved == 0) $error("ring_fork_stall: nothing moved in the cluster while the lane stalled");
+  check_lanes();
 endtask
