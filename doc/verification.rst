@@ -180,8 +180,11 @@ Stream invariants
    * - No token is lost or duplicated across the fabric
      - The crossbar monitor counts tokens taken at each source and delivered
        at each destination, and requires each fork branch to receive each
-       token once. FIFO overflow and underflow assertions. End to end, the
-       bit-exact comparison of all output arrays
+       token once. Across the ring, the tokens taken at the inject
+       destinations and delivered at the eject sources of each lane must
+       match at the end of the MTTKRP tests, in which no job is aborted.
+       FIFO overflow and underflow assertions. End to end, the bit-exact
+       comparison of all output arrays
 
 Corner cases
 ============
@@ -375,8 +378,9 @@ the N products.
        other output drains the references already delivered. The test
        requires a stall of 4,000 cycles or more on the inject destination
        (``ring_fork_stall_wait_cycles``), tokens moved by the cluster
-       meanwhile (``ring_fork_stall_other_tokens``), no watchdog end and
-       outputs equal to the model
+       meanwhile (``ring_fork_stall_other_tokens``), no watchdog end, as
+       many tokens out of each lane as into it, and outputs equal to the
+       model
 
 Registers and interrupts
 ========================
