@@ -336,7 +336,10 @@ bound counts n = N + R, where N is the number of products B(i, k, l) x
 C(k, j) x D(l, j) of the value and R the number of its rows of logical
 cluster 0 that hold a product, because the FP32 x BF16 product of logical
 cluster 1 is rounded once for each such row. The magnitude sum is that of
-the N products.
+the N products. With n = N alone the bound does not hold for the mapping's
+arithmetic: B values -0.4921875 and 2.6875 against D values
+0.005889892578125 and 1.578125, times C value -0.9453125, give an FP32
+result 1.94 times that bound away from the exact one.
 
 .. list-table::
    :header-rows: 1
