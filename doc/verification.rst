@@ -347,8 +347,8 @@ result 1.94 times that bound away from the exact one.
 
    * - Test
      - Stimulus and checks
-   * - ``mttkrp_bf16``, ``mttkrp_int``
-     - Four jobs each, of 6 to 24 rows of i, K of 6 to 16, L of 12 to 24 and
+   * - ``mttkrp_bf16``, ``mttkrp_int``, ``mttkrp_seed2``
+     - Four jobs each (``mttkrp_seed2`` draws the BF16 jobs again on seed 2), of 6 to 24 rows of i, K of 6 to 16, L of 12 to 24 and
        J of 8 to 64, at densities of 1 % to 30 % of B, with skewed fibers and
        with stored empty i and k fibers. Normal jobs run on clusters 0 and 1
        and urgent ones on clusters 2 and 3, so two jobs use lanes 0 to 2 at
