@@ -758,6 +758,11 @@ product 2^-70 x 2^-70 = 2^-140 would become 0), so the FP32 cells carry the
 extra normalization shifts within their pipelines (two stages for the adder,
 three for the multiplier).
 
+Fused MTTKRP multiplies an FP32 partial row by a BF16 value of C, and that
+product is rounded. Each rounded product counts as one more rounding in the
+bound, so for an output of A with N triple products that come from R rows
+of cluster 0, the bound is taken with n = N + R (see the test plan).
+
 Operation order
 ---------------
 
