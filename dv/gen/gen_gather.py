@@ -7,8 +7,8 @@ import scipy.sparse as sp
 
 from gen import VT_BF16, VT_INT16, draw_matrix, draw_values, levels, value_bits, write_words
 
-KERNEL_GSPMM = 5
-KERNEL_GSDDMM = 6
+KERNEL_GSPMM = 6
+KERNEL_GSDDMM = 7
 KERNELS = (KERNEL_GSPMM, KERNEL_GSDDMM)
 
 

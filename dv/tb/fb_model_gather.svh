@@ -40,6 +40,10 @@ class fb_model_gather;
     int s = stream_of(cfg, g);
     foreach (in_q[i]) begin
       longint unsigned first;
+      if (in_q[i].ctl == CTL_RSVD) begin
+        res.fail(STATUS_STREAM, UNIT_RDSTREAM, $sformatf("gather input %0d: reserved token", g));
+        return;
+      end
       if (in_q[i].ctl != CTL_DATA) continue;
       first = longint'(in_q[i].data) * longint'(cfg.rd[s].stride);
       if (first + longint'(cfg.rd[s].row_bytes) > longint'(cfg.rd[s].len)) begin
@@ -76,6 +80,10 @@ class fb_model_gather;
       end
       if (longint'(r.addr) + longint'(r.len) > (longint'(1) << 48)) begin
         why = {why, "dense array passes 2^48"};
+        return 1;
+      end
+      if (cfg.sel[DST_GATHER+r.gather_src[0]] == XBAR_NONE) begin
+        why = {why, "gather input unrouted"};
         return 1;
       end
       for (int q = s + 1; q < RD_STREAMS; q++) begin
@@ -137,6 +145,11 @@ class fb_model_gather;
       if (s >= 0 && row != longint'(cfg.rd[s].row_bytes)) begin
         why = $sformatf("GATHER scanner %0d row of %0d bytes, stream %0d rows of %0d", u, row, s,
                         cfg.rd[s].row_bytes);
+        return 1;
+      end
+      if (s >= 0 && cfg.sel[DST_SCANNER+u] != cfg.sel[DST_GATHER+cfg.rd[s].gather_src[0]]) begin
+        why = $sformatf("GATHER scanner %0d reads other references than gather input %0d", u,
+                        cfg.rd[s].gather_src[0]);
         return 1;
       end
     end

@@ -307,8 +307,8 @@
   task automatic test_gather_desc();
     int slot = 0;
     string kinds[] = '{"stream_region", "row_zero", "row_unaligned", "row_above_region", "stride_unaligned",
-                       "past_2_48", "shared_source", "unread_input", "no_stream", "no_scanner", "root", "dim",
-                       "two_scanners"};
+                       "past_2_48", "shared_source", "unread_input", "unrouted_input", "no_stream", "no_scanner",
+                       "root", "dim", "scanner_source", "two_scanners"};
     foreach (kinds[k]) begin
       fb_job j = gather_job($sformatf("gdesc_%s", kinds[k]), slot++, 0);
       fb_gather_data d = j.data.gather;
@@ -336,6 +336,8 @@
           end
         end
         "unread_input": j.route(DST_GATHER + 1, SRC_SCANNER + 2);
+        "unrouted_input": j.route(DST_GATHER + 0, XBAR_NONE);
+        "scanner_source": j.route(DST_SCANNER + 2, SRC_SCANNER + 3);
         "no_stream": j.desc.add(0, UNIT_RDSTREAM, s + 3, 32'(RD_OFF));
         "no_scanner": j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (SCAN_DENSE_VAL << 1) | (1 << 6) |
                                  (1 << 7));

@@ -341,6 +341,23 @@ module tb_cluster;
 
   initial force dut.tile_gather_free = free_event;
 
+  // tokens taken at the gather inputs, for the rate check
+  int unsigned gather_takes[NUM_GATHERS];
+  int unsigned gather_first_take[NUM_GATHERS];
+  int unsigned gather_last_take[NUM_GATHERS];
+
+  always @(posedge clk) begin
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      if (cfg_start) begin
+        gather_takes[g] <= 0;
+      end else if (dut.dst_valid[DST_GATHER+g] && dut.dst_ready[DST_GATHER+g]) begin
+        if (gather_takes[g] == 0) gather_first_take[g] <= cycle;
+        gather_last_take[g] <= cycle;
+        gather_takes[g] <= gather_takes[g] + 1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
@@ -1071,14 +1088,29 @@ module tb_cluster;
     gather_stream(13, 1, 3, 2, SPMM_ROW_BYTES, 0);
     expect_shadow("two gather streams into one region", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 5, 13);
     gather_stream(13, 1, 3, 5, SPMM_ROW_BYTES, 0);
+    route(DST_GATHER + 1, SRC_SCANNER + 2);
     expect_shadow("gather region that no scanner reads", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 1, 5);
     cfg_write(UNIT_RDSTREAM, 8 * 13 + 3, RD_OFF);
+    route(DST_GATHER + 1, XBAR_NONE);
     expect_shadow("gather region that no stream fills", 1'b1, UNIT_TILE + 3, CHECK_GATHER, 0, 5);
     region(3, 5, 64, 8, REGION_OFF);
     route(DST_GATHER + 1, SRC_SCANNER + 2);
     expect_shadow("gather input that no stream reads", 1'b1, UNIT_XBAR, CHECK_GATHER,
                   SRC_SCANNER + 2, DST_GATHER + 1);
     route(DST_GATHER + 1, XBAR_NONE);
+    route(DST_GATHER + 0, XBAR_NONE);
+    expect_shadow("gather stream with an unrouted input", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6,
+                  SPMM_STREAM);
+    route(DST_GATHER + 0, SRC_SCANNER + 2);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 4, 1);
+    expect_shadow("gather stream on the unrouted input", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6,
+                  SPMM_STREAM);
+    cfg_write(UNIT_RDSTREAM, 8 * SPMM_STREAM + 4, 0);
+    route(DST_SCANNER + 2, SRC_SCANNER + 3);
+    expect_shadow("gather scanner fed from another source", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 4,
+                  0);
+    route(DST_SCANNER + 2, SRC_SCANNER + 2);
+    expect_shadow("gather scanner fed like its stream", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL,
               1 | (SCAN_GATHER << 1) | (ROOT_PER_TOKEN << 4) | (1 << 6) | (1 << 7));
     expect_shadow("gather scanner with a root mode", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 0, 0);
@@ -1114,9 +1146,23 @@ module tb_cluster;
     load_gathered_sddmm();
     expect_shadow("gathered SDDMM", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 12);
-    expect_shadow("SDDMM rows of different length", 1'b0, 0, 0, 0, 0);
+    expect_shadow("SDDMM depth rounded up to seven lines", 1'b0, 0, 0, 0, 0);
     cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH + 13);
     expect_shadow("SDDMM row past its stream's", 1'b1, UNIT_SCANNER + 3, CHECK_GATHER, 2, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, SDDMM_DEPTH);
+    route(DST_SCANNER + 3, SRC_REPEAT + 0);
+    expect_shadow("SDDMM scanner fed from the other input's source", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_GATHER, 4, 0);
+    route(DST_SCANNER + 3, SRC_SCANNER + 2);
+    cfg_write(UNIT_RDSTREAM, 8 * 4 + 4, 1);
+    cfg_write(UNIT_RDSTREAM, 8 * 11 + 4, 0);
+    expect_shadow("SDDMM streams on swapped gather inputs", 1'b1, UNIT_SCANNER + 2, CHECK_GATHER, 4,
+                  0);
+    cfg_write(UNIT_RDSTREAM, 8 * 4 + 4, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * 11 + 4, 1);
+    expect_shadow("gathered SDDMM again", 1'b0, 0, 0, 0, 0);
+    route(DST_GATHER + 1, XBAR_NONE);
+    expect_shadow("SDDMM second stream unrouted", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6, 11);
     pulse(cfg_clear);
     expect_shadow("clear after gather checks", 1'b0, 0, 0, 0, 0);
 
@@ -1224,6 +1270,25 @@ module tb_cluster;
     wait_sinks("gather after a flush");
     for (int g = 0; g < NUM_GATHERS; g++) check_gathered("gather after a flush", g, 5);
     pulse(flush);
+
+    // with room for every row, the front ends take the union's tokens as they come
+    gather_input[0].region_lines = 32;
+    gather_input[1].region_lines = 32;
+    load_gather_job();
+    start_gather_job(9);
+    wait_sinks("gather rate");
+    for (int g = 0; g < NUM_GATHERS; g++) begin
+      $display("tb_cluster: gather rate: input %0d took %0d tokens in %0d cycles", g,
+               gather_takes[g], gather_last_take[g] - gather_first_take[g] + 1);
+      if (gather_takes[g] != 10 || gather_last_take[g] - gather_first_take[g] + 1 != 10) begin
+        $error("tb_cluster: gather rate: input %0d took tokens with bubbles", g);
+        errors++;
+      end
+      check_gathered("gather rate", g, 5);
+    end
+    pulse(flush);
+    gather_input[0].region_lines = 4;
+    gather_input[1].region_lines = 16;
 
     // a row one byte past the stream's length
     gather_input[0].len = BOUNDARY_LEN - 1;
