@@ -33,8 +33,8 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 
 - Token streams of 32-bit coordinates, references and values with a 3-bit control code, stops
   by level that are never merged, and one done per stream.
-- Level scanner (compressed, dense, compressed and dense value fibers, value lookup, root once or
-  once per token), level writer, intersect and union, repeater, coordinate dropper, value unit
+- Level scanner (compressed, dense, compressed and dense value fibers, value lookup, gathered
+  rows, root once or once per token), level writer, intersect and union, repeater, coordinate dropper, value unit
   (BF16, INT16, FP32, INT32; multiply, add, max, min) and reducer with four interleaved FP32
   accumulators and a fixed combine order.
 - Merge-accumulator with an eight-leaf merge tree in sorted mode, which adds equal coordinates in a
@@ -43,7 +43,11 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
   It serves row-wise SpMSpM and the row-wise SpMM.
 - IEEE binary32 arithmetic with round to nearest even and full subnormal support.
 - Level-buffer tiles with input regions filled in order by the DMA, circular output regions
-  drained by it, and readers that stall at the fill pointer.
+  drained by it, circular GATHER regions, and readers that stall at the fill pointer.
+- Gather streams: a stream of references in a cluster becomes DMA reads of dense rows at
+  address + reference x stride, which land in a GATHER region after room for each row has been
+  reserved, and the scanner's GATHER mode reads them row by row and frees them. SpMM and SDDMM
+  take their dense operands from memory this way, far beyond the level buffer.
 - Fiber DMA with 64 read tags shared by two classes of at most 56 each, four tags kept for urgent
   ring-entry reads, urgent first on every freed tag, normal fills and descriptor bursts taking
   turns on freed normal tags, a 512-beat reorder buffer, per-stream in-order
@@ -54,6 +58,10 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 - A bidirectional ring of four lanes each way between the clusters, one token a cycle per lane
   and three cycles a hop, with jobs over a run of up to four clusters that load, start and flush
   together and may use only the lanes inside their run.
+- Kernel mappings run from memory to memory: inner-product and row-wise SpMSpM, SpMM against 64,
+  128 and 512 dense columns (C in the level buffer, or gathered from memory), SDDMM with a sparse
+  mask (rows of A and B gathered), element-wise add and multiply, and fused 3-D MTTKRP on two
+  clusters joined by the ring.
 
 The specification is in `doc/`: *Finback-SpTA interface* (ports, registers, memory formats,
 configuration map), *Finback-SpTA architecture* (units, stream semantics, kernel mappings, deadlock
@@ -110,8 +118,14 @@ run) unless another target is named.
 | urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3233 / 3333 | `make test`, top-level test `isolation` |
 | the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
+| tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
+| scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
+| the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.812 / 0.792 | `make test`, top-level test `gather_measure` |
+| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0544 / 0.0509 | `make test`, top-level test `gather_measure` |
+| urgent doorbell to first AR beside gathered normal jobs | at most 40 cycles | 4 | `make test`, top-level test `gather_urgent` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -48 ps (scanner dense range end into its task queue) | `make synth` |
+| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -68 ps (reorder-buffer credit counter of the DMA) | `make synth` |
 
 ## Test results
 
@@ -124,7 +138,19 @@ skewed rows), element-wise add and multiply, two-cluster jobs whose value stream
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
 every normal read tag (`isolation`), and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
-within (n-1)·2^-24·Σ|a_k·b_k|. `subnormal` runs BF16 jobs of all three kernels whose products
+within (n-1)·2^-24·Σ|a_k·b_k|. The gather tests run gathered SpMM at N = 64, 128 and 512 with K of
+4,096 and 8,192, gathered SDDMM at K = 64, 128 and 512 with empty mask rows and entirely zero
+masks, a gather fork whose scanner side stalls for about 9,000 cycles (`gather_stall`), aborts in
+mid-gather followed at once by a job on the same cluster (`gather_abort`), read errors and rows
+outside their array (`gather_err`), the gather checks (`gather_desc`), EMPTY references
+(`gather_union`) and an urgent gathered job (`gather_urgent`); every row read on AR is compared in
+order with the model's. The MTTKRP tests run fused 3-D MTTKRP on two clusters (BF16 and INT16,
+densities from 0.01% to 40%, an entirely empty B) against the model and NumPy in float64, with the
+bound taken over N + R roundings (see *Finback-SpTA architecture*, "Arithmetic"). `ring_abort`
+ends a two-cluster job beside a one-cluster neighbour by a write error, a late read error or the
+watchdog and starts the next two-cluster job at once on the same clusters, and `ring_fork_stall`
+holds a ring branch of a fork for about 12,900 cycles while the local branch drains.
+`subnormal` runs BF16 jobs of all three kernels whose products
 and sums fall in the FP32 subnormal range. `rand` and `rand_seed2` are the constrained-random
 regression: randomized classes draw the job mix, tensor shapes and densities, placement in tiles and
 regions, doorbell batching, the memory latency profile and backpressure, AXI error responses,
@@ -142,8 +168,6 @@ round-robin arbiter, the crossbar fork and one ring hop with SymbiYosys (full pr
 
 Features not built yet:
 
-- Gather streams and the scanner's gathered-rows mode, so SpMM and SDDMM with dense operands in
-  memory do not run. A descriptor that enables any gather function is rejected.
 - The later formats and functions of the requirements: a bitvector level format, multi-element
   intersection through a bitonic network, three-input intersection, the outer-product dataflow
   with spill to memory, FP8 values and SECDED on the level buffers.
@@ -162,10 +186,11 @@ Open items:
   E + `columns` + 12 cycles. SpMM with very sparse rows of B (one or two nonzeros a row) runs at
   about half of one pair a cycle. Only the update rate within a group is measured
   (`merge_dense_rate`).
-- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 48 ps by the synthesis tool's
-  estimate of the layout (`make synth`, the whole block with the merge-accumulator and the ring:
-  1.33 million cells, 268,000 registers). The worst path left is the scanner's dense range end, from
-  its copy of the dimension into the task queue (48 ps). This is the third round of RTL cuts on the
+- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 68 ps by the synthesis tool's
+  estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
+  ring: 1.48 million cells, 284,000 registers). The worst path in that run is the DMA reorder
+  buffer's credit counter, which the gathers did not change. The run before the gathers gave 48 ps,
+  in the scanner's dense range end into its task queue. This is the third round of RTL cuts on the
   clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
   reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
   cluster shadow check registers its findings ahead of the priority tree, the scanner sums its range
@@ -198,6 +223,18 @@ Open items:
   `make test-vlt-top` call. The runs join CI once the build is timed on an unloaded machine. The
   four clusters' assertions are sampled per instance, so each cluster gets its own copy of the
   generated code.
+- Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
+  against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
+  figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
+  input was given 16 entries (the figure was 0.44); the rest of the gap has not been traced.
+  Fused MTTKRP takes about twice the dense-mode estimate and was not analysed either.
+- The gather front end runs ahead of its scanner only by the references that the scanner's branch
+  of the fork holds (about seven), so gathered SDDMM with K below about 64 cannot hide 400 cycles of
+  latency and runs below one multiply a cycle (*Finback-SpTA architecture*, "Gather streams").
+- A GATHER scanner with 32-bit rows beside a second reader that never stops loses about one cycle
+  a row, because the row's free takes one more tile access.
+- A token with the reserved control code at a DMA gather input is reported as SERR_RESERVED of the
+  read streams unit; no test drives one, because no unit can emit it.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
