@@ -265,4 +265,8 @@ Open items:
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
   eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
   the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
-  ring two (M40, M41); the ring's files offered no datapath line to the draw.
+  ring two (M40, M41); the ring's files offered no datapath line to the draw. The gathers have
+  nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
+  and fetch stages. M42, in the tile's gate on appends to a full output region, first survived
+  every unit test, and the scanner test now drains one-line output regions slowly enough to catch
+  it.
