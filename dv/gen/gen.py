@@ -263,9 +263,8 @@ def write_rowwise(out, index, job):
     return meta
 
 
-def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_ROW, c_density=None):
-    """B (m x k) sparse with rows listed in heavy given that many nonzeros; C (k x n) sparse or dense."""
-    m, k, n = size
+def draw_heavy(rng, m, k, density, vtype, skew, heavy):
+    """B (m x k) sparse, with each row listed in heavy given that many nonzeros."""
     b = draw_matrix(rng, m, k, density, vtype, skew).tolil()
     for row, count in heavy:
         cols = np.sort(rng.choice(k, count, replace=False))
@@ -273,6 +272,13 @@ def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_R
         b[row, cols] = draw_values(rng, count, vtype)
     b = b.tocsr()
     b.eliminate_zeros()
+    return b
+
+
+def rowwise_job(rng, vtype, size, density, skew, keep, heavy=(), kernel=KERNEL_ROW, c_density=None):
+    """B (m x k) sparse with rows listed in heavy given that many nonzeros; C (k x n) sparse or dense."""
+    m, k, n = size
+    b = draw_heavy(rng, m, k, density, vtype, skew, heavy)
     if kernel == KERNEL_SPMM:
         c = sp.csr_matrix(draw_values(rng, k * n, vtype).reshape(k, n))
     else:

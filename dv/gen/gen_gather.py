@@ -5,7 +5,7 @@ import os
 import numpy as np
 import scipy.sparse as sp
 
-from gen import VT_BF16, VT_INT16, draw_matrix, draw_values, levels, value_bits, write_words
+from gen import VT_BF16, VT_INT16, draw_heavy, draw_matrix, draw_values, levels, value_bits, write_words
 
 KERNEL_GSPMM = 6
 KERNEL_GSDDMM = 7
@@ -24,13 +24,7 @@ class GatherJob:
 
 def spmm_job(rng, vtype, m, k, n, density, skew, keep, heavy=()):
     """B (m x k) sparse, C (k x n) dense; only the rows of C that B references are drawn."""
-    b = draw_matrix(rng, m, k, density, vtype, skew).tolil()
-    for row, count in heavy:
-        cols = np.sort(rng.choice(k, count, replace=False))
-        b[row, :] = 0
-        b[row, cols] = draw_values(rng, count, vtype)
-    b = b.tocsr()
-    b.eliminate_zeros()
+    b = draw_heavy(rng, m, k, density, vtype, skew, heavy)
     c = np.zeros((k, n))
     used = np.unique(b.indices)
     if len(used):
