@@ -388,6 +388,10 @@ package fb_model_pkg;
         b = c1.peek();
         ra = r0.peek();
         rb = r1.peek();
+        if (a.ctl inside {CTL_EMPTY, CTL_RSVD} || b.ctl inside {CTL_EMPTY, CTL_RSVD}) begin
+          res.fail(STATUS_STREAM, unit, "isect EMPTY or reserved token on a coordinate input");
+          return;
+        end
         if (a.ctl != ra.ctl || b.ctl != rb.ctl) begin
           res.fail(STATUS_STREAM, unit, "isect crd and ref disagree");
           return;
@@ -468,6 +472,10 @@ package fb_model_pkg;
           return;
         end
         t = o.take();
+        if (t.ctl inside {CTL_EMPTY, CTL_RSVD}) begin
+          res.fail(STATUS_STREAM, unit, "drop EMPTY or reserved token on the outer input");
+          return;
+        end
         if (fb_is_value(t)) begin
           fb_tokq_t fiber;
           while (1) begin
@@ -476,6 +484,10 @@ package fb_model_pkg;
               return;
             end
             u = n.take();
+            if (u.ctl inside {CTL_EMPTY, CTL_RSVD}) begin
+              res.fail(STATUS_STREAM, unit, "drop EMPTY or reserved token on the inner input");
+              return;
+            end
             fiber.push_back(u);
             if (u.ctl == CTL_S0) break;
             if (!fb_is_value(u)) begin
