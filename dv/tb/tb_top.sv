@@ -916,6 +916,8 @@ module tb_top;
 
   `include "fb_rand_test.svh"
 
+  `include "tb_cover.svh"
+
   initial begin
     automatic int unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -971,7 +973,7 @@ module tb_top;
       "reg_irq": test_reg_irq();
       "reg_reset": test_reg_reset();
       "rand": test_rand();
-      default: $fatal(1, "tb_top: unknown test %s", test_name);
+      default: cover_run_test(test_name);
     endcase
     finish();
   end
