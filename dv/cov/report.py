@@ -79,6 +79,7 @@ def main():
     print(f"line and branch coverage under {args.under}")
     print(f"{'file':52} {'lines':^13} {'%':>6} {'branches':^13} {'%':>6}")
     totals = [0, 0, 0, 0]
+    folders = defaultdict(lambda: [0, 0, 0, 0])
     for path in files:
         covered = set()
         measured = set()
@@ -94,10 +95,18 @@ def main():
                 branches[1] += 1
         row = [len(covered), len(measured), branches[0], branches[1]]
         totals = [a + b for a, b in zip(totals, row)]
+        folders[os.path.dirname(path)] = [a + b for a, b in zip(folders[os.path.dirname(path)], row)]
         print(f"{path:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
               f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3])}")
     print(f"{'all':52} {totals[0]:6}/{totals[1]:<6} {percent(totals[0], totals[1])} "
           f"{totals[2]:6}/{totals[3]:<6} {percent(totals[2], totals[3])}")
+
+    print()
+    print(f"{'folder':52} {'lines':^13} {'%':>6} {'branches':^13} {'%':>6}")
+    for folder in sorted(folders):
+        row = folders[folder]
+        print(f"{folder:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
+              f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3])}")
 
     print()
     for kind in ("cover property", "covergroup bin"):
