@@ -17,8 +17,8 @@
     else nq_tail = (nq_tail + 1) % (1 << nq_log2);
   endtask
 
-  // element-wise add with one operand entirely zero, so one union input has no coordinate at
-  // either level; with empty rows dropped the outer level is empty as well
+  // element-wise add with one operand entirely zero: that side of the inner union gets no
+  // coordinate, and with empty rows dropped neither does its side of the outer union
   task automatic test_union_empty_level();
     fb_operand_e zero_side[4] = '{OPERAND_B, OPERAND_C, OPERAND_B, OPERAND_C};
     fb_vtype_e   vtype[4] = '{VT_BF16, VT_INT16, VT_INT16, VT_BF16};
