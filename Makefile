@@ -18,7 +18,8 @@ include tools/tools.mk
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
-VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -O1
+VLT_JOBS ?= 0
+VLT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VLT_JOBS) -O1
 LINT_WAIVERS := lint/verilator.vlt
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/test.f,%,$(wildcard dv/unit/*/test.f)))
@@ -32,14 +33,22 @@ TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
 VLT_TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result)
 
-# one Verilator model of the top-level testbench serves every top-level test
-VLT_TOP := $(BUILD)/test/vlt-top
-
-# coverage: the unit and top-level tests again in Verilator, counting lines, branches and cover points
+# coverage: the unit tests again in Verilator, and the top-level tests' own Verilator runs, counting
+# lines, branches and cover points
 COV := $(BUILD)/cov
 COV_CONFIG := dv/cov/coverage.vlt
 COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
 COV_DATA := $(UNIT_TESTS:%=$(COV)/unit-%.dat) $(TOP_TESTS:%=$(COV)/top-%.dat)
+
+# C++ at -O1 rather than -Os, because -Os on a testbench's one large coroutine is the long pole of
+# a coverage or top-level build
+VLT_CXX_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# one Verilator model of the top-level testbench, with coverage counters, serves every top-level test
+# and the coverage target; its files are compiled one by one to spread them over the build jobs, and
+# dv/tests/vlt_top.mk takes the testbench's main initial block down to -O0
+VLT_TOP := $(BUILD)/test/vlt-top
+VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT) -MAKEFLAGS --makefile=$(abspath dv/tests/vlt_top.mk)
 
 .PHONY: all lint test test-unit test-top test-vlt-top test-summary elab synth mutants coverage clean
 
@@ -54,17 +63,17 @@ lint:
 	$(SLANG) -q -f $(SYN_F) $(RAM_MODELS) --top fb_top
 
 # unit and top-level tests; a listed known failure is reported but does not fail the target
-test: test-unit test-top
-	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+test: test-unit test-top test-vlt-top
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(VLT_TOP_RESULTS)
 
 # the summary of results already run, for a caller that runs the tests among other targets
 test-summary:
-	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS)
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(VLT_TOP_RESULTS)
 
 test-unit: $(UNIT_RESULTS)
 test-top: $(TOP_RESULTS)
 
-# the top-level tests in Verilator, outside CI until their shared build is timed on the full design
+# the top-level tests in Verilator; a failed or timed-out build fails every one of them
 test-vlt-top: $(VLT_TOP_RESULTS)
 	@dv/tests/summary.sh $(KNOWN_FAIL) $(VLT_TOP_RESULTS)
 
@@ -102,14 +111,15 @@ $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 
 $(VLT_TOP).rc: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(VLT_TOP)
-	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) -f $< --top-module tb_top -Mdir $(VLT_TOP) -o Vtb \
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(VLT_TOP_FLAGS) -f $< --top-module tb_top -Mdir $(VLT_TOP) -o Vtb \
 	  > $(VLT_TOP)-build.log 2>&1; echo $$? > $@
 
 $(BUILD)/test/vlt-top-%.result: $(VLT_TOP).rc FORCE
 	@mkdir -p $(BUILD)/test/vlt-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/vlt-top-$*) && \
 	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(VLT_TOP)-build.log"; exit 1; }; } && \
-	  cd $(BUILD)/test/vlt-top-$* && timeout 600 $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
+	  cd $(BUILD)/test/vlt-top-$* && rm -f coverage.dat && \
+	  timeout 600 $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
 	  > $(BUILD)/test/vlt-top-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-top-$*.rc; true
 	@dv/tests/judge.sh vlt-top-$* $(BUILD)/test/vlt-top-$*.log $(BUILD)/test/vlt-top-$*.rc > $@
 
@@ -130,28 +140,20 @@ coverage: $(COV_DATA)
 $(COV)/unit-%.dat: $(BUILD)/test/unit-%.f FORCE
 	@rm -f $@
 	@mkdir -p $(COV)/unit-$*
-	@( timeout 900 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_$* -Mdir $(COV)/unit-$* -o Vtb && \
+	@( timeout 900 $(VERILATOR) $(VLT_FLAGS) $(VLT_CXX_OPT) $(COV_FLAGS) -f $< --top-module tb_$* -Mdir $(COV)/unit-$* \
+	    -o Vtb && \
 	  cd $(COV)/unit-$* && rm -f coverage.dat && timeout 600 ./Vtb +verilator+seed+$(SEED) ) \
 	  > $(COV)/unit-$*.log 2>&1; echo $$? > $(COV)/unit-$*.rc; true
 	@dv/tests/judge.sh cov-unit-$* $(COV)/unit-$*.log $(COV)/unit-$*.rc > $(COV)/unit-$*.result
 	@if grep -q ' PASS$$' $(COV)/unit-$*.result; then cp $(COV)/unit-$*/coverage.dat $@; \
 	  else cat $(COV)/unit-$*.result; exit 1; fi
 
-$(COV)/top.rc: $(BUILD)/test/top.f FORCE
-	@mkdir -p $(COV)/top
-	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(COV_FLAGS) -f $< --top-module tb_top -Mdir $(COV)/top -o Vtb \
-	  > $(COV)/top-build.log 2>&1; echo $$? > $@
-
-$(COV)/top-%.dat: $(COV)/top.rc FORCE
+# the coverage data of each top-level test comes from its run in test-vlt-top
+$(COV)/top-%.dat: $(BUILD)/test/vlt-top-%.result
 	@rm -f $@
-	@mkdir -p $(COV)/top-$*
-	@( read -r seed args < <(dv/tests/top_case.sh $* $(COV)/top-$*) && \
-	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(COV)/top-build.log"; exit 1; }; } && \
-	  cd $(COV)/top-$* && rm -f coverage.dat && timeout 900 $(abspath $(COV))/top/Vtb +verilator+seed+$$seed $$args ) \
-	  > $(COV)/top-$*.log 2>&1; echo $$? > $(COV)/top-$*.rc; true
-	@dv/tests/judge.sh cov-top-$* $(COV)/top-$*.log $(COV)/top-$*.rc > $(COV)/top-$*.result
-	@if grep -q ' PASS$$' $(COV)/top-$*.result; then cp $(COV)/top-$*/coverage.dat $@; \
-	  else cat $(COV)/top-$*.result; exit 1; fi
+	@mkdir -p $(COV)
+	@if grep -q ' PASS$$' $<; then cp $(BUILD)/test/vlt-top-$*/coverage.dat $@; \
+	  else cat $<; exit 1; fi
 
 FORCE:
 
