@@ -90,7 +90,8 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
       CHECK_CLUSTERS_LONG: j.desc.clusters = rj.urgent ? rj.urgent_run + 1 : rj.normal_run + 1;
       CHECK_LOGICAL: j.desc.add(j.desc.clusters, UNIT_REPEAT, 0, 1);
       CHECK_UNROUTED: j.desc.add(0, UNIT_REDUCER + 1, 0, 32'h1 | (32'(OP_ADD) << 1));
-      default: j.desc.add(0, UNIT_RING, 0, 0);
+      // lane 0 passing through logical cluster 0, which has no stop below it in the run
+      default: j.desc.add(0, UNIT_RING, 0, 32'(LANE_PASS));
     endcase
   end
   e.job = j;
