@@ -94,8 +94,8 @@ every record or by a reset in mid-traffic. Scalars are drawn by
        read, a data write or the summary write. A descriptor error (magic,
        length, entry count, zero clusters, more clusters than the class's
        longest run, an entry for a logical cluster out of range, an
-       unrouted input, a ring stop write). A writer capacity one element
-       short of the model's count. In abort chains only, a job that never
+       unrouted input, lane 0 of logical cluster 0 in PASS mode). A writer
+       capacity one element short of the model's count. In abort chains only, a job that never
        finishes, for the watchdog. In test ``rand_order`` only,
        coordinates out of order in memory
    * - ``fb_rand_submit``
@@ -193,12 +193,18 @@ Corner cases
    * - An entirely zero operand
      - Top-level ``zero`` and ``rowwise_zero``
    * - A union where one input is empty for a whole level
-     - Intersect unit test. Top-level ``ew_add`` and ``rand`` (entirely
+     - Top-level ``union_empty_level``: element-wise add with B or C
+       entirely zero, BF16 and INT16, with empty rows dropped and kept.
+       Intersect unit test. Top-level ``ew_add`` and ``rand`` (entirely
        zero operands)
    * - A fork whose one branch stalls for thousands of cycles while the other
        drains
      - Top-level ``fork_stall``. Crossbar unit test. Ring unit test (an
        eject stalled for 5,000 cycles while the other lanes stream)
+   * - A fork of three branches
+     - Top-level ``fork_three``: inner-product jobs in which intersect 1,
+       its outputs disabled, takes both outputs of scanner 2 beside
+       intersect 0, and ``serr_reserved``
    * - A two-cluster job whose stream crosses the ring, beside a job on
        another cluster
      - Top-level ``ring``
@@ -217,7 +223,10 @@ Corner cases
        Merge-accumulator unit test (a spill that ends at the SPILL region's
        last word, and one that wraps)
    * - An abort in mid-job followed at once by a new job on the same cluster
-     - Top-level ``wdog``, ``axi_err`` and ``rand`` (abort chains). Cluster
+     - Top-level ``abort_kinds``: a fill read error, a write error and a
+       watchdog abort, each on cluster 0 with the next normal job waiting
+       for it. Top-level ``wdog``, ``axi_err``, ``serr_reserved`` and
+       ``rand`` (abort chains). Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
@@ -275,6 +284,12 @@ Corner cases
        leaves a one-cluster job as the last entry, and check 15 with a
        scanner array in the SPILL region. The cluster unit test covers check
        15 in each scanner mode and behind check 14
+   * - An EMPTY token on an intersect unit's coordinate input
+       (SERR_RESERVED)
+     - Top-level ``serr_reserved``: intersect 0 in union mode, whose
+       reference outputs (positions from scanners 2 and 3) feed the
+       coordinate inputs of intersect 1. The record must give STATUS_STREAM,
+       intersect 1 and code 1, and the next job on the cluster must pass
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
    * - Where requests meet, as tabled in the interface
@@ -430,6 +445,13 @@ its first hit, to keep simulation fast.
        the smallest normal, normal, infinite or NaN
      - ``u_cov.cg_fp32_result``
 
+The ``reserved`` bin of ``cg_token_in`` (control code 3 at a primitive
+input) cannot be hit from the block's ports. No primitive output, fill or
+ring stop produces code 3, so only the unit tests of the intersect unit, the
+scanner, the other primitives and the merge-accumulator drive it. At the top
+level, ``serr_reserved`` reaches SERR_RESERVED through its other cause, an
+EMPTY token on an intersect unit's coordinate input.
+
 Points of the units' internals are not collected yet, because they are not
 visible at the ports the collectors use: each primitive input FIFO full, each
 crossbar stage full, all nine tile clients requesting, a wait of eight cycles,
@@ -531,7 +553,12 @@ Measured targets
        as for the sorted mode
    * - Reads in flight
      - 64
-     - Top-level tests (``rd_outstanding_max``), counted by the memory model
+     - Top-level ``reads_64`` (``reads_64_in_flight_max``), counted by the
+       memory model at 400 cycles of latency with slow fill data. Normal
+       fills hold 56 tags, an urgent job's fills take the four that the
+       normal class leaves free, and four urgent ring entries rung with one
+       doorbell take the four kept for them. The other top-level tests
+       print ``rd_outstanding_max``
    * - Read bandwidth
      - 1 beat a cycle
      - DMA unit test (``dma_beats_per_cycle``): fills into four tiles with
@@ -548,10 +575,12 @@ Coverage
 ========
 
 Coverage is measured in Verilator 5.052 only, because the simulator counts
-no lines or branches. ``make coverage`` rebuilds every unit testbench and the
-top-level testbench with ``--coverage-line --coverage-user`` (no toggle
-coverage), runs every unit test and every top-level test of the test list
-once, and merges the data of all runs.
+no lines or branches. The Verilator model of the top-level testbench is built
+once with ``--coverage-line --coverage-user`` (no toggle coverage), and
+``make test-vlt-top`` runs every top-level test of the test list on it, so
+each of those runs leaves its coverage data. ``make coverage`` takes the data
+of these runs, rebuilds every unit testbench with the same options, runs each
+unit test once and merges the data of all runs.
 
 .. list-table::
    :header-rows: 1
@@ -580,6 +609,70 @@ file as a ``coverage_off`` line with its reason. The target prints line and
 branch coverage for each RTL file and in total, and lists every cover point
 that no run hit. A build or run that fails, or data that holds no RTL
 points, fails the target.
+
+Coverage results
+----------------
+
+The figures below come from every step of ``make coverage`` on the full
+design, run by the target's own rules but not as one ``make coverage`` call:
+the 12 unit tests and the 51 top-level tests in Verilator, merged and
+reported. No RTL line is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/cluster``
+     - 2,390 of 2,436 (98.1 %)
+     - 614 of 624 (98.4 %)
+   * - ``rtl/cmd``
+     - 752 of 755 (99.6 %)
+     - 192 of 196 (98.0 %)
+   * - ``rtl/common``
+     - 310 of 310 (100 %)
+     - 121 of 122 (99.2 %)
+   * - ``rtl/dma``
+     - 932 of 942 (98.9 %)
+     - 286 of 292 (97.9 %)
+   * - ``rtl/models``
+     - 21 of 21 (100 %)
+     - 16 of 16 (100 %)
+   * - All
+     - 4,405 of 4,464 (98.7 %)
+     - 1,229 of 1,250 (98.3 %)
+
+Every file reaches 90 % of its lines. Three files stay below 90 % of their
+branches: ``fb_cluster.sv`` (7 of 8), ``fb_scanner_port.sv`` (12 of 14) and
+``fb_cmd_wdog.sv`` (1 of 2). The files of ``rtl/top`` and some wrappers hold
+no statement block, so Verilator gives them no points. The per-file table is
+in the target's report.
+
+The cover property ``crd_ffffffff`` and 236 of the 305 covergroup bins were
+hit. All points of unions without coordinates for a whole level, aborts by
+read error, write error and watchdog, three-branch forks and 64 reads in
+flight were hit, by the directed tests of `Corner cases`_. The bins not hit
+are:
+
+* control code 3 at any input and the S2 and S3 bins of ``cg_token_in`` and
+  ``cg_stop_pair`` (37 bins). Code 3 cannot reach a primitive from the
+  ports (see `Cover points`_), and S2 and S3 need streams of three or more
+  levels, which no kernel of the testbench builds
+* EMPTY at a dropper, reducer, repeater or writer input (5 bins)
+* a fork of four or more branches
+* in the regression only: the magic, length, entry-count, zero-cluster and
+  long-run descriptor checks and the watchdog hang as drawn faults,
+  STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 results that are
+  signed zeros, the largest subnormal, infinities or NaNs, resets of one
+  to eight cycles or early after the last doorbell, and doorbells back to
+  back or after a short gap (26 bins). The directed tests ``desc_err``,
+  ``wdog``, ``abort_kinds`` and ``reset`` reach most of these cases, but
+  those bins are sampled by the regression alone
+
+The 90 % target is not yet a gate in CI. It joins CI once every unit runs at
+the top level, which waits for the gather streams.
 
 Sign-off runs
 =============

@@ -73,11 +73,12 @@ which one runs each step. Verilator 5.052 and slang lint each shipped build (the
 models for simulation, and the ASAP7 macro wrappers). Python 3 with SciPy and ml_dtypes runs the
 test generator.
 
-`make coverage` rebuilds the unit and top-level testbenches in Verilator with line and user
-coverage, runs every unit and top-level test once, and prints line and branch coverage for each
-file under `rtl/` and every cover property and covergroup bin that no run hit (in
-`build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to `build/`, or to the
-folder given as `BUILD=`.
+`make coverage` rebuilds the unit testbenches in Verilator with line and user coverage and runs
+each unit test once, takes the coverage data of the top-level tests' Verilator runs (`make
+test-vlt-top`, whose shared model is built with the same coverage options), and prints line and
+branch coverage for each file and folder under `rtl/` and every cover property and covergroup bin
+that no run hit (in `build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to
+`build/`, or to the folder given as `BUILD=`.
 
 ## Measured results
 
@@ -110,6 +111,7 @@ run) unless another target is named.
 | urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3233 / 3333 | `make test`, top-level test `isolation` |
 | the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
+| AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
 | worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -48 ps (scanner dense range end into its task queue) | `make synth` |
 
@@ -117,8 +119,9 @@ run) unless another target is named.
 
 `make test` runs each unit test in the simulator and in Verilator, and each top-level test of
 `dv/tests/tests.txt` in the simulator, two of them also from a random two-state start.
-`make test-vlt-top` runs the top-level tests in Verilator from one shared build of the
-testbench; it is not part of CI yet (see the known issues). The
+`make test` also runs every top-level test in Verilator (`make test-vlt-top`), on one model of
+the testbench built once with coverage counters; a build that fails or passes its 30-minute limit
+fails each of those results. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, two-cluster jobs whose value stream crosses the
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
@@ -131,7 +134,11 @@ regions, doorbell batching, the memory latency profile and backpressure, AXI err
 descriptor errors, watchdog aborts followed by a job on the same cluster, and resets in mid-traffic,
 and every job is checked against the model and an independent float64 result. Covergroups in
 `dv/tb/fb_cov.sv`, `dv/tb/fb_axi_cov.sv` and `dv/tb/fb_xbar_cov.sv` collect the test plan's cover
-points into the coverage data of a Verilator run. `make mutants` applies the planted faults of
+points into the coverage data of a Verilator run. The directed tests `union_empty_level`,
+`abort_kinds`, `fork_three`, `reads_64` and `serr_reserved` (in `dv/tb/tb_cover.svh`) hit the
+points that the regression left open: a union input without a coordinate for a whole level, read
+and write errors as abort kinds, forks of three branches, all 64 read tags in flight, and an EMPTY
+token on an intersect unit's coordinate input (SERR_RESERVED). `make mutants` applies the planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
 combinational loops, and undriven or multiply driven nets. `make formal` proves the FIFO, the
@@ -178,26 +185,27 @@ Open items:
 - The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
   cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
   fewer registers and has not been tried.
-- Coverage is not part of CI until every unit runs at the top level, and the 90% target is not
-  gated yet. Every step of `make coverage` (ten unit tests and 24 top-level tests, merged and
-  reported as the target does) was run once, with Verilator's build jobs limited to one, but not as
-  one `make coverage` call, and before the merge-accumulator, the ring, the register tests and the
-  constrained-random tests joined the tree. It gave 97.9% of lines (3,466 of 3,541) and 96.7% of
-  branches (961 of 994) under `rtl/` as it then stood. Below 90% were `fb_cluster.sv` (3 of 8
-  branches), `fb_cmd_wdog.sv` (1 of 2 branches), `fb_dma_wr_stage.sv` (87.5% of lines, 86.8% of
-  branches) and `fb_scanner_port.sv` (12 of 14 branches). The covergroups of the testbench were
-  added later, and their coverage has been read only from three Verilator runs of `rand` and
-  `ew_add` (193 of 308 bins hit). Not hit there: a union input empty for a whole level, read and
-  write errors as abort kinds, a fork of three branches, 64 reads in flight, and the reserved
-  control code.
-- The top-level tests run in Verilator through `make test-vlt-top`, not in CI yet. The testbench
-  of the full design needed two fixes to build in Verilator again (an object made by `new()` as a
-  call argument, and a `$` index outside a queue operation). After them, the shared model took 862
-  s of wall time to build on a loaded machine (747 s of it compiling C++, mostly one large file), and
-  all 46 top-level tests passed on it, run by hand with the rule's commands rather than through one
-  `make test-vlt-top` call. The runs join CI once the build is timed on an unloaded machine. The
-  four clusters' assertions are sampled per instance, so each cluster gets its own copy of the
-  generated code.
+- Coverage is not part of CI, and the 90% target is not a gate, until every unit runs at the top
+  level (the gather streams are not built). The figures in *Finback-SpTA test plan*, section
+  Coverage results, come from every step of `make coverage` on the full design, run by the
+  target's own rules but not as one `make coverage` call: the 12 unit tests and the 51 top-level
+  tests gave 98.7% of lines (4,405 of 4,464) and 98.3% of branches (1,229 of 1,250) under `rtl/`,
+  the merge-accumulator and the ring included. Below 90% are only the branches of `fb_cluster.sv`
+  (7 of 8), `fb_scanner_port.sv` (12 of 14) and `fb_cmd_wdog.sv` (1 of 2). 236 of 305 covergroup
+  bins and the one cover property were hit, and the test plan lists the bins not hit.
+- The `reserved` bin of `cg_token_in` (control code 3 at a primitive input) cannot be hit from the
+  block's ports, because nothing upstream of a primitive produces code 3. The stop-pair and token
+  bins of S2 and S3 need streams of three or more levels, which no kernel of the testbench builds.
+- The Verilator model of the top-level testbench took 12 minutes of wall time and 29 CPU-minutes
+  to build on a shared, loaded machine at four build jobs (verilation 2 minutes, then C++ for 318
+  files), timed around the build step of `make test-vlt-top`. Its C++ is compiled at -O1, and the
+  file holding the testbench's main initial block at -O0. All test tasks are inlined into that one
+  coroutine of about 105,000 lines, and at -O1 it had not finished after 21 minutes on the loaded
+  machine, against 74 CPU-seconds at -O0. Verilator 5.052 refuses `no_inline_task` on these
+  tasks, because they use the testbench's own variables. The 51 top-level runs took 26 CPU-minutes
+  in all by Verilator's own reports, the longest `rand` (220 CPU-seconds). With the other CI
+  targets (about 148 CPU-minutes in the last CI run) the expected CI time on eight cores is 25 to
+  30 minutes. `.ci/run` itself has not been run with the Verilator runs in it.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
