@@ -78,7 +78,8 @@ each unit test once, takes the coverage data of the top-level tests' Verilator r
 test-vlt-top`, whose shared model is built with the same coverage options), and prints line and
 branch coverage for each file and folder under `rtl/` and every cover property and covergroup bin
 that no run hit (in `build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to
-`build/`, or to the folder given as `BUILD=`.
+`build/`, or to the folder given as `BUILD=`. `VLT_JOBS=` sets Verilator's build jobs (0, the
+default, takes every core; under an outer `make -j` Verilator shares that make's job slots).
 
 ## Measured results
 
