@@ -923,6 +923,7 @@ module tb_top;
   `include "fb_rand_test.svh"
 
   `include "tb_mttkrp.svh"
+  `include "tb_cover.svh"
 
   initial begin
     automatic int unsigned seed = 1;
@@ -991,7 +992,7 @@ module tb_top;
       "gather_desc": test_gather_desc();
       "gather_union": test_gather_union();
       "gather_urgent": test_gather_urgent();
-      default: $fatal(1, "tb_top: unknown test %s", test_name);
+      default: cover_run_test(test_name);
     endcase
     finish();
   end
