@@ -33,12 +33,13 @@ TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
 VLT_TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result)
 
-# coverage: the unit tests again in Verilator, and the top-level tests' own Verilator runs, counting
-# lines, branches and cover points
+# coverage of lines, branches and cover points, counted by the Verilator runs of the unit and
+# top-level tests
 COV := $(BUILD)/cov
 COV_CONFIG := dv/cov/coverage.vlt
 COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
-COV_DATA := $(UNIT_TESTS:%=$(COV)/unit-%.dat) $(TOP_TESTS:%=$(COV)/top-%.dat)
+COV_WAIVERS := dv/cov/waivers.txt
+COV_RUNS := $(UNIT_TESTS:%=vlt-unit-%) $(TOP_TESTS:%=vlt-top-%)
 
 # C++ at -O1 rather than -Os, because -Os on a testbench's one large coroutine is the long pole of
 # a coverage or top-level build
@@ -83,11 +84,12 @@ $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	  > ../sim-unit-$*.log 2>&1; echo $$? > ../sim-unit-$*.rc; true
 	@dv/tests/judge.sh sim-unit-$* $(BUILD)/test/sim-unit-$*.log $(BUILD)/test/sim-unit-$*.rc > $@
 
+# built with coverage counters, so that each run leaves the coverage data of its unit
 $(BUILD)/test/vlt-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/vlt-unit-$*
-	@( timeout 1200 $(VERILATOR) $(VLT_FLAGS) -f $(BUILD)/test/unit-$*.f --top-module tb_$* \
-	    -Mdir $(BUILD)/test/vlt-unit-$* -o Vtb && \
-	  cd $(BUILD)/test/vlt-unit-$* && timeout 300 ./Vtb +verilator+seed+$(SEED) ) \
+	@( timeout 1200 $(VERILATOR) $(VLT_FLAGS) $(VLT_CXX_OPT) $(COV_FLAGS) -f $(BUILD)/test/unit-$*.f \
+	    --top-module tb_$* -Mdir $(BUILD)/test/vlt-unit-$* -o Vtb && \
+	  cd $(BUILD)/test/vlt-unit-$* && rm -f coverage.dat && timeout 900 ./Vtb +verilator+seed+$(SEED) ) \
 	  > $(BUILD)/test/vlt-unit-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-unit-$*.rc; true
 	@dv/tests/judge.sh vlt-unit-$* $(BUILD)/test/vlt-unit-$*.log $(BUILD)/test/vlt-unit-$*.rc > $@
 
@@ -132,28 +134,24 @@ $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
 
-# coverage; a failed build or run, or a report section that cannot be made, fails the target
-coverage: $(COV_DATA)
-	@$(VERILATOR_COVERAGE) --write $(COV)/merged.dat $(COV_DATA)
-	@set -o pipefail; $(PYTHON) dv/cov/report.py $(COV)/merged.dat | tee $(COV)/report.txt
-
-$(COV)/unit-%.dat: $(BUILD)/test/unit-%.f FORCE
-	@rm -f $@
-	@mkdir -p $(COV)/unit-$*
-	@( timeout 900 $(VERILATOR) $(VLT_FLAGS) $(VLT_CXX_OPT) $(COV_FLAGS) -f $< --top-module tb_$* -Mdir $(COV)/unit-$* \
-	    -o Vtb && \
-	  cd $(COV)/unit-$* && rm -f coverage.dat && timeout 600 ./Vtb +verilator+seed+$(SEED) ) \
-	  > $(COV)/unit-$*.log 2>&1; echo $$? > $(COV)/unit-$*.rc; true
-	@dv/tests/judge.sh cov-unit-$* $(COV)/unit-$*.log $(COV)/unit-$*.rc > $(COV)/unit-$*.result
-	@if grep -q ' PASS$$' $(COV)/unit-$*.result; then cp $(COV)/unit-$*/coverage.dat $@; \
-	  else cat $(COV)/unit-$*.result; exit 1; fi
-
-# the coverage data of each top-level test comes from its run in test-vlt-top
-$(COV)/top-%.dat: $(BUILD)/test/vlt-top-%.result
-	@rm -f $@
+# coverage of the Verilator runs of the tests, which must have passed and left their data; the
+# report fails below 90% of the lines or branches under rtl/
+coverage: $(COV_RUNS:%=$(BUILD)/test/%.result)
 	@mkdir -p $(COV)
-	@if grep -q ' PASS$$' $<; then cp $(BUILD)/test/vlt-top-$*/coverage.dat $@; \
-	  else cat $<; exit 1; fi
+	@status=0; data=(); \
+	for run in $(COV_RUNS); do \
+	  if ! grep -q ' PASS$$' $(BUILD)/test/$$run.result 2>/dev/null; then \
+	    echo "coverage: $$run did not pass: $$(cat $(BUILD)/test/$$run.result 2>/dev/null)"; status=1; \
+	  elif [[ ! -s $(BUILD)/test/$$run/coverage.dat ]]; then \
+	    echo "coverage: $$run left no coverage data"; status=1; \
+	  else data+=($(BUILD)/test/$$run/coverage.dat); fi; \
+	done; \
+	if (( $${#data[@]} == 0 )); then echo "coverage: no coverage data"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(COV)/merged.dat "$${data[@]}" || exit 1; \
+	set -o pipefail; \
+	$(PYTHON) dv/cov/report.py --min 90 --waivers $(COV_WAIVERS) $(COV)/merged.dat | tee $(COV)/report.txt || status=1; \
+	echo "coverage: $${#data[@]} of $(words $(COV_RUNS)) runs merged"; \
+	exit $$status
 
 FORCE:
 
