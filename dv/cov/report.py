@@ -2,6 +2,7 @@
 """Line and branch coverage of each RTL file, and the cover points not hit, from merged Verilator coverage data."""
 
 import argparse
+import fnmatch
 import os
 import re
 import sys
@@ -27,6 +28,20 @@ def read_points(path):
     return points
 
 
+def read_waivers(path):
+    waivers = []
+    with open(path, encoding="utf-8") as text:
+        for number, line in enumerate(text, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            pattern, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise ValueError(f"{path}:{number}: exclusion without a reason")
+            waivers.append((pattern, reason.strip()))
+    return waivers
+
+
 def source_lines(spans):
     lines = set()
     for span in filter(None, spans.split(",")):
@@ -44,10 +59,13 @@ def main():
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--root", default=os.getcwd(), help="repository root")
     parser.add_argument("--under", default="rtl/", help="files measured for line and branch coverage")
+    parser.add_argument("--min", type=float, default=0.0, help="percent of lines and of branches required")
+    parser.add_argument("--waivers", help="cover point bins excluded, each with its reason")
     args = parser.parse_args()
 
     try:
         points = read_points(args.data)
+        waivers = read_waivers(args.waivers) if args.waivers else []
     except (OSError, ValueError) as error:
         print(f"coverage report: {error}", file=sys.stderr)
         return 1
@@ -108,14 +126,41 @@ def main():
         print(f"{folder:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
               f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3])}")
 
+    # cover points are reported, not gated
     print()
+    used = set()
     for kind in ("cover property", "covergroup bin"):
         names = sorted(key for key in user_hits if key[0] == kind)
-        missed = [key for key in names if user_hits[key] == 0]
-        print(f"{kind}: {len(names) - len(missed)} of {len(names)} hit")
+        missed = []
+        excluded = []
+        for key in names:
+            if user_hits[key]:
+                continue
+            reason = next((w for w in waivers if fnmatch.fnmatchcase(key[1], w[0])), None)
+            if reason:
+                used.add(reason[0])
+                excluded.append((key, reason[1]))
+            else:
+                missed.append(key)
+        counted = len(names) - len(excluded)
+        print(f"{kind}: {counted - len(missed)} of {counted} hit, {len(excluded)} excluded")
         for _, name, path, line in missed:
             print(f"  not hit: {name} ({path}:{line})")
-    return 0
+        for (_, name, path, line), reason in excluded:
+            print(f"  excluded: {name} ({path}:{line}): {reason}")
+    for pattern, _ in waivers:
+        if pattern not in used:
+            print(f"note: exclusion {pattern} matches no bin that was not hit")
+
+    status = 0
+    print()
+    for name, hit, total in (("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])):
+        if total == 0 or 100.0 * hit / total < args.min:
+            print(f"FAIL {name} under {args.under}: {percent(hit, total).strip()}% against {args.min:g}%")
+            status = 1
+        else:
+            print(f"PASS {name} under {args.under}: {percent(hit, total).strip()}% against {args.min:g}%")
+    return status
 
 
 if __name__ == "__main__":
