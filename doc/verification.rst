@@ -804,12 +804,13 @@ Coverage
 ========
 
 Coverage is measured in Verilator 5.052 only, because the simulator counts
-no lines or branches. The Verilator model of the top-level testbench is built
-once with ``--coverage-line --coverage-user`` (no toggle coverage), and
-``make test-vlt-top`` runs every top-level test of the test list on it, so
-each of those runs leaves its coverage data. ``make coverage`` takes the data
-of these runs, rebuilds every unit testbench with the same options, runs each
-unit test once and merges the data of all runs.
+no lines or branches. Every Verilator model of ``make test`` is built with
+``--coverage-line --coverage-user`` (no toggle coverage): each unit
+testbench, and the one model of the top-level testbench on which ``make
+test-vlt-top`` runs every top-level test of the test list. Each run deletes
+the coverage data left in its folder by the run before and writes its own.
+``make coverage`` depends on the results of these runs, so it starts merging
+only after they have finished, and it builds no model of its own.
 
 .. list-table::
    :header-rows: 1
@@ -833,19 +834,28 @@ unit test once and merges the data of all runs.
        is read.
 
 Lines of the testbench are not measured, which ``dv/cov/coverage.vlt``
-states as Verilator configuration. Any further exclusion goes into the same
-file as a ``coverage_off`` line with its reason. The target prints line and
-branch coverage for each RTL file and in total, and lists every cover point
-that no run hit. A build or run that fails, or data that holds no RTL
-points, fails the target.
+states as Verilator configuration. Any exclusion of RTL lines goes into the
+same file as a ``coverage_off`` line with its reason. No RTL line is
+excluded. A covergroup bin is excluded only by a line of
+``dv/cov/waivers.txt`` that gives its name and the reason it cannot be hit
+from the ports. The only bins excluded are those of control code 3 at a
+primitive input, because no unit produces that code.
+
+The target prints line and branch coverage for each RTL file, each folder
+and in total, every cover point that no run hit, and every excluded bin with
+its reason. It fails when lines or branches under ``rtl/``, summed over all
+files, are below 90 %, when a Verilator run did not pass or left no coverage
+data, and when the report cannot be made. Cover points are reported and do
+not fail the target. Some bins wait on stimulus that the testbench does not
+draw yet (see `Coverage results`_), and a gate on them would fail every run
+until it does. They are listed as known issues instead.
 
 Coverage results
 ----------------
 
-The figures below come from every step of ``make coverage`` on the full
-design, run by the target's own rules but not as one ``make coverage`` call:
-the 12 unit tests and the 51 top-level tests in Verilator, merged and
-reported. No RTL line is excluded.
+The figures below were printed by ``make coverage`` after the 12 unit tests
+and the 76 top-level tests had passed in Verilator, merging the data of all
+88 runs. The target passed.
 
 .. list-table::
    :header-rows: 1
@@ -855,8 +865,8 @@ reported. No RTL line is excluded.
      - Lines
      - Branches
    * - ``rtl/cluster``
-     - 2,390 of 2,436 (98.1 %)
-     - 614 of 624 (98.4 %)
+     - 2,615 of 2,659 (98.3 %)
+     - 677 of 686 (98.7 %)
    * - ``rtl/cmd``
      - 752 of 755 (99.6 %)
      - 192 of 196 (98.0 %)
@@ -864,33 +874,31 @@ reported. No RTL line is excluded.
      - 310 of 310 (100 %)
      - 121 of 122 (99.2 %)
    * - ``rtl/dma``
-     - 932 of 942 (98.9 %)
-     - 286 of 292 (97.9 %)
+     - 993 of 1,003 (99.0 %)
+     - 302 of 308 (98.1 %)
    * - ``rtl/models``
      - 21 of 21 (100 %)
      - 16 of 16 (100 %)
    * - All
-     - 4,405 of 4,464 (98.7 %)
-     - 1,229 of 1,250 (98.3 %)
+     - 4,691 of 4,748 (98.8 %)
+     - 1,308 of 1,328 (98.5 %)
 
-Every file reaches 90 % of its lines. Three files stay below 90 % of their
-branches: ``fb_cluster.sv`` (7 of 8), ``fb_scanner_port.sv`` (12 of 14) and
-``fb_cmd_wdog.sv`` (1 of 2). The files of ``rtl/top`` and some wrappers hold
-no statement block, so Verilator gives them no points. The per-file table is
-in the target's report.
+Every file reaches 90 % of its lines. Two files stay below 90 % of their
+branches: ``fb_scanner_port.sv`` (14 of 16) and ``fb_cmd_wdog.sv`` (1 of
+2). The files of ``rtl/top`` and some wrappers hold no statement block, so
+Verilator gives them no points. The per-file table is in the target's
+report.
 
-The cover property ``crd_ffffffff`` and 236 of the 305 covergroup bins were
-hit. All points of unions without coordinates for a whole level, aborts by
-read error, write error and watchdog, three-branch forks and 64 reads in
-flight were hit, by the directed tests of `Corner cases`_. The bins not hit
-are:
+The cover property ``crd_ffffffff`` and 278 of the 328 covergroup bins that
+are not excluded were hit. The bins not hit are:
 
-* control code 3 at any input and the S2 and S3 bins of ``cg_token_in`` and
-  ``cg_stop_pair`` (37 bins). Code 3 cannot reach a primitive from the
-  ports (see `Cover points`_), and S2 and S3 need streams of three or more
-  levels, which no kernel of the testbench builds
-* EMPTY at a dropper, reducer, repeater or writer input (5 bins)
-* a fork of four or more branches
+* S3 at dropper, intersect, reducer, scanner and writer inputs and S2 at
+  writer inputs in ``cg_token_in``, and the pairs of ``cg_stop_pair`` with
+  S3 or with S2 next to S0 (18 bins). These need streams of three or more
+  levels at those inputs, which no kernel of the testbench builds
+* EMPTY at a dropper, reducer, repeater or writer input in ``cg_token_in``
+  (5 bins), and an EMPTY reference on the second gather input
+  (``cg_gather_token``)
 * in the regression only: the magic, length, entry-count, zero-cluster and
   long-run descriptor checks and the watchdog hang as drawn faults,
   STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 results that are
@@ -899,9 +907,6 @@ are:
   back or after a short gap (26 bins). The directed tests ``desc_err``,
   ``wdog``, ``abort_kinds`` and ``reset`` reach most of these cases, but
   those bins are sampled by the regression alone
-
-The 90 % target is not yet a gate in CI. It joins CI once every unit runs at
-the top level, which waits for the gather streams.
 
 Sign-off runs
 =============

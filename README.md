@@ -81,11 +81,27 @@ which one runs each step. Verilator 5.052 and slang lint each shipped build (the
 models for simulation, and the ASAP7 macro wrappers). Python 3 with SciPy and ml_dtypes runs the
 test generator.
 
-`make coverage` rebuilds the unit testbenches in Verilator with line and user coverage and runs
-each unit test once, takes the coverage data of the top-level tests' Verilator runs (`make
-test-vlt-top`, whose shared model is built with the same coverage options), and prints line and
+`make coverage` merges the coverage data that the Verilator runs of `make test` leave behind. Every
+Verilator model of `make test` is built with line and user coverage: each unit testbench, and the
+one model of the top-level testbench that `make test-vlt-top` runs every top-level test on. The
+target depends on the results of those runs, so in one make call it starts only after they have
+finished, and it builds nothing of its own (called alone, it runs them first). It prints line and
 branch coverage for each file and folder under `rtl/` and every cover property and covergroup bin
-that no run hit (in `build/cov/report.txt`). It is not part of CI yet. Test runs and builds go to
+that no run hit (in `build/cov/report.txt`). It fails when lines or branches under `rtl/` are
+below 90%, or when a run failed or left no coverage data. Cover points are reported but not gated
+(see Known issues). CI runs `make coverage` in the same make call as the tests. Over the 12 unit tests and 76
+top-level tests it gave:
+
+| folder | lines | branches | where |
+|---|---|---|---|
+| `rtl/cluster` | 2,615 of 2,659 (98.3%) | 677 of 686 (98.7%) | `make coverage` |
+| `rtl/cmd` | 752 of 755 (99.6%) | 192 of 196 (98.0%) | `make coverage` |
+| `rtl/common` | 310 of 310 (100%) | 121 of 122 (99.2%) | `make coverage` |
+| `rtl/dma` | 993 of 1,003 (99.0%) | 302 of 308 (98.1%) | `make coverage` |
+| `rtl/models` | 21 of 21 (100%) | 16 of 16 (100%) | `make coverage` |
+| all, target 90% | 4,691 of 4,748 (98.8%) | 1,308 of 1,328 (98.5%) | `make coverage` |
+
+Test runs and builds go to
 `build/`, or to the folder given as `BUILD=`. `VLT_JOBS=` sets Verilator's build jobs (0, the
 default, takes every core; under an outer `make -j` Verilator shares that make's job slots).
 
@@ -211,27 +227,29 @@ Open items:
 - The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
   cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
   fewer registers and has not been tried.
-- Coverage is not part of CI, and the 90% target is not a gate, until every unit runs at the top
-  level. The figures in *Finback-SpTA test plan*, section
-  Coverage results, come from every step of `make coverage` on the full design, run by the
-  target's own rules but not as one `make coverage` call: the 12 unit tests and the 51 top-level
-  tests gave 98.7% of lines (4,405 of 4,464) and 98.3% of branches (1,229 of 1,250) under `rtl/`,
-  the merge-accumulator and the ring included. Below 90% are only the branches of `fb_cluster.sv`
-  (7 of 8), `fb_scanner_port.sv` (12 of 14) and `fb_cmd_wdog.sv` (1 of 2). 236 of 305 covergroup
-  bins and the one cover property were hit, and the test plan lists the bins not hit.
-- The `reserved` bin of `cg_token_in` (control code 3 at a primitive input) cannot be hit from the
-  block's ports, because nothing upstream of a primitive produces code 3. The stop-pair and token
-  bins of S2 and S3 need streams of three or more levels, which no kernel of the testbench builds.
-- The Verilator model of the top-level testbench took 12 minutes of wall time and 29 CPU-minutes
-  to build on a shared, loaded machine at four build jobs (verilation 2 minutes, then C++ for 318
-  files), timed around the build step of `make test-vlt-top`. Its C++ is compiled at -O1, and the
-  file holding the testbench's main initial block at -O0. All test tasks are inlined into that one
-  coroutine of about 105,000 lines, and at -O1 it had not finished after 21 minutes on the loaded
-  machine, against 74 CPU-seconds at -O0. Verilator 5.052 refuses `no_inline_task` on these
-  tasks, because they use the testbench's own variables. The 51 top-level runs took 26 CPU-minutes
-  in all by Verilator's own reports, the longest `rand` (220 CPU-seconds). With the other CI
-  targets (about 148 CPU-minutes in the last CI run) the expected CI time on eight cores is 25 to
-  30 minutes. `.ci/run` itself has not been run with the Verilator runs in it.
+- `make coverage` gates lines and branches under `rtl/` in total. The branches of
+  `fb_scanner_port.sv` (14 of 16) and `fb_cmd_wdog.sv` (1 of 2) stay below 90% file by file.
+- Cover points are reported, not gated, because 50 of the 328 covergroup bins that are not excluded
+  are still not hit, and a gate would fail every run until the testbench reaches them. The bins of
+  control code 3 at a primitive input are excluded, because no unit produces that code. Not hit are:
+  S3 at dropper, intersect, reducer, scanner and writer inputs, S2 at writer inputs, and the stop
+  pairs with S3 or with S2 next to S0 (18 bins), which need streams of three or more levels there
+  that no kernel of the testbench builds. EMPTY at dropper, reducer, repeater and writer inputs (5
+  bins) and an EMPTY reference on the second gather input. The descriptor-check and hang faults,
+  STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 zero, largest-subnormal, infinity and NaN
+  results, short and early resets, and back-to-back or short-gap doorbells (26 bins), which only
+  the regression samples although directed tests reach most of these cases.
+- The Verilator model of the top-level testbench took 11 minutes of wall time to build on a shared,
+  loaded machine at four build jobs (verilation 2 minutes, then C++ for 380 files), timed around
+  the build step of `make test-vlt-top`. Its C++ is compiled at -O1, and the file holding the
+  testbench's main initial block at -O0. All test tasks are inlined into that one coroutine of
+  about 105,000 lines, and at -O1 it had not finished after 21 minutes on the loaded machine,
+  against 74 CPU-seconds at -O0. Verilator 5.052 refuses `no_inline_task` on these tasks, because
+  they use the testbench's own variables. The 76 top-level runs took 18 minutes of wall time and
+  46 CPU-minutes at three jobs on the loaded machine, and the 12 Verilator unit builds and runs,
+  now with coverage counters, about 31 minutes at one job (the cluster unit's build alone took 6).
+  `.ci/run` itself has not been run with the Verilator runs and coverage in it, so its time on
+  eight cores against the half hour is not known.
 - Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
   against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
   figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
