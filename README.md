@@ -71,10 +71,12 @@ argument), *Finback-SpTA test plan* and *Finback-SpTA design review*. Software s
 ## Building and testing
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal coverage
 ```
 
-This is the test command that CI runs (`.ci/run` runs it with `-k -j8`). `make synth` synthesizes the whole block against the
+This is the test command that CI runs (`.ci/run` runs it with `-k -j8`, and `make test-summary`
+closes its log). `make test` runs the unit tests in both simulators and the top-level tests in the
+simulator and in Verilator, and `make coverage` merges the coverage data of those Verilator runs. `make synth` synthesizes the whole block against the
 ASAP7 slow corner at 533 MHz. The in-house simulator, synthesis, place-and-route and
 equivalence tools are reached only through `tools/`, whose README gives their versions and
 which one runs each step. Verilator 5.052 and slang lint each shipped build (the behavioral RAM
