@@ -264,6 +264,10 @@ Open items:
   a row, because the row's free takes one more tile access.
 - A token with the reserved control code at a DMA gather input is reported as SERR_RESERVED of the
   read streams unit; no test drives one, because no unit can emit it.
+- The duplicate finder lists port lists and package struct shapes repeated across units, repeated
+  test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
+  shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
+  shared module.
 - `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
   has not been run on the block.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
