@@ -250,8 +250,10 @@ Open items:
   they use the testbench's own variables. The 76 top-level runs took 18 minutes of wall time and
   46 CPU-minutes at three jobs on the loaded machine, and the 12 Verilator unit builds and runs,
   now with coverage counters, about 31 minutes at one job (the cluster unit's build alone took 6).
-  `.ci/run` itself has not been run with the Verilator runs and coverage in it, so its time on
-  eight cores against the half hour is not known.
+  `.ci/run`, run once on a clean clone with an empty HOME and the Verilator runs and coverage in
+  it, took 27.5 minutes of wall time on eight cores (191 CPU-minutes): 178 test results passed,
+  none failed, `make coverage` merged all 88 Verilator runs (98.8% of lines, 98.5% of branches),
+  and of the 47 planted faults 45 were killed, one was proved equivalent and one is waived.
 - Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
   against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
   figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
