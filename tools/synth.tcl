@@ -30,6 +30,9 @@ set sources [lsearch -all -inline -not -regexp $sources {fakeram|fakeregfile}]
 
 set_thread_count 8
 read_liberty {*}$libs
+# every module keeps its place in the netlist for the report by unit; logic is still optimised
+# across module borders
+set_keep_hierarchy -all -across
 set include_args {}
 foreach dir $includes {
   lappend include_args -include $dir
@@ -41,4 +44,5 @@ report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cell_usage.txt
 write_netlist $out_dir/fb_top.v

@@ -15,4 +15,5 @@ sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:
 elab_run = $(GATESYN) lint --rules chip --no-latches --top fb_top $(addprefix --ours ,$(RAM_MODELS)) -f $(SYN_F)
 
 # synthesis of the whole block at the slow corner
-synth_run = $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) $(SYN_LIBS)
+synth_run = $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) $(SYN_LIBS) && \
+  $(PYTHON) tools/unit_area.py $(SYN_OUT)/cell_usage.txt --top fb_top | tee $(SYN_OUT)/units.txt
