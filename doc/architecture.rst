@@ -156,8 +156,9 @@ FIFO, with the output ready, to the cycle its result is valid at the output.
    * - Merge-accumulator
      - See `Rate and latency`_
      - Sorted mode takes one input pair a cycle while a bank has room.
-       Dense mode takes about E + ``columns`` + 12 cycles for a group of E
-       input pairs. Both emit one output pair a cycle
+       Dense mode takes one input pair a cycle while the previous row
+       leaves, so a group of E input pairs takes about max(E, ``columns`` +
+       1) cycles. Both emit one output pair a cycle
 
 Scanner
 -------
@@ -693,19 +694,68 @@ of zeros. A coordinate at or above ``columns`` is a stream error
      - ``a S0 S1 D``
      - SERR_REGION at 4
 
-Column c lives in bank c[0] at word c[9:1], so a row uses both banks, and
-the next group's elements wait while a row leaves. An update reads its
-column, adds in the two-stage adder and writes the column back five cycles
-after it was taken. Two updates of the same column are always at least two
-cycles apart, because the fiber's S0 lies between them, and the later one
-takes the earlier result from the adder output or the write stage when the
-bank still holds the old value. Because each bank reads and writes in the
+Groups take the two banks in turn, and each row lives in one bank, two
+columns a word: column c is held in word c[9:1], in bits [31:0] for an even
+c and in bits [63:32] for an odd c. A group accumulates in one bank while
+the row of the group before leaves from the other. The first token of a
+group (an element, an S0 or its S1) is taken only once the bank's previous
+row has left completely, so an update of the next group never meets a word
+or a flag of the row that is leaving. The update
+pipeline uses the read and write ports of its own bank and the leaving row
+uses the read port of the other bank, so neither waits for the other.
+
+An update taken in cycle t reads its word in cycle t + 1, has the word in
+t + 2, enters the two-stage adder in t + 3 and writes the whole word back in
+t + 5. A bank returns the old word to a read in the cycle of a write to the
+same word. The update of the earlier of two updates of one word, taken d
+cycles apart, is therefore seen by the later one as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - d
+     - Same column
+     - Other column of the word
+   * - 1
+     - Cannot occur
+     - The later update takes the earlier result into the other half of
+       its word in t + 4, from the write stage
+   * - 2
+     - The adder takes the earlier result from the write stage in t + 3
+     - The other half is taken from the write stage in t + 3
+   * - 3
+     - The word is taken from the write stage in t + 2
+     - As for the same column
+   * - 4
+     - The word is taken from a register of the last word written, in
+       t + 2
+     - As for the same column
+   * - 5 or more
+     - The bank returns the written word
+     - As for the same column
+
+Two updates of the same column are always at least two cycles apart,
+because the order check keeps them in separate fibers and the fiber's S0
+lies between them. Two updates of one word are one cycle apart when a
+fiber holds columns 2w and 2w + 1. Every update writes both halves of its
+word, each with the latest value, so the bank always holds every earlier
+update once its write is done. Because each bank reads and writes in the
 same cycle, updates run at one a cycle for any set of columns.
 
-A flag per column records whether the column holds a contribution of the
-current group. The first update of a column sets its flag, and the flag is
-cleared as the column leaves in the row, so the next group starts with no
-contribution. A flush clears all 1024 flags.
+A flag per column of each bank (2,048 in all) records whether the column
+holds a contribution of the bank's current group. The first update of a
+column sets its flag, and the flag is cleared as the column leaves in the
+row, so the bank's next group starts with no contribution. A column whose
+flag is clear leaves as 0 whatever its word holds.
+
+The row starts to leave in the cycle after its S1 is taken, while the
+group's last updates may still be in flight. A word is read for the row
+only when no update of the same bank and word is in the pipeline, from
+the take to the write stage, so a read waits at most four cycles, and only
+at the start of a row. The row reads one word for each column and leaves
+at one value a cycle, followed by its S0. A stop above S1 and DONE are
+taken only after both banks' rows have left, and leave after them.
 
 Rate and latency
 ~~~~~~~~~~~~~~~~
@@ -719,17 +769,22 @@ its spill reads and writes. The first coordinate of a group that fits one
 pass is valid at the output at most 24 cycles after the group's S1 is taken,
 when the tree is idle and the output ready.
 
-In dense mode the unit takes one input pair a cycle until the group's S1.
-It then takes nothing until the row has left. The row's first value is
-valid at most 12 cycles after the S1 is taken, and one value follows each
-cycle, so a group of E input pairs (elements and stops) takes about
-E + ``columns`` + 12 cycles. A group holding one fiber of ``columns``
-elements therefore runs at about half of one pair a cycle.
+In dense mode the unit takes one input pair a cycle and, at the same time,
+emits one value a cycle of the previous row. A row of ``columns`` values and
+its S0 take ``columns`` + 1 output cycles. The row's first value is valid at
+most 12 cycles after its S1 is taken, when the other bank's row has left and
+the output is ready. With the output ready, back-to-back groups of E input
+pairs (elements and stops) take max(E, ``columns`` + 1) cycles each, because
+a bank is held from its group's first token to its row's S0, which is about
+E + ``columns`` + 2 cycles, and the two banks alternate. A group holding one fiber of ``columns`` elements (E =
+``columns`` + 2) therefore runs at one pair a cycle, and empty groups (E = 1)
+at one row every ``columns`` + 1 cycles.
 
 A flush returns the unit to its reset state in one cycle: FIFOs, passes,
-the spill being written or read, the tile request, a half-emitted row and the
-column flags are all cleared. Bank contents are never read before they are
-written again.
+the spill being written or read, the tile request, the updates in flight,
+both banks' state, whether half accumulated or half emitted, and all 2,048
+column flags are cleared, and the next group goes to bank 0. Bank contents
+are never read before they are written again.
 
 Arithmetic
 ==========
@@ -958,9 +1013,9 @@ bit is set. The rest of the graph is unchanged.
 SpMM also runs in the inner-product form: the inner-product SpMSpM graph
 with C transposed and stored dense, scanner 1 in DENSE mode with DIM = N
 and scanner 3 in DENSE_VAL mode with DIM = K. This takes K cycles per output
-element. The row-wise form takes about n + 1 cycles per output element for a
-row of B with n nonzeros, because the merge takes the n x N products of the
-row and then emits its N values before it takes the next row (see `Rate and
+element. The row-wise form takes about max(n, 1) cycles per output element
+for a row of B with n nonzeros, because the merge takes the n x N products
+of a row while the N values of the row before leave (see `Rate and
 latency`_).
 
 SDDMM
@@ -1361,9 +1416,9 @@ four, the fork ran at about half a token a cycle. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
 waits on the value branch only for the partner of the coordinate it already
 holds. What else holds its inputs back (a pass waiting for a free bank, a
-dense row waiting to leave) depends only on the merge's own tree and on
-writer 1 taking its output, never on either input branch, so the lead stays
-at one token.
+dense group waiting for its bank's previous row to leave) depends only on
+the merge's own tree and on writer 1 taking its output, never on either
+input branch, so the lead stays at one token.
 
 A gather fork (the same references to a gather stream and to the scanner
 that reads the gathered rows) cannot deadlock. Its gather branch joins its

@@ -47,7 +47,12 @@ The stimulus is constrained-random groups of up to several hundred fibers in
 both modes and all four value kinds (moderate FP32, FP32 with signed zeros,
 subnormals, infinities and NaNs, small INT32 and INT32 near the wrap), with
 directed cases for the architecture's examples, each stream error, spill
-edges and overflow, flushes and a reset in mid-traffic.
+edges and overflow, flushes and a reset in mid-traffic. In dense mode the
+directed cases run back-to-back groups of one pair, empty groups, long and
+short rows in turn, fibers that update both columns of a word in
+consecutive cycles, output stalls while the next group accumulates, and a
+flush with a bank half accumulated and with a row half emitted, each
+followed at once by a clean group.
 
 The scanner's testbench runs two scanners and a writer on four level-buffer
 tiles, whose fill, second reader and drain clients it drives itself. In
@@ -770,6 +775,19 @@ Measured targets
      - 12 cycles
      - Merge-accumulator unit test (``merge_dense_first_latency``), measured
        as for the sorted mode
+   * - Dense row period
+     - none
+     - Merge-accumulator unit test (``merge_dense_row_cycles_n64``,
+       ``merge_dense_row_cycles_n512``): 40 back-to-back groups of one fiber
+       of N elements, output ready, from the S1 of the 8th group to the S1 of
+       the last, divided by the groups between
+   * - SpMM multiply rate by density
+     - none
+     - Top-level ``spmm_measure`` (``spmm_pct0_01_mults_per_cycle``,
+       ``spmm_pct0_1_mults_per_cycle``, ``spmm_pct1_mults_per_cycle``):
+       gathered BF16 SpMM with N = 64 and K = 4,096, B at 0.01 %, 0.1 % and
+       1 % density with only non-empty rows stored, nonzeros of B times N
+       over the cycles of the job's record, at 400 cycles of read latency
    * - Reads in flight
      - 64
      - Top-level ``reads_64`` (``reads_64_in_flight_max``), counted by the
