@@ -33,89 +33,89 @@ module fb_merge_acc
   localparam int unsigned CRD = 0;
   localparam int unsigned VAL = 1;
 
-  logic           [        N_IN-1:0]             fifo_ready;
-  logic           [        N_IN-1:0]             head_valid;
-  fb_token_t      [        N_IN-1:0]             head;
-  logic                                          take;
-  logic                                          pair_valid;
-  fb_merge_in_t                                  pair;
-  fb_stream_err_e                                pair_err;
+  logic           [        N_IN-1:0]                   fifo_ready;
+  logic           [        N_IN-1:0]                   head_valid;
+  fb_token_t      [        N_IN-1:0]                   head;
+  logic                                                take;
+  logic                                                pair_valid;
+  fb_merge_in_t                                        pair;
+  fb_stream_err_e                                      pair_err;
 
-  logic                                          running;
-  logic                                          taking;
-  logic                                          sorted;
-  fb_unit_err_t                                  err_q;
-  logic                                          done_q;
+  logic                                                running;
+  logic                                                taking;
+  logic                                                sorted;
+  fb_unit_err_t                                        err_q;
+  logic                                                done_q;
 
   // sorted mode
-  logic                                          ingest_take;
-  fb_unit_err_t                                  ingest_err;
-  logic           [             1:0]             ingest_write_en;
-  logic           [MERGE_ADDR_W-1:0]             ingest_write_addr;
-  logic           [      WORD_W-1:0]             ingest_write_data;
-  logic                                          pass_push;
-  fb_merge_pass_t                                pass_in;
-  logic                                          pass_ready;
-  logic                                          pass_valid;
-  fb_merge_pass_t                                pass_head;
-  logic                                          pass_pop;
-  logic                                          pass_bypass;
-  logic                                          pass_next_valid;
-  fb_merge_pass_t                                pass_next;
-  logic                                          seq_push;
-  fb_merge_seq_t                                 seq_in;
-  logic                                          seq_ready;
-  logic                                          seq_valid;
-  fb_merge_seq_t                                 seq_head;
-  logic                                          seq_pop;
-  logic           [             1:0]             bank_release;
-  logic           [             1:0]             tree_read_en;
-  logic           [MERGE_ADDR_W-1:0]             tree_read_addr;
-  logic                                          spill_ready;
-  logic           [ SPILL_LEN_W-1:0]             spill_len;
-  logic                                          spill_claim;
-  logic                                          spill_read_want;
-  logic                                          spill_read_take;
-  logic                                          spill_rsp_valid;
-  logic           [      WORD_W-1:0]             spill_rsp_data;
-  logic                                          spill_reads_idle;
-  logic                                          root_valid;
-  fb_merge_elem_t                                root_elem;
-  logic                                          root_pop;
-  fb_unit_err_t                                  spill_err;
-  logic                                          seq_out_valid;
-  fb_token_pair_t                                seq_out_pair;
+  logic                                                ingest_take;
+  fb_unit_err_t                                        ingest_err;
+  logic           [             1:0]                   ingest_write_en;
+  logic           [MERGE_ADDR_W-1:0]                   ingest_write_addr;
+  logic           [      WORD_W-1:0]                   ingest_write_data;
+  logic                                                pass_push;
+  fb_merge_pass_t                                      pass_in;
+  logic                                                pass_ready;
+  logic                                                pass_valid;
+  fb_merge_pass_t                                      pass_head;
+  logic                                                pass_pop;
+  logic                                                pass_bypass;
+  logic                                                pass_next_valid;
+  fb_merge_pass_t                                      pass_next;
+  logic                                                seq_push;
+  fb_merge_seq_t                                       seq_in;
+  logic                                                seq_ready;
+  logic                                                seq_valid;
+  fb_merge_seq_t                                       seq_head;
+  logic                                                seq_pop;
+  logic           [             1:0]                   bank_release;
+  logic           [             1:0]                   tree_read_en;
+  logic           [MERGE_ADDR_W-1:0]                   tree_read_addr;
+  logic                                                spill_ready;
+  logic           [ SPILL_LEN_W-1:0]                   spill_len;
+  logic                                                spill_claim;
+  logic                                                spill_read_want;
+  logic                                                spill_read_take;
+  logic                                                spill_rsp_valid;
+  logic           [      WORD_W-1:0]                   spill_rsp_data;
+  logic                                                spill_reads_idle;
+  logic                                                root_valid;
+  fb_merge_elem_t                                      root_elem;
+  logic                                                root_pop;
+  fb_unit_err_t                                        spill_err;
+  logic                                                seq_out_valid;
+  fb_token_pair_t                                      seq_out_pair;
 
   // dense mode
-  logic                                          dense_take;
-  fb_unit_err_t                                  dense_err;
-  logic           [             1:0]             dense_read_en;
-  logic           [MERGE_ADDR_W-1:0]             dense_read_addr;
-  logic           [             1:0]             dense_write_en;
-  logic           [MERGE_ADDR_W-1:0]             dense_write_addr;
-  logic           [      WORD_W-1:0]             dense_write_data;
-  logic                                          dense_out_valid;
-  fb_token_pair_t                                dense_out_pair;
+  logic                                                dense_take;
+  fb_unit_err_t                                        dense_err;
+  logic           [             1:0]                   dense_read_en;
+  logic           [             1:0][MERGE_ADDR_W-1:0] dense_read_addr;
+  logic           [             1:0]                   dense_write_en;
+  logic           [MERGE_ADDR_W-1:0]                   dense_write_addr;
+  logic           [      WORD_W-1:0]                   dense_write_data;
+  logic                                                dense_out_valid;
+  fb_token_pair_t                                      dense_out_pair;
 
   // banks
-  logic           [             1:0]             bank_write_en;
-  logic           [MERGE_ADDR_W-1:0]             bank_write_addr;
-  logic           [      WORD_W-1:0]             bank_write_data;
-  logic           [             1:0]             bank_read_en;
-  logic           [MERGE_ADDR_W-1:0]             bank_read_addr;
-  logic           [             1:0][WORD_W-1:0] bank_read_data;
+  logic           [             1:0]                   bank_write_en;
+  logic           [MERGE_ADDR_W-1:0]                   bank_write_addr;
+  logic           [      WORD_W-1:0]                   bank_write_data;
+  logic           [             1:0]                   bank_read_en;
+  logic           [             1:0][MERGE_ADDR_W-1:0] bank_read_addr;
+  logic           [             1:0][      WORD_W-1:0] bank_read_data;
 
   // output
-  logic                                          out_push;
-  fb_token_pair_t                                out_push_pair;
-  logic                                          out_fifo_ready;
-  logic                                          out_head_valid;
-  fb_token_pair_t                                out_head;
-  logic           [ OUT_COUNT_W-1:0]             out_count;
-  logic           [       N_OUT-1:0]             out_en;
-  logic           [       N_OUT-1:0]             taken_q;
-  logic           [       N_OUT-1:0]             out_done;
-  logic                                          out_pop;
+  logic                                                out_push;
+  fb_token_pair_t                                      out_push_pair;
+  logic                                                out_fifo_ready;
+  logic                                                out_head_valid;
+  fb_token_pair_t                                      out_head;
+  logic           [ OUT_COUNT_W-1:0]                   out_count;
+  logic           [       N_OUT-1:0]                   out_en;
+  logic           [       N_OUT-1:0]                   taken_q;
+  logic           [       N_OUT-1:0]                   out_done;
+  logic                                                out_pop;
 
   assign sorted  = cfg_i.mode == MERGE_SORTED;
   assign running = cfg_i.enable && !err_q.valid;
@@ -324,7 +324,7 @@ module fb_merge_acc
       bank_write_addr = ingest_write_addr;
       bank_write_data = ingest_write_data;
       bank_read_en = tree_read_en;
-      bank_read_addr = tree_read_addr;
+      bank_read_addr = {2{tree_read_addr}};
     end else begin
       bank_write_en = dense_write_en;
       bank_write_addr = dense_write_addr;
@@ -341,7 +341,7 @@ module fb_merge_acc
         .waddr_i(bank_write_addr),
         .wdata_i(bank_write_data),
         .re_i   (bank_read_en[b]),
-        .raddr_i(bank_read_addr),
+        .raddr_i(bank_read_addr[b]),
         .rdata_o(bank_read_data[b])
     );
   end
