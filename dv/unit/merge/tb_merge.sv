@@ -104,6 +104,7 @@ module tb_merge;
   longint unsigned last_elem_cycle;
   longint unsigned elems_taken;
   longint unsigned s1_cycle;
+  longint unsigned s1_cycles[$];
 
   for (genvar k = 0; k < 2; k++) begin : gen_drive
     initial begin
@@ -135,7 +136,10 @@ module tb_merge;
   // element rate of the inputs
   always @(posedge clk) begin
     if (&(in_valid & in_ready) && !flush) begin
-      if (in_token[0].ctl == CTL_S1) s1_cycle <= cycle;
+      if (in_token[0].ctl == CTL_S1) begin
+        s1_cycle <= cycle;
+        s1_cycles.push_back(cycle);
+      end
       if (in_token[0].ctl == CTL_DATA) begin
         if (elems_taken == 0) first_elem_cycle <= cycle;
         last_elem_cycle <= cycle;
@@ -423,6 +427,8 @@ module tb_merge;
   int unsigned cov_long_fiber;
   int unsigned cov_dense_close[4];
   int unsigned cov_tile_wait;
+  int unsigned cov_word_pair;
+  int unsigned cov_flush_dense[4];
 
   always @(posedge clk) begin
     if (merge_req[SPILL_TILE].valid && !merge_gnt[SPILL_TILE]) cov_tile_wait++;
@@ -434,6 +440,10 @@ module tb_merge;
     int unsigned fibers = 0;
     bit elems = 0;
     foreach (crd[i]) begin
+      // both columns of one word in consecutive pairs
+      if (c.mode == MERGE_DENSE && i > 0 && crd[i].ctl == CTL_DATA && crd[i-1].ctl == CTL_DATA &&
+          crd[i].data[0] && crd[i-1].data == crd[i].data - 1)
+        cov_word_pair++;
       if (crd[i].ctl == CTL_DATA && crd[i].data == 32'hFFFF_FFFF) cov_top_crd++;
       if (crd[i].ctl == CTL_DATA) elems = 1;
       if (crd[i].ctl == CTL_S0) fibers++;
@@ -1064,6 +1074,268 @@ module tb_merge;
     reader_on  = 1'b0;
   endtask
 
+  // dense rows, double-buffered
+
+  // appends groups of one fiber each
+  function automatic void put_group(ref tokq_t crd, ref tokq_t val, input logic [31:0] crds[$],
+                                    input logic [31:0] base);
+    put_fiber(crd, val, crds, base);
+    put_stop(crd, val, CTL_S1);
+  endfunction
+
+  task automatic case_dense_double();
+    fb_merge_cfg_t c;
+    tokq_t crd;
+    tokq_t val;
+    logic [31:0] xs[$];
+
+    // back-to-back groups of one pair, in both value kinds
+    for (int k = 0; k < 2; k++) begin
+      c   = merge_config(MERGE_DENSE, k == 0, 64);
+      crd = {};
+      val = {};
+      for (int g = 0; g < 30; g++) begin
+        put_pair(crd, val, tok(CTL_DATA, 32'($urandom_range(63, 0))), tok(
+                 CTL_DATA, draw_value(k == 0 ? VAL_INT_WRAP : VAL_FP_SPECIAL)));
+        put_stop(crd, val, CTL_S0);
+        put_stop(crd, val, CTL_S1);
+      end
+      put_stop(crd, val, CTL_S2);
+      put_stop(crd, val, CTL_DONE);
+      run_case($sformatf("dense_one_pair_%0d", k), c, 8, crd, val);
+    end
+
+    // empty groups: bare S1, empty fibers only, and groups between
+    c   = merge_config(MERGE_DENSE, 1'b1, 128);
+    crd = {};
+    val = {};
+    for (int g = 0; g < 24; g++) begin
+      case (g % 4)
+        0: put_stop(crd, val, CTL_S1);
+        1: begin
+          put_stop(crd, val, CTL_S0);
+          put_stop(crd, val, CTL_S0);
+          put_stop(crd, val, CTL_S1);
+        end
+        2: begin
+          range_crds(g, 5, 7, xs);
+          put_group(crd, val, xs, 32'(g * 100));
+        end
+        default: begin
+          put_stop(crd, val, CTL_S1);
+          put_stop(crd, val, CTL_S2);
+        end
+      endcase
+    end
+    put_stop(crd, val, CTL_DONE);
+    run_case("dense_empty_groups", c, 8, crd, val);
+
+    // long and short rows in turn
+    c   = merge_config(MERGE_DENSE, 1'b0, 512);
+    crd = {};
+    val = {};
+    for (int g = 0; g < 8; g++) begin
+      if (g % 2 == 0) begin
+        for (int f = 0; f < 6; f++) begin
+          range_crds(f, 100, 5, xs);
+          put_fiber(crd, val, xs, 32'h3F80_0000 + 32'(g << 12) + 32'(f << 8));
+        end
+        put_stop(crd, val, CTL_S1);
+      end else begin
+        put_group(crd, val, '{32'(g * 60 + 1)}, 32'h4000_0000 + 32'(g));
+      end
+    end
+    put_stop(crd, val, CTL_DONE);
+    run_case("dense_long_short", c, 8, crd, val);
+
+    // both columns of a word in consecutive pairs, and one word updated 1 to 5 pairs apart
+    for (int k = 0; k < 2; k++) begin
+      c   = merge_config(MERGE_DENSE, k == 0, 256);
+      crd = {};
+      val = {};
+      for (int g = 0; g < 3; g++) begin
+        for (int f = 0; f < 4; f++) begin
+          range_crds(0, 256, 1, xs);
+          put_fiber(crd, val, xs, 32'h3F80_0000 + 32'(f << 10));
+        end
+        for (int gap = 0; gap < 4; gap++) begin
+          int unsigned w = 2 * (gap + 10 * g);
+          put_fiber(crd, val, '{w}, 32'h4040_0000 + 32'(gap));
+          for (int e = 0; e < gap; e++) put_stop(crd, val, CTL_S0);
+          put_fiber(crd, val, '{w + 1}, 32'h4080_0000 + 32'(gap));
+          put_fiber(crd, val, '{w}, 32'h40A0_0000 + 32'(gap));
+          for (int e = 0; e < gap; e++) put_stop(crd, val, CTL_S0);
+          put_fiber(crd, val, '{w, w + 1, w + 2, w + 3}, 32'h40C0_0000 + 32'(gap));
+        end
+        put_stop(crd, val, CTL_S1);
+      end
+      put_stop(crd, val, CTL_DONE);
+      if (k == 0) begin
+        foreach (val[i]) if (val[i].ctl == CTL_DATA) val[i].data = draw_value(VAL_INT_WRAP);
+      end else begin
+        foreach (val[i]) if (val[i].ctl == CTL_DATA) val[i].data = draw_value(VAL_FP_SPECIAL);
+      end
+      run_case($sformatf("dense_same_word_%0d", k), c, 8, crd, val);
+    end
+
+    // output stalls while the next groups accumulate
+    for (int k = 0; k < 3; k++) begin
+      merge_case mc = new();
+      if (!mc.randomize() with {
+            dense == 1;
+            groups inside {[8 : 12]};
+            fibers_max inside {[1 : 6]};
+            columns_pick inside {[0 : 2]};
+          }) begin
+        fail("randomize failed");
+      end
+      mc.cfg.crd_en = 1'b1;
+      mc.cfg.val_en = 1'b1;
+      ready_pct = '{40, 70};
+      stall_pct = 3;
+      stall_max = 300;
+      run_case($sformatf("dense_backpressure_%0d", k), mc.cfg, 8, mc.crd, mc.val);
+    end
+    ready_pct = '{100, 100};
+    stall_pct = 0;
+    stall_max = 0;
+  endtask
+
+  // flush with a bank half accumulated, a row half emitted, both, and both banks closed, each
+  // followed in the next cycle by groups in both banks that touch other columns
+  task automatic case_dense_flushes();
+    fb_merge_cfg_t c = merge_config(MERGE_DENSE, 1'b1, 1024);
+    tokq_t crd;
+    tokq_t val;
+    tokq_t exp_crd;
+    tokq_t exp_val;
+    logic [31:0] xs[$];
+    longint unsigned start;
+    string names[4] = '{"half_accumulated", "half_emitted", "both_half", "both_closed"};
+
+    for (int k = 0; k < 4; k++) begin
+      crd = {};
+      val = {};
+      case (k)
+        0: begin
+          range_crds(1, 600, 1, xs);
+          put_group(crd, val, xs, 32'd1000);
+        end
+        1: begin
+          range_crds(0, 300, 3, xs);
+          put_group(crd, val, xs, 32'd2000);
+        end
+        2: begin
+          range_crds(0, 200, 5, xs);
+          put_group(crd, val, xs, 32'd3000);
+          range_crds(2, 600, 1, xs);
+          put_group(crd, val, xs, 32'd4000);
+        end
+        default: begin
+          for (int g = 0; g < 3; g++)
+          put_group(crd, val, '{32'(10 * g + 3), 32'(10 * g + 4)}, 32'(5000 + g));
+        end
+      endcase
+      put_stop(crd, val, CTL_DONE);
+      if (k == 3) ready_pct = '{20, 20};
+      start_case(c, 8, crd, val, exp_crd, exp_val);
+      start = cycle;
+      case (k)
+        0: begin
+          while (elems_taken < 300 && cycle - start < CASE_CYCLES) @(posedge clk);
+          if (elems_taken >= 300 && got[1].size() == 0) cov_flush_dense[k]++;
+        end
+        1: begin
+          while (got[1].size() < 400 && cycle - start < CASE_CYCLES) @(posedge clk);
+          if (got[1].size() >= 400 && got[1].size() < 1024) cov_flush_dense[k]++;
+        end
+        2: begin
+          while (got[1].size() < 300 && cycle - start < CASE_CYCLES) @(posedge clk);
+          if (got[1].size() >= 300 && elems_taken > 200 && elems_taken < 800) cov_flush_dense[k]++;
+        end
+        default: begin
+          while (got[1].size() < 30 && cycle - start < CASE_CYCLES) @(posedge clk);
+          // the next group closed behind a row that leaves at a fifth of the rate, the last waiting
+          // the input FIFOs take the waiting group's tokens, so the banks are looked at directly
+          if (got[1].size() >= 30 && got[1].size() < 1024 && u_merge.u_dense.full_q == 2'b11)
+            cov_flush_dense[k]++;
+        end
+      endcase
+      ready_pct = '{100, 100};
+      crd = {};
+      val = {};
+      for (int g = 0; g < 3; g++) begin
+        range_crds(700 + g, 40, 7, xs);
+        put_group(crd, val, xs, 32'(9000 + g * 64));
+      end
+      put_stop(crd, val, CTL_S2);
+      put_stop(crd, val, CTL_DONE);
+      flush_into({"dense_flush_", names[k]}, c, crd, val);
+    end
+  endtask
+
+  // flush, and in the very next cycle the given case
+  task automatic flush_into(string name, fb_merge_cfg_t c, tokq_t crd, tokq_t val);
+    tokq_t exp_crd;
+    tokq_t exp_val;
+    model.cfg = c;
+    model.spill_lines = 8;
+    model.run(null, crd, val, exp_crd, exp_val);
+    @(negedge clk);
+    flush = 1'b1;
+    restart[0] = 1'b1;
+    restart[1] = 1'b1;
+    in_q[0] = crd;
+    in_q[1] = val;
+    cfg = c;
+    @(negedge clk);
+    flush = 1'b0;
+    got[0] = {};
+    got[1] = {};
+    got_cycle[0] = {};
+    got_cycle[1] = {};
+    spill_got = {};
+    elems_taken = 0;
+    finish_case(name, crd.size(), exp_crd, exp_val);
+  endtask
+
+  // steady cycles per group of one fiber of n elements, a row of A with one nonzero
+  real dense_row_cycles[2];
+
+  task automatic case_dense_rows();
+    int unsigned widths[2] = '{64, 512};
+    foreach (widths[w]) begin
+      fb_merge_cfg_t c = merge_config(MERGE_DENSE, 1'b0, widths[w]);
+      tokq_t crd;
+      tokq_t val;
+      tokq_t exp_crd;
+      tokq_t exp_val;
+      logic [31:0] xs[$];
+      longint unsigned start;
+      int unsigned groups = 40;
+      crd = {};
+      val = {};
+      range_crds(0, widths[w], 1, xs);
+      for (int g = 0; g < groups; g++) put_group(crd, val, xs, 32'h3F80_0000 + 32'(g << 12));
+      put_stop(crd, val, CTL_DONE);
+      s1_cycles = {};
+      start_case(c, 8, crd, val, exp_crd, exp_val);
+      start = cycle;
+      while (got[1].size() < exp_val.size() && cycle - start < CASE_CYCLES && !err.valid)
+      @(posedge clk);
+      compare($sformatf("dense_rows_%0d crd", widths[w]), got[0], exp_crd, 1'b0);
+      compare($sformatf("dense_rows_%0d val", widths[w]), got[1], exp_val, 1'b0);
+      if (s1_cycles.size() != groups) begin
+        fail($sformatf("dense_rows_%0d: %0d S1 taken", widths[w], s1_cycles.size()));
+        dense_row_cycles[w] = 0.0;
+      end else begin
+        dense_row_cycles[w] = real'(s1_cycles[groups-1] - s1_cycles[7]) / real'(groups - 8);
+      end
+      $display("MEASURE merge_dense_row_cycles_n%0d=%0.2f", widths[w], dense_row_cycles[w]);
+      do_flush();
+    end
+  endtask
+
   // rates: eight full leaves with the output ready, and dense updates
   real crd_rate;
   real dense_rate;
@@ -1235,6 +1507,9 @@ module tb_merge;
     case_big_groups();
     case_rates();
     case_flushes();
+    case_dense_double();
+    case_dense_flushes();
+    case_dense_rows();
     case_reset();
     case_random(60);
 
@@ -1255,6 +1530,13 @@ module tb_merge;
     $display(
         "cover: bank full at a fiber end %0d, fibers past a bank %0d, dense updates 2 and 3 apart %0d %0d, spill waits %0d",
         cov_bank_full_end, cov_long_fiber, cov_dense_close[2], cov_dense_close[3], cov_tile_wait);
+    $display(
+        "cover: dense word pairs %0d, flushes half accumulated %0d, half emitted %0d, both %0d, both closed %0d",
+        cov_word_pair, cov_flush_dense[0], cov_flush_dense[1], cov_flush_dense[2],
+        cov_flush_dense[3]);
+    if (cov_word_pair == 0) fail("no dense word pair was run");
+    foreach (cov_flush_dense[i])
+    if (cov_flush_dense[i] == 0) fail($sformatf("dense flush %0d missed its state", i));
     for (int n = 1; n <= 8; n++)
     if (cov_leaf_hits[n] == 0) fail($sformatf("no coordinate held by %0d leaves", n));
     if (cov_bank_full_end == 0 || cov_long_fiber == 0 || cov_dense_close[2] == 0 ||
