@@ -294,6 +294,18 @@ def elementwise_job(rng, kernel, vtype, size, density, keep, wide_int=False):
     return Job(vtype, b, c, keep, keep, kernel=kernel)
 
 
+def measure_spmm(rng, rows, k, n, density):
+    """Gathered BF16 SpMM with round(density x rows x k) nonzeros of B at uniform places."""
+    import gen_gather
+    nnz = int(round(density * rows * k))
+    flat = np.sort(rng.choice(rows * k, nnz, replace=False))
+    b = sp.csr_matrix((draw_values(rng, nnz, VT_BF16), (flat // k, flat % k)), shape=(rows, k))
+    c = np.zeros((k, n))
+    used = np.unique(b.indices)
+    c[used] = draw_values(rng, len(used) * n, VT_BF16).reshape(len(used), n)
+    return gen_gather.GatherJob(gen_gather.KERNEL_GSPMM, VT_BF16, b, [c], False)
+
+
 def parse_case_file(path):
     vtype = VT_BF16
     keep_rows = keep_cols = False
@@ -347,6 +359,10 @@ def build_case(name, rng):
     path = os.path.join(CASE_DIR, name + ".txt")
     if os.path.exists(path):
         return parse_case_file(path)
+    if name == "spmm_measure":
+        # B at 0.01 %, 0.1 % and 1 %, about 205 nonzeros each, K = 4096, N = 64
+        return [measure_spmm(rng, rows, 4096, 64, d) for rows, d in ((500, 0.0001), (50, 0.001),
+                                                                      (5, 0.01))]
     if name.split("_")[0] in ("gspmm", "gsddmm", "gmix", "gmeasure"):
         import gen_gather
         return gen_gather.build_case(name, rng)

@@ -916,6 +916,7 @@ module tb_top;
 
   `include "tb_isolation.svh"
   `include "tb_gather.svh"
+  `include "tb_spmm_measure.svh"
 
   fb_cov u_cov ();
   fb_ring_cov u_ring_cov ();
@@ -986,6 +987,7 @@ module tb_top;
       "ring_fork_stall": test_ring_fork_stall();
       "gather": test_gather();
       "gather_measure": test_gather_measure();
+      "spmm_measure": test_spmm_measure();
       "gather_stall": test_gather_stall();
       "gather_abort": test_gather_abort();
       "gather_err": test_gather_err();
