@@ -113,9 +113,11 @@ crossbar.
 
 A scanner passes coordinates from memory as they are stored, so the order
 invariant holds at a scanner output only for well-formed tensors, and the
-assertions there leave it out. A coordinate array that is out of order in
-memory is reported as SERR_ORDER by the first unit downstream that checks
-order (an intersect unit, a writer or the merge-accumulator).
+assertions there leave it out. The dropper keeps the order of its inputs
+without checking it, so the assertions at its outputs leave order out too.
+A coordinate array that is out of order in memory is reported as SERR_ORDER
+by the first unit downstream that checks order (an intersect unit, a writer
+or the merge-accumulator).
 
 Primitives
 ==========
