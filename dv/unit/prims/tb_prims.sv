@@ -705,6 +705,31 @@ module tb_prims;
     };
     run_stream(DUT_DROP, 2, 2'b11, 60, 50, 1'b0, SERR_NONE, 0, -1, stalls);
 
+    // coordinates out of order on both inputs, as from a level stored out of order, pass as they are
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 6), tok(CTL_DATA, 4), tok(CTL_DATA, 4), stop(0), tok(CTL_DONE, 0)};
+    in_q[1] = '{
+        tok(CTL_DATA, 1),
+        stop(0),
+        tok(CTL_DATA, 3),
+        tok(CTL_DATA, 2),
+        stop(0),
+        stop(0),
+        stop(1),
+        tok(CTL_DONE, 0)
+    };
+    expect_q[0] = '{tok(CTL_DATA, 6), tok(CTL_DATA, 4), stop(0), tok(CTL_DONE, 0)};
+    expect_q[1] = '{
+        tok(CTL_DATA, 1),
+        stop(0),
+        tok(CTL_DATA, 3),
+        tok(CTL_DATA, 2),
+        stop(0),
+        stop(1),
+        tok(CTL_DONE, 0)
+    };
+    run_stream(DUT_DROP, 2, 2'b11, 100, 100, 1'b0, SERR_NONE, 0, -1, stalls);
+
     // every coordinate dropped: the outer fiber is left empty
     clear_streams();
     in_q[0] = '{tok(CTL_DATA, 4), tok(CTL_DATA, 6), stop(0), stop(1), tok(CTL_DONE, 0)};
