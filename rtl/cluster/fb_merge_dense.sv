@@ -33,7 +33,7 @@ module fb_merge_dense
 
   localparam int unsigned STAGES = 5;
 
-  // one update in flight; column c sits in word c[9:1] of its bank, half c[0]
+  // one update in flight, for column c in word c[9:1] of its bank, half c[0]
   typedef struct packed {
     logic                      valid;
     logic                      bank;
