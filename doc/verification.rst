@@ -784,10 +784,13 @@ Measured targets
    * - SpMM multiply rate by density
      - none
      - Top-level ``spmm_measure`` (``spmm_pct0_01_mults_per_cycle``,
-       ``spmm_pct0_1_mults_per_cycle``, ``spmm_pct1_mults_per_cycle``):
-       gathered BF16 SpMM with N = 64 and K = 4,096, B at 0.01 %, 0.1 % and
-       1 % density with only non-empty rows stored, nonzeros of B times N
-       over the cycles of the job's record, at 400 cycles of read latency
+       ``spmm_pct0_1_mults_per_cycle``, ``spmm_pct1_mults_per_cycle``) and
+       ``spmm_measure_gather`` (the same names with ``gather_`` in front):
+       BF16 SpMM with N = 64, C in the level buffer with K = 128 or gathered
+       with K = 4,096, B at 0.01 %, 0.1 % and 1 % density with about 205
+       nonzeros at uniform places and only non-empty rows stored, one job at
+       a time. The figure is nonzeros of B times N over the cycles of the
+       job's record, at 400 cycles of read latency
    * - Reads in flight
      - 64
      - Top-level ``reads_64`` (``reads_64_in_flight_max``), counted by the

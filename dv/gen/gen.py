@@ -294,16 +294,16 @@ def elementwise_job(rng, kernel, vtype, size, density, keep, wide_int=False):
     return Job(vtype, b, c, keep, keep, kernel=kernel)
 
 
-def measure_spmm(rng, rows, k, n, density):
-    """Gathered BF16 SpMM with round(density x rows x k) nonzeros of B at uniform places."""
+def measure_spmm(rng, rows, k, n, density, gathered):
+    """BF16 SpMM with round(density x rows x k) nonzeros of B at uniform places, C dense."""
     import gen_gather
     nnz = int(round(density * rows * k))
     flat = np.sort(rng.choice(rows * k, nnz, replace=False))
     b = sp.csr_matrix((draw_values(rng, nnz, VT_BF16), (flat // k, flat % k)), shape=(rows, k))
-    c = np.zeros((k, n))
-    used = np.unique(b.indices)
-    c[used] = draw_values(rng, len(used) * n, VT_BF16).reshape(len(used), n)
-    return gen_gather.GatherJob(gen_gather.KERNEL_GSPMM, VT_BF16, b, [c], False)
+    c = draw_values(rng, k * n, VT_BF16).reshape(k, n)
+    if gathered:
+        return gen_gather.GatherJob(gen_gather.KERNEL_GSPMM, VT_BF16, b, [c], False)
+    return Job(VT_BF16, b, sp.csr_matrix(c), False, False, kernel=KERNEL_SPMM)
 
 
 def parse_case_file(path):
@@ -359,10 +359,12 @@ def build_case(name, rng):
     path = os.path.join(CASE_DIR, name + ".txt")
     if os.path.exists(path):
         return parse_case_file(path)
-    if name == "spmm_measure":
-        # B at 0.01 %, 0.1 % and 1 %, about 205 nonzeros each, K = 4096, N = 64
-        return [measure_spmm(rng, rows, 4096, 64, d) for rows, d in ((500, 0.0001), (50, 0.001),
-                                                                      (5, 0.01))]
+    if name in ("spmm_measure", "spmm_measure_gather"):
+        # B at 0.01 %, 0.1 % and 1 % with about 205 nonzeros, N = 64; C in half a tile (K = 128)
+        # or gathered from memory (K = 4096)
+        k = 4096 if name.endswith("gather") else 128
+        return [measure_spmm(rng, int(round(205 / (d * k))), k, 64, d, k == 4096)
+                for d in (0.0001, 0.001, 0.01)]
     if name.split("_")[0] in ("gspmm", "gsddmm", "gmix", "gmeasure"):
         import gen_gather
         return gen_gather.build_case(name, rng)
