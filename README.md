@@ -39,7 +39,8 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
   accumulators and a fixed combine order.
 - Merge-accumulator with an eight-leaf merge tree in sorted mode, which adds equal coordinates in a
   fixed tree order and spills groups of more than eight fibers or 512 elements into a SPILL region
-  of a tile, and a dense mode that accumulates rows of up to 1024 columns at one update a cycle.
+  of a tile, and a double-buffered dense mode that accumulates a row of up to 1024 columns at one
+  update a cycle while the previous row leaves at one value a cycle.
   It serves row-wise SpMSpM and the row-wise SpMM.
 - IEEE binary32 arithmetic with round to nearest even and full subnormal support.
 - Level-buffer tiles with input regions filled in order by the DMA, circular output regions
@@ -121,7 +122,8 @@ run) unless another target is named.
 | merge output coordinates per cycle, eight full leaves, output ready | 1 | 1.000 | `make test`, merge-accumulator unit test |
 | merge first output coordinate after the group's S1, eight leaves | at most 24 cycles | 24 | `make test`, merge-accumulator unit test |
 | merge dense-mode updates per cycle within a group | 1 | 0.998 | `make test`, merge-accumulator unit test |
-| merge first value of a dense row after the group's S1 | at most 12 cycles | 8 | `make test`, merge-accumulator unit test |
+| merge first value of a dense row after the group's S1 | at most 12 cycles | 4 | `make test`, merge-accumulator unit test |
+| merge dense-mode cycles per group of one fiber of N elements (a row of B with one nonzero), back to back, N = 64 / 512 | | 66.00 / 514.00 | `make test`, merge-accumulator unit test |
 | intersect emit latency after the deciding token | at most 3 | 2 | `make test`, intersect unit test |
 | intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
@@ -141,8 +143,10 @@ run) unless another target is named.
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
-| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.812 / 0.792 | `make test`, top-level test `gather_measure` |
-| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0544 / 0.0509 | `make test`, top-level test `gather_measure` |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.826 / 0.832 | `make test`, top-level test `gather_measure` |
+| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0554 / 0.0535 | `make test`, top-level test `gather_measure` |
+| SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1% | | 0.660 / 0.687 / 0.724 | `make test`, top-level test `spmm_measure` |
+| the same with C gathered (K 4,096, 400-cycle latency) | | 0.544 / 0.734 / 0.801 | `make test`, top-level test `spmm_measure_gather` |
 | urgent doorbell to first AR beside gathered normal jobs | at most 40 cycles | 4 | `make test`, top-level test `gather_urgent` |
 | AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
@@ -166,7 +170,8 @@ masks, a gather fork whose scanner side stalls for about 9,000 cycles (`gather_s
 mid-gather followed at once by a job on the same cluster (`gather_abort`), read errors and rows
 outside their array (`gather_err`), the gather checks (`gather_desc`), EMPTY references
 (`gather_union`) and an urgent gathered job (`gather_urgent`); every row read on AR is compared in
-order with the model's. The MTTKRP tests run fused 3-D MTTKRP on two clusters (BF16 and INT16,
+order with the model's. `spmm_measure` and `spmm_measure_gather` run SpMM with B at 0.01%, 0.1%
+and 1% density, one job at a time, C in the level buffer or gathered, for the rate figures. The MTTKRP tests run fused 3-D MTTKRP on two clusters (BF16 and INT16,
 densities from 0.01% to 40%, an entirely empty B) against the model and NumPy in float64, with the
 bound taken over N + R roundings (see *Finback-SpTA architecture*, "Arithmetic"). `ring_abort`
 ends a two-cluster job beside a one-cluster neighbour by a write error, a late read error or the
@@ -207,11 +212,18 @@ Open items:
   enough for both.
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
   takes about k cycles.
-- Double-buffered dense rows in the merge-accumulator are not built. Both banks hold one row, and
-  the next group's elements wait while a row leaves, so a group of E input pairs takes about
-  E + `columns` + 12 cycles. SpMM with very sparse rows of B (one or two nonzeros a row) runs at
-  about half of one pair a cycle. Only the update rate within a group is measured
-  (`merge_dense_rate`).
+- The merge-accumulator's dense rows are double-buffered, and back-to-back groups of one fiber
+  of N elements take N + 2 cycles each in its unit test (66.00 at N = 64 and 514.00 at N = 512,
+  where the same test gave 136.00 and 1,032.00 on the single-row design). SpMM with one or two
+  nonzeros a row of B still runs well below one multiply a cycle at the top level
+  (`spmm_measure`, `spmm_measure_gather`): with C in the level buffer 0.66 at 0.01% density of B
+  (0.42 on the single-row design), 0.69 at 0.1% (0.43) and 0.72 at 1% (0.50), and with C gathered
+  0.54 (0.47), 0.73 (0.67) and 0.80 (0.79). Handshake counts taken once at the merge-accumulator's
+  ports by a probe that is not kept in the repository, in the 0.01% job with C in the level
+  buffer, showed its value output held by writer 1 for 3,610 of the job's 19,892 cycles (about 18
+  cycles a row) and an input empty for 3,825, so the rest of the gap lies outside the merge. It
+  has not been traced further. The gathered form at low density is also bound by the gather front
+  end's short lead over its scanner (see below).
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 68 ps by the synthesis tool's
   estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
   ring: 1.48 million cells, 284,000 registers). The worst path in that run is the DMA reorder
@@ -254,10 +266,11 @@ Open items:
   it, took 27.5 minutes of wall time on eight cores (191 CPU-minutes): 178 test results passed,
   none failed, `make coverage` merged all 88 Verilator runs (98.8% of lines, 98.5% of branches),
   and of the 47 planted faults 45 were killed, one was proved equivalent and one is waived.
-- Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
-  against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
-  figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
-  input was given 16 entries (the figure was 0.44); the rest of the gap has not been traced.
+- Gathered SpMM runs at 0.83 multiplies a cycle at N = 64 and at N = 512 (`gather_measure`, 0.81
+  and 0.79 before the double-buffered dense rows), against about 0.95 that the architecture's
+  dense-mode estimate gives. No requirement sets this figure. The fork that feeds the
+  merge-accumulator ran at about half rate until its coordinate input was given 16 entries (the
+  figure was 0.44); the rest of the gap has not been traced.
   Fused MTTKRP takes about twice the dense-mode estimate and was not analysed either.
 - The gather front end runs ahead of its scanner only by the references that the scanner's branch
   of the fork holds (about seven), so gathered SDDMM with K below about 64 cannot hide 400 cycles of
@@ -288,20 +301,17 @@ Open items:
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
-- The dropper's outer output still carries the coordinate-order assertion, and the testbench's
-  order check, although in inner-product jobs its outer input comes straight from a scanner. A
-  level of C stored out of order would fire them before the writer reports SERR_ORDER, as the
-  scanner outputs did before their order checks were dropped. No test stores such a level.
 - The cover points of tile, DMA and command processor internals (FIFO and crossbar stages full,
   tile clients, tags held by one stream, pending buffers full, same-cycle register events) and the
   arithmetic corner cases other than result classes are not collected yet, because the testbench
   sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
-  eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
-  the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
-  ring two (M40, M41); the ring's files offered no datapath line to the draw. The gathers have
-  nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
+  eqy. Four drawn rows left the table because their lines were rewritten or removed, and a row of
+  the same unit was drawn in place of each. The merge-accumulator has ten rows: M34 to M37 and M39,
+  and M110 to M114 in the double-buffered dense rows (M114 in place of M38, whose line the double
+  buffer removed). The ring has two (M40, M41); its files offered no datapath line to the draw.
+  The gathers have nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
   and fetch stages. M42, in the tile's gate on appends to a full output region, first survived
   every unit test, and the scanner test now drains one-line output regions slowly enough to catch
   it.
