@@ -702,9 +702,9 @@ c and in bits [63:32] for an odd c. A group accumulates in one bank while
 the row of the group before leaves from the other. The first token of a
 group (an element, an S0 or its S1) is taken only once the bank's previous
 row has left completely, so an update of the next group never meets a word
-or a flag of the row that is leaving. The update
-pipeline uses the read and write ports of its own bank and the leaving row
-uses the read port of the other bank, so neither waits for the other.
+or a flag of the row that is leaving. The update pipeline uses the read and
+write ports of its own bank and the leaving row uses the read port of the
+other bank, so neither waits for the other.
 
 An update taken in cycle t reads its word in cycle t + 1, has the word in
 t + 2, enters the two-stage adder in t + 3 and writes the whole word back in
@@ -751,8 +751,8 @@ column sets its flag, and the flag is cleared as the column leaves in the
 row, so the bank's next group starts with no contribution. A column whose
 flag is clear leaves as 0 whatever its word holds.
 
-The row starts to leave in the cycle after its S1 is taken, while the
-group's last updates may still be in flight. A word is read for the row
+The row starts to leave at the earliest in the cycle after its S1 is
+taken, while the group's last updates may still be in flight. A word is read for the row
 only when no update of the same bank and word is in the pipeline, from
 the take to the write stage, so a read waits at most four cycles, and only
 at the start of a row. The row reads one word for each column and leaves
@@ -772,15 +772,16 @@ pass is valid at the output at most 24 cycles after the group's S1 is taken,
 when the tree is idle and the output ready.
 
 In dense mode the unit takes one input pair a cycle and, at the same time,
-emits one value a cycle of the previous row. A row of ``columns`` values and
+emits the previous row at one value a cycle. A row of ``columns`` values and
 its S0 take ``columns`` + 1 output cycles. The row's first value is valid at
 most 12 cycles after its S1 is taken, when the other bank's row has left and
 the output is ready. With the output ready, back-to-back groups of E input
 pairs (elements and stops) take max(E, ``columns`` + 1) cycles each, because
 a bank is held from its group's first token to its row's S0, which is about
-E + ``columns`` + 2 cycles, and the two banks alternate. A group holding one fiber of ``columns`` elements (E =
-``columns`` + 2) therefore runs at one pair a cycle, and empty groups (E = 1)
-at one row every ``columns`` + 1 cycles.
+E + ``columns`` + 2 cycles, and the two banks alternate. A group holding one
+fiber of ``columns`` elements (E = ``columns`` + 2) therefore runs at one
+pair a cycle, and empty groups (E = 1) at one row every ``columns`` + 1
+cycles.
 
 A flush returns the unit to its reset state in one cycle: FIFOs, passes,
 the spill being written or read, the tile request, the updates in flight,
