@@ -780,7 +780,9 @@ Measured targets
      - Merge-accumulator unit test (``merge_dense_row_cycles_n64``,
        ``merge_dense_row_cycles_n512``): 40 back-to-back groups of one fiber
        of N elements, output ready, from the S1 of the 8th group to the S1 of
-       the last, divided by the groups between
+       the last, divided by the groups between. The test requires at most
+       N + 2, the rate of *Finback-SpTA architecture*, "Rate and latency",
+       for these groups
    * - SpMM multiply rate by density
      - none
      - Top-level ``spmm_measure`` (``spmm_pct0_01_mults_per_cycle``,

@@ -1332,6 +1332,14 @@ module tb_merge;
         dense_row_cycles[w] = real'(s1_cycles[groups-1] - s1_cycles[7]) / real'(groups - 8);
       end
       $display("MEASURE merge_dense_row_cycles_n%0d=%0.2f", widths[w], dense_row_cycles[w]);
+      // a group of one fiber of n elements is n + 2 pairs, which the two banks take back to back
+      if (dense_row_cycles[w] > real'(widths[w] + 2))
+        fail($sformatf(
+             "dense rows of %0d take %0.2f cycles, more than %0d",
+             widths[w],
+             dense_row_cycles[w],
+             widths[w] + 2
+             ));
       do_flush();
     end
   endtask
