@@ -786,8 +786,10 @@ cycles.
 A flush returns the unit to its reset state in one cycle: FIFOs, passes,
 the spill being written or read, the tile request, the updates in flight,
 both banks' state, whether half accumulated or half emitted, and all 2,048
-column flags are cleared, and the next group goes to bank 0. Bank contents
-are never read before they are written again.
+column flags are cleared, and the next group goes to bank 0. An update
+reads and writes back its whole word, so the other column's half may hold a
+value of an earlier row, or none after a reset. A column whose flag is clear
+is emitted as zero whatever its half holds, so such a value never leaves.
 
 Arithmetic
 ==========
