@@ -7,6 +7,7 @@ rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
 formal/fb_fifo_props.sv
 formal/fb_rr_arb_props.sv
+formal/fb_lb_arb_props.sv
 formal/fb_xbar_props.sv
 formal/fb_ring_props.sv
 formal/tb_fb_props.sv

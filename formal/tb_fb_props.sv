@@ -66,6 +66,24 @@ module tb_fb_props;
       .take_i(arb9_take)
   );
 
+  // tile arbiter harness; a request stays up until it is granted
+  logic        [TILE_CLIENTS-1:0] lb_request;
+  logic        [TILE_CLIENTS-1:0] lb_hold;
+  int unsigned                    lb_grants;
+
+  fb_lb_arb_props u_lb_arb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .request_i(lb_request)
+  );
+
+  always @(posedge clk) begin
+    lb_hold <= rst_n ? lb_request & ~u_lb_arb.grant : '0;
+    if (rst_n && u_lb_arb.grant != '0) begin
+      lb_grants <= lb_grants + 1;
+    end
+  end
+
   // crossbar harness; a source keeps its valid until it is taken
   logic                        xbar_flush;
   logic        [          2:0] route_valid;
@@ -87,14 +105,14 @@ module tb_fb_props;
   end
 
   // ring hop harnesses, passing and ejecting; an offered token stays until taken
-  logic      [1:0] hop_flush;
-  logic      [1:0] hop_in_valid;
-  fb_token_t [1:0] hop_in_token;
-  logic      [1:0] hop_out_ready;
-  logic      [1:0] hop_mark_first;
-  logic      [1:0] hop_mark_second;
-  logic      [1:0] hop_hold;
-  int unsigned     hop_leaves       [2];
+  logic        [1:0] hop_flush;
+  logic        [1:0] hop_in_valid;
+  fb_token_t   [1:0] hop_in_token;
+  logic        [1:0] hop_out_ready;
+  logic        [1:0] hop_mark_first;
+  logic        [1:0] hop_mark_second;
+  logic        [1:0] hop_hold;
+  int unsigned       hop_leaves      [2];
 
   for (genvar i = 0; i < 2; i++) begin : gen_hop
     fb_ring_props #(
@@ -131,10 +149,14 @@ module tb_fb_props;
       fifo_mark_second[i] = ($urandom_range(3) == 0);
     end
 
-    arb4_req   = 4'($urandom());
-    arb4_take  = ($urandom_range(3) != 0);
-    arb9_req   = 9'($urandom());
-    arb9_take  = ($urandom_range(3) != 0);
+    arb4_req  = 4'($urandom());
+    arb4_take = ($urandom_range(3) != 0);
+    arb9_req  = 9'($urandom());
+    arb9_take = ($urandom_range(3) != 0);
+
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      lb_request[c] = lb_hold[c] || ($urandom_range(2) == 0);
+    end
 
     for (int i = 0; i < 2; i++) begin
       hop_flush[i] = ($urandom_range(255) == 0);
@@ -165,6 +187,8 @@ module tb_fb_props;
     route_hold = '0;
     xbar_pops = 0;
     hop_hold = '0;
+    lb_hold = '0;
+    lb_grants = 0;
     for (int i = 0; i < 2; i++) begin
       hop_leaves[i] = 0;
     end
@@ -190,6 +214,9 @@ module tb_fb_props;
       if (hop_leaves[i] == 0) begin
         $error("ring hop %0d: no second marked token left", i);
       end
+    end
+    if (lb_grants < CYCLES / 2) begin
+      $error("tile arbiter granted only %0d accesses", lb_grants);
     end
     if (xbar_pops < CYCLES) begin
       $error("crossbar moved only %0d tokens", xbar_pops);
