@@ -668,6 +668,26 @@ module tb_prims;
     end
   endtask
 
+  // tokens that follow a done stay in the input fifos until the flush
+  task automatic test_repeat_after_done();
+    int stalls;
+    repeat_cfg = '{enable: 1'b1};
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 32'hD0), stop(0), tok(CTL_DONE, 0), tok(CTL_DATA, 32'hD1), stop(0)};
+    in_q[1] = '{
+        tok(CTL_DATA, 1),
+        stop(0),
+        stop(1),
+        tok(CTL_DONE, 0),
+        tok(CTL_DATA, 2),
+        stop(0),
+        stop(1)
+    };
+    expect_q[0] = '{tok(CTL_DATA, 32'hD0), stop(0), stop(1), tok(CTL_DONE, 0)};
+    run_stream(DUT_REPEAT, 2, 2'b01, 100, 100, 1'b0, SERR_NONE, 0, -1, stalls);
+  endtask
+
   task automatic test_drop();
     int stalls;
     int total;
@@ -973,6 +993,8 @@ module tb_prims;
     @(negedge clk);
 
     test_repeat();
+    repeat_cfg = '0;
+    test_repeat_after_done();
     repeat_cfg = '0;
     test_drop();
     drop_cfg = '0;
