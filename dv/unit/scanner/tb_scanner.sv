@@ -849,6 +849,39 @@ module tb_scanner;
     $display("case %s: stream error %0d", name, wr_err.code);
   endtask
 
+  // an enabled writer in a mode it does not support reports SERR_TYPE and writes nothing
+  task automatic case_writer_bad_mode();
+    longint unsigned start;
+    wr_in_q[0] = {tok(CTL_DATA, 1), tok(CTL_S0), tok(CTL_DONE)};
+    wr_in_q[1] = {tok(CTL_DATA, 1), tok(CTL_S0), tok(CTL_DONE)};
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: fb_write_mode_e'(2'd3),
+        val_wide: 1'b0,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: 1000,
+        crd_cap: 1000,
+        val_cap: 1000
+    };
+    start = cycle;
+    while (!wr_err.valid && cycle - start < 200) begin
+      @(posedge clk);
+    end
+    if (!wr_err.valid || wr_err.code != SERR_TYPE) begin
+      $error("writer_bad_mode: error %0d (valid %0b), expected %0d", wr_err.code, wr_err.valid,
+             SERR_TYPE);
+      errors++;
+    end
+    if (wr_done) begin
+      $error("writer_bad_mode: done after an error");
+      errors++;
+    end
+    $display("case writer_bad_mode: stream error %0d", wr_err.code);
+  endtask
+
   // rate with a second reader on the coordinate tile, fibers of 16
   task automatic measure(input string name, input bit random_refs, input int unsigned seg_tile,
                          output real rate);
@@ -1382,6 +1415,10 @@ module tb_scanner;
     do_flush();
     case_writer_err("writer_order", {tok(CTL_DATA, 5), tok(CTL_DATA, 5), tok(CTL_S0)}, {
                     tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_S0)}, 100, SERR_ORDER);
+    do_flush();
+
+    // unsupported writer mode
+    case_writer_bad_mode();
     do_flush();
 
     // flush in mid-scan, then a clean scan on the same tiles
