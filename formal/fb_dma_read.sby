@@ -1,0 +1,33 @@
+# the read tag table and the reorder buffer at full size, wired as in the DMA,
+# with at most four bursts in flight, granted on free tags and answered on
+# their own tags in any order between tags: a watched stream's beats leave in grant order, each
+# once, at the stream's destination; a release takes a finished burst of
+# its class; a watched tag is not offered again while its burst runs
+# prove is bounded (smtbmc bmc, depth 10 cycles from reset); cover searches to depth 10
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 10
+cover: mode cover
+cover: depth 10
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I . -G TAGS_USED=4 fb_pkg.sv fb_dma_pkg.sv fb_ram_rob.sv fb_dma_first.sv fb_dma_tags.sv fb_dma_rob.sv fb_dma_read_props.sv --top fb_dma_read_props
+prep -top fb_dma_read_props
+
+[files]
+rtl/include/fb_assert.svh
+rtl/pkg/fb_pkg.sv
+rtl/dma/fb_dma_pkg.sv
+rtl/models/fb_ram_rob.sv
+rtl/dma/fb_dma_first.sv
+rtl/dma/fb_dma_tags.sv
+rtl/dma/fb_dma_rob.sv
+formal/fb_dma_read_props.sv
