@@ -912,12 +912,106 @@ Sign-off runs
 =============
 
 Line and branch coverage must reach 90 % of the RTL, with a reason for each
-exclusion, and the cover points above must be hit. Formal proofs at small
-sizes cover ordering and progress where simulation is weakest: the crossbar's
-fork (each branch gets each token once), the tile arbiter's bounded wait, the
-FIFOs, one ring hop (order and value kept, nothing invented, a held token
-offered within two cycles, in the PASS and EJECT modes of the receiving
-stop), and exclusive ownership of clusters by jobs. Each property is also a
-concurrent assertion run in simulation, and a bounded proof states its depth.
-Thirty one-line RTL mutants, drawn once across the units, are each run against
-the test named for them in the mutant table.
+exclusion, and the cover points above must be hit.
+
+Formal proofs
+-------------
+
+Formal proofs at small sizes cover ordering and progress where simulation is
+weakest. ``make formal`` runs every job in ``formal/`` with SymbiYosys, each
+under a time limit, and fails on any status but a pass. Each property is
+also a concurrent assertion in the ``fb_props`` unit test, which drives the
+same harnesses with random stimulus in the simulator and in Verilator. The
+rules that a harness puts on its inputs (a held element keeps its value, a
+response only for a burst that was granted) are assumptions in the proof and
+assertions in simulation, so the random stimulus is checked against them too.
+A full proof holds at every depth. A bounded proof holds for the stated
+number of cycles after reset and says nothing beyond them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 44 18
+
+   * - Job
+     - Unit and size
+     - Properties
+     - Proof
+   * - ``fb_fifo``
+     - FIFO, depths 1 to 4, 8-bit words
+     - Two marked words leave with their values and in order, ready and
+       valid follow the count exactly, a flush empties the FIFO
+     - Full
+   * - ``fb_rr_arb``
+     - Round-robin arbiter, 4 and 9 requesters, grants taken at random
+     - At most one grant, only to a requester, a grant whenever there is a
+       request, a held request granted before N grants are taken by others
+     - Full
+   * - ``fb_lb_arb``
+     - Tile port arbiter, 9 clients, wired as in the tile (a grant is taken
+       in every cycle that has one)
+     - One access a cycle, only to a requesting client, an access whenever a
+       client requests, and a client that keeps its request up waits at
+       most eight cycles (*Finback-SpTA interface*, "Where requests meet")
+     - Full
+   * - ``fb_xbar``
+     - Crossbar, full size, a fixed pattern of a three-way fork, a two-way
+       fork and a plain route
+     - Each branch gets every token of its source once and in order, a fork
+       retires only when every branch has the token, a source waits at most
+       one cycle while all its branches are ready
+     - Full
+   * - ``fb_ring``
+     - One ring hop at full token width, PASS and EJECT at the receiving
+       stop
+     - Two marked tokens keep value and order, nothing appears that was not
+       sent, at most six tokens are held, a held token is offered within
+       two cycles
+     - Full
+   * - ``fb_merge_node``
+     - Merge tree node, depth 6, coordinates of 3 bits, values of 4 bits
+       with integer sums or of 32 bits with FP32 sums
+     - Within a pass the output coordinates strictly increase and both
+       inputs' last elements leave together. A watched coordinate of a
+       watched pass leaves exactly once if either input holds it and never
+       otherwise, with the sum of both values if both hold it (integer
+       sums) and a lone value unchanged (both kinds)
+     - Bounded, 14 cycles
+   * - ``fb_dma_read``
+     - Read tag table and reorder buffer, wired as in the DMA, 64 tags with
+       at most four bursts in flight, bursts answered in any order between
+       tags
+     - A watched stream's beats leave in grant order, each exactly once, at
+       the stream's destination. Every release takes a burst of its class
+       whose beats have all left (or, once discarded, all arrived). A
+       watched tag is never offered for a new burst while its burst runs
+     - Bounded, 10 cycles
+
+Not proved: the class caps of *Finback-SpTA architecture*, "Tag classes",
+which the read request state enforces and which no harness contains yet,
+FP32 sums in the merge tree node (the FP32 adder has its own unit test), and
+exclusive ownership of clusters by jobs.
+
+Planted faults
+--------------
+
+``make mutants`` applies each active row of the planted-fault table to its
+own copy of the tree and runs the unit test named in the row. A row is killed
+when that test fails. The table has 96 rows (M01 to M99, three numbers
+left the table when their lines went away), drawn at several times across
+the units. A fault that no test kills gets a new test case with expected
+values from the specification, or an equivalence proof. At most two rows may
+be waived, each with its reason in the table.
+
+Rows M01 to M50 were judged in the last full run of ``make mutants``: 45
+killed, M22 proved equivalent and M27 waived. Rows M51 to M99 were drawn over
+the writer, repeater, crossbar, value unit, merge tree, scanner port, DMA
+read requests and fill, completion unit, watchdog, descriptor buffer, command
+processor, FIFO and arbiter, 25 in control and 24 in datapath logic, and
+were run one at a time against their unit tests. 46 were killed. Two
+survived and are now killed by new cases: M65 by an enabled writer in an
+unsupported mode, which must report SERR_TYPE (scanner test), and M72 by
+tokens that follow a repeater's done, which must give no output until the
+flush (primitives test). M96 is waived, because it widens a compare on the
+scanner port's owner index, which never reaches the bound, and its
+equivalence proof did not close.
+
