@@ -1,9 +1,12 @@
 # the read tag table and the reorder buffer at full size, wired as in the DMA,
 # with at most four bursts in flight, granted on free tags and answered on
-# their own tags in any order between tags: a watched stream's beats leave in grant order, each
-# once, at the stream's destination; a release takes a finished burst of
-# its class; a watched tag is not offered again while its burst runs
-# prove is bounded (smtbmc bmc, depth 10 cycles from reset); cover searches to depth 10
+# their own tags in any order between tags: a watched stream's beats leave in
+# grant order, each once, at the stream's destination; a release takes a
+# finished burst of its class; a watched tag is not offered again while its
+# burst runs
+# prove is bounded (smtbmc bmc, depth 10 cycles from reset); cover searches to
+# depth 10 and writes no traces, because a trace of the reorder buffer's RAM
+# takes minutes
 [tasks]
 prove
 cover
@@ -13,6 +16,7 @@ prove: mode bmc
 prove: depth 10
 cover: mode cover
 cover: depth 10
+vcd off
 timeout 600
 
 [engines]
