@@ -186,14 +186,14 @@ and write errors as abort kinds, forks of three branches, all 64 read tags in fl
 token on an intersect unit's coordinate input (SERR_RESERVED). `make mutants` applies the planted faults of
 `dv/mutants/mutants.tsv` to copies of the tree and runs each against its unit test; these are
 deliberate test bugs, never part of the product. `make elab` checks the ASAP7 build for latches,
-combinational loops, and undriven or multiply driven nets. `make formal` runs the SymbiYosys proofs of `formal/`. The FIFO, the
-round-robin arbiter, the tile port arbiter's wait of at most eight cycles, the crossbar fork and
-one ring hop have full proofs. A merge tree node (output order, equal coordinates added once) has
-a bounded proof of 14 cycles from reset, and the read tag table with the reorder buffer (each
-stream's beats in grant order, exclusive tags, releases of finished bursts) one of 10 cycles with
-at most four bursts in flight (*Finback-SpTA test plan*, "Formal proofs"). The `fb_props` unit
-test runs every one of these properties as concurrent assertions in the simulator and in
-Verilator.
+combinational loops, and undriven or multiply driven nets. `make formal` runs the SymbiYosys
+proofs of `formal/`. The FIFO, the round-robin arbiter, the tile port arbiter's wait of at most
+eight cycles, the crossbar fork and one ring hop have full proofs. A merge tree node (output order,
+equal coordinates added once) has a bounded proof of 14 cycles from reset, and the read tag table
+with the reorder buffer (each stream's beats in grant order, exclusive tags, releases of finished
+bursts) one of 10 cycles with at most four bursts in flight (*Finback-SpTA test plan*, "Formal
+proofs"). The `fb_props` unit test runs every one of these properties as concurrent assertions in
+the simulator and in Verilator.
 
 ## Known issues
 
@@ -311,7 +311,8 @@ Open items:
 - Two planted faults are waived, which is the most the table allows, each with its reason in
   `dv/mutants/mutants.tsv`. M27 changes a bit that is never read while its tag is marked to
   discard. M96 widens a compare on the scanner port's owner index, which never reaches the bound,
-  and an equivalence proof of it did not close. One more (M22) is proved equivalent by eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
+  and an equivalence proof of it did not close. One more (M22) is proved equivalent by eqy. Three
+  drawn rows left the table because their lines were rewritten or removed, and a row of
   the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
   ring two (M40, M41); the ring's files offered no datapath line to the draw. The gathers have
   nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
@@ -320,7 +321,7 @@ Open items:
   it. The latest draw (M51 to M99, 25 control and 24 datapath rows) covers the writer, repeater,
   crossbar, value unit, merge tree, scanner port, DMA read requests and fill, completion unit,
   watchdog, descriptor buffer, command processor, FIFO and arbiter. It gave no row in the ring stop
-  and link or the scanner's memory and output stages, and none in the merge tree node beyond M36. Run one by one on
-  that tree, 46 of the 49 were killed by their unit tests. M65 (a writer in an unsupported mode)
-  and M72 (a repeater taking tokens after its done) survived, and the scanner and primitives tests
-  now have cases that kill them.
+  and link or the scanner's memory and output stages, and none in the merge tree node beyond M36.
+  Run one at a time against their unit tests, 46 of the 49 were killed. M65 (a writer in an
+  unsupported mode) and M72 (a repeater taking tokens after its done) survived, and the scanner
+  and primitives tests now have cases that kill them.
