@@ -292,7 +292,9 @@ marks its counts final and reports done. An EMPTY value token is written as
 stream error (SERR_ORDER), and an element past the array's capacity is
 SERR_OVERFLOW. Entries are packed into 64-bit words, and each word is
 written once, when it is full or at done, because the SRAM has no byte mask.
-A writer stalls while its output region is full.
+A writer stalls while its output region is full. Input 0 of writer 1 has a
+FIFO of 16 entries, and the other writer inputs the primitives' four (see
+`Gather streams`_).
 
 Examples (values v):
 
@@ -386,6 +388,11 @@ pairs with done.
      - ``S1 5 S0 S1 S2 D``
      - ``S1 p2 S0 S1 S2 D``
 
+The reference input of repeater 0 has a FIFO of 16 entries, and the other
+inputs of both repeaters have the primitives' four. A reference stays in
+the FIFO until its signal fiber has passed, so the deeper FIFO lets the unit
+that feeds it run up to 16 fibers ahead (see `Gather streams`_).
+
 Dropper
 -------
 
@@ -435,6 +442,10 @@ The pipeline has an issue register, three ALU stages and an output buffer
 that holds all tokens in flight, and it delivers one result a cycle. Every
 operation takes the three stages that the FP32 multiplier needs, so results
 leave in issue order.
+
+Input b of value unit 1 has a FIFO of 16 entries, and the other inputs the
+primitives' four. In gathered SDDMM it holds the mask values of the rows in
+flight (see `Gather streams`_).
 
 Reducer
 -------
@@ -1219,8 +1230,10 @@ from the source but not yet consumed by the join, for the slow branch to
 produce the token the join waits for. A fork cannot deadlock when the fast
 branch holds its lead. Each branch holds at least a crossbar destination
 stage of two entries and a primitive input FIFO of four, so six tokens, plus
-the output register and input FIFOs of the units on it. The Held column
-gives that count for the short branch. The two outputs of one unit behave as
+the output register and input FIFOs of the units on it. The reference input
+of repeater 0, input b of value unit 1 and input 0 of writer 1 hold 16
+entries, so a branch that ends there holds 18. The Held column gives that
+count for the short branch. The two outputs of one unit behave as
 a fork, since a unit moves on only when its outputs have
 taken the current token.
 
@@ -1239,7 +1252,7 @@ taken the current token.
      - scanner 1, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - Scanner 1 out0
      - dropper outer
      - repeater, scanner 2, intersect 0, dropper inner
@@ -1257,7 +1270,7 @@ taken the current token.
      - value unit, reducer, writer 1 val
      - Writer 1
      - 1
-     - 7
+     - 19
 
 In each case the join waits for the slow branch to produce tokens derived from
 the source token that it already holds on the fast branch, because each join
@@ -1289,7 +1302,7 @@ which is at most six in this mapping.
      - scanner 2, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - Row-wise: scanner 2 out0 and out1
      - value unit 0 b
      - repeater signal, repeater, value unit 0 a
@@ -1301,13 +1314,13 @@ which is at most six in this mapping.
      - scanner 1, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - SDDMM: scanner 1 out0 and out1
      - writer 1 crd, value unit 1 b
      - repeater, scanners 2 and 3, value unit 0, reducer, value unit 1 a
      - Value unit 1, writer 1
      - 1
-     - 6
+     - 18
    * - Element-wise: intersect 0 outputs
      - scanner 3
      - scanner 2
@@ -1319,7 +1332,7 @@ which is at most six in this mapping.
      - value unit, writer 1 val
      - Writer 1
      - 1
-     - 7
+     - 19
    * - MTTKRP: scanner 1 out0 and out1
      - lane 1, scanner 0 and value unit 0 b of cluster 1
      - scanners 2 and 3, repeater, value unit 0, merge, lane 0, value unit 0
@@ -1332,7 +1345,7 @@ which is at most six in this mapping.
      - scanner 3, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - MTTKRP: scanner 3 out0
      - merge crd
      - repeater, value unit 0, merge val
@@ -1377,7 +1390,9 @@ too. Room is therefore freed without any token of the fork beyond those
 already delivered to both branches, which is a lead of one token, and the
 region must hold at least one row, which the configuration check enforces
 (code 10). Reads behind a stalled scanner wait for room, and the ones in
-flight land.
+flight land. The deeper inputs that let a gather stream run ahead (see
+`Gather streams`_) only raise the Held counts of the forks, so the lead of
+one token still suffices.
 
 In gathered SDDMM the scanners' outputs meet at value unit 0, so scanner 3
 frees its rows only while scanner 2 keeps pace, and scanner 2's input comes
@@ -1472,7 +1487,10 @@ the stream is granted by the 184th tag to free. A normal tag frees within
 one per 36 cycles into its tile. This gives 184 x 688 = 126,592 cycles,
 rounded up to 126,600 in the table.
 
-The longest legal stall is therefore below 130,000 cycles, and the reset
+A gather stream that runs ahead keeps more rows in flight, up to the 18
+references that the other branches of its fork hold, but each row still
+lands within the terms above, so run-ahead adds no term. The longest legal
+stall is therefore below 130,000 cycles, and the reset
 value of WDOG_LIMIT (1,000,000) is more than seven times that. The bound is
 loose, because it lets every term take its worst value at once. A finished
 job waiting for a pending-completion entry is not counted, because its
@@ -1653,13 +1671,27 @@ region holds ceil(T / R) + 1 rows or more.
      - 513
      - 2
      - 64
+   * - 32
+     - 33
+     - 14
+     - 28
 
 The rows in flight are also bounded by the fork that feeds the gather
-input. The front end runs ahead of its scanner only by the references that
-the scanner's branch holds (its destination stage, its input FIFO and the
-row it reads, about seven), so rows shorter than about 60 cycles cannot
-hide 400 cycles of latency whatever the region's size. Gathered SDDMM with
-K below about 64 therefore runs below one multiply a cycle.
+input. The front end gets a reference only when the fork delivers it to
+every branch, so each other branch must hold the references of the rows
+between the one its scanner reads and the newest one requested, ceil(T / R)
+of them, with the stops among them. The branches that hold least consume
+one token for each row once the row has been read: repeater 0's reference
+input in SpMM, and input b of value unit 1 and input 0 of writer 1 in SDDMM.
+Each of these inputs has a FIFO of 16 entries, so with its destination stage
+the branch holds 18 tokens. A GATHER scanner's own branch holds more: its
+destination stage, input FIFO, decode and multiply stages, task queue, fiber
+register, emit FIFO and the row it reads. A stream of rows of R cycles
+therefore runs about 17 rows ahead, which hides 425 cycles for R of 25 or
+more. In SDDMM each mask row also puts one S0 into those inputs, so a mask
+row of n nonzeros fills n + 1 entries with n references. Rows of 32 values
+(R = 33) need 13 references ahead, which mask rows of four or more nonzeros
+leave room for.
 
 Tag classes
 -----------
