@@ -849,23 +849,26 @@ module tb_scanner;
     $display("case %s: stream error %0d", name, wr_err.code);
   endtask
 
-  // rate with a second reader on the coordinate tile, fibers of 16
+  // rate with a second reader on the coordinate tile; values, when scanned, sit in tile 2
   task automatic measure(input string name, input bit random_refs, input int unsigned seg_tile,
-                         output real rate);
+                         output real rate, input int unsigned len = 16,
+                         input int unsigned fibers = 128,
+                         input fb_scan_mode_e mode = SCAN_COMPRESSED);
     fb_token_t refs[$];
-    int unsigned fibers;
     longint unsigned start;
     longint unsigned stop;
     int unsigned coordinates;
     fb_token_t exp0[$];
     fb_token_t exp1[$];
     fb_scanner_cfg_t cfg;
-    fibers = 128;
-    make_level(0, fibers, 16, 16, 1'b0);
+    make_level(0, fibers, len, len, 1'b0);
     place(seg_tile, 0, 0, seg_a[0], 32);
     place(0, 1, 200, crd_a[0], 32);
+    if (mode == SCAN_CMP_VALUE) begin
+      place(2, 2, 0, val_a[0], 16);
+    end
     // wait for the fill before the clock starts
-    while (fill_q[0].size() != 0 || fill_q[seg_tile].size() != 0) begin
+    while (fill_q[0].size() != 0 || fill_q[seg_tile].size() != 0 || fill_q[2].size() != 0) begin
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
@@ -877,8 +880,9 @@ module tb_scanner;
     reader_region[0] = 1;
     reader_words[0] = 64;
     reader_on[0] = 1'b1;
+    reader_grants[0] = 0;
     repeat (4) @(posedge clk);
-    cfg = scan_config(SCAN_COMPRESSED, ROOT_OFF, 1'b0, at(seg_tile, 0), at(0, 1), at(0, 2), 0);
+    cfg = scan_config(mode, ROOT_OFF, 1'b0, at(seg_tile, 0), at(0, 1), at(2, 2), 0);
     model(0, cfg, refs, exp0, exp1);
     coordinates = exp0.size() - fibers - 2;
     in_gap_pct = 0;
@@ -1197,6 +1201,7 @@ module tb_scanner;
     fb_scanner_cfg_t cfg;
     real rate_a;
     real rate_b;
+    int unsigned rate_lengths[] = '{16, 17, 31, 64, 1000};
 
     for (int s = 0; s < SCANNERS; s++) begin
       scan_cfg[s] = '0;
@@ -1477,6 +1482,29 @@ module tb_scanner;
     if (rate_a < 0.9 || rate_b < 0.9) begin
       $error("scanner rate below 0.9 coordinates a cycle");
       errors++;
+    end
+
+    // fiber lengths: segments beside the coordinates with consecutive refs, or in another tile
+    // with random refs; coordinates alone or with 16-bit values
+    foreach (rate_lengths[k]) begin
+      for (int v = 0; v < 2; v++) begin
+        for (int p = 0; p < 2; p++) begin
+          string name;
+          real rate;
+          int unsigned len;
+          int unsigned fibers;
+          len = rate_lengths[k];
+          fibers = (len >= 1000) ? 4 : 2048 / len;
+          name = $sformatf("scanner_rate_%s_%s_%0d", v ? "val" : "crd", p ? "other" : "same", len);
+          measure(name, p[0], p, rate, len, fibers, v ? SCAN_CMP_VALUE : SCAN_COMPRESSED);
+          do_flush();
+          $display("MEASURE %s=%0.3f", name, rate);
+          if (rate < 0.9) begin
+            $error("%s: %0.3f coordinates a cycle, below 0.9", name, rate);
+            errors++;
+          end
+        end
+      end
     end
     // a row of 512 takes 513 cycles with its S0, so one value a cycle is 0.998
     for (int r = 0; r < 2; r++) begin
