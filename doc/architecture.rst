@@ -443,9 +443,11 @@ that holds all tokens in flight, and it delivers one result a cycle. Every
 operation takes the three stages that the FP32 multiplier needs, so results
 leave in issue order.
 
-Input b of value unit 1 has a FIFO of 16 entries, and the other inputs the
-primitives' four. In gathered SDDMM it holds the mask values of the rows in
-flight (see `Gather streams`_).
+Input b of each value unit has a FIFO of 16 entries, and input a the
+primitives' four. In the row-wise mappings input b takes a scanner's values
+while input a waits for the references of the same fiber, which pass the
+repeater first (see `Deadlock freedom`_). In gathered SDDMM input b of value
+unit 1 holds the mask values of the rows in flight (see `Gather streams`_).
 
 Reducer
 -------
@@ -1231,7 +1233,7 @@ produce the token the join waits for. A fork cannot deadlock when the fast
 branch holds its lead. Each branch holds at least a crossbar destination
 stage of two entries and a primitive input FIFO of four, so six tokens, plus
 the output register and input FIFOs of the units on it. The reference input
-of repeater 0, input b of value unit 1 and input 0 of writer 1 hold 16
+of repeater 0, input b of both value units and input 0 of writer 1 hold 16
 entries, so a branch that ends there holds 18. The Held column gives that
 count for the short branch. The two outputs of one unit behave as
 a fork, since a unit moves on only when its outputs have
@@ -1308,7 +1310,7 @@ which is at most six in this mapping.
      - repeater signal, repeater, value unit 0 a
      - Value unit 0
      - 1
-     - 6
+     - 18
    * - SDDMM: scanner 0 out0 and out1
      - repeater ref
      - scanner 1, repeater signal
@@ -1357,7 +1359,7 @@ which is at most six in this mapping.
      - repeater signal, repeater, value unit 0 a
      - Value unit 0
      - 1
-     - 6
+     - 18
    * - MTTKRP: scanner 0 out0 and out1 of cluster 1
      - merge crd
      - value unit 0 b, value unit 0, merge val
@@ -1370,7 +1372,12 @@ The row-wise rows hold for SpMSpM and SpMM alike. The value branch of
 scanner 2 out0 is 10 cycles longer than the coordinate branch (the
 repeater's two cycles, the value unit's six and two more hops), so the
 merge-accumulator's coordinate input holds 16 entries instead of four. With
-four, the fork ran at about half a token a cycle. The merge-accumulator
+four, the fork ran at about half a token a cycle. In the same way the
+references of scanner 2 out0 reach value unit 0 a through the repeater,
+while its values reach input b directly, and with four entries at input b
+the scanner gave eight tokens in nine cycles, because the loop from a
+token's entry into input b to the room that its partner frees there is
+longer than six tokens. Input b therefore holds 16 entries. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
 waits on the value branch only for the partner of the coordinate it already
 holds. What else holds its inputs back (a pass waiting for a free bank, a
