@@ -231,7 +231,9 @@ module fb_cluster
   logic [NUM_WRITERS-1:0] writer_done;
 
   for (genvar w = 0; w < NUM_WRITERS; w++) begin : gen_writer
-    fb_writer u_writer (
+    fb_writer #(
+        .CRD_DEPTH(w == 1 ? LEAD_FIFO_DEPTH : IN_FIFO_DEPTH)
+    ) u_writer (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .flush_i   (flush_i),
@@ -267,7 +269,9 @@ module fb_cluster
 
   // repeaters
   for (genvar u = 0; u < NUM_REPEATS; u++) begin : gen_repeat
-    fb_repeat u_repeat (
+    fb_repeat #(
+        .REF_DEPTH(u == 0 ? LEAD_FIFO_DEPTH : IN_FIFO_DEPTH)
+    ) u_repeat (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (flush_i),
@@ -299,7 +303,9 @@ module fb_cluster
 
   // value units
   for (genvar u = 0; u < NUM_VALUES; u++) begin : gen_value
-    fb_value_unit u_value (
+    fb_value_unit #(
+        .B_DEPTH(LEAD_FIFO_DEPTH)
+    ) u_value (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (flush_i),

@@ -4,6 +4,7 @@ module fb_repeat
   import fb_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH = IN_FIFO_DEPTH,
+    parameter int unsigned REF_DEPTH = FIFO_DEPTH,
     localparam int unsigned N_IN = 2,
     localparam int unsigned N_OUT = 1
 ) (
@@ -55,7 +56,7 @@ module fb_repeat
 
     fb_fifo #(
         .WIDTH(TOKEN_W),
-        .DEPTH(FIFO_DEPTH)
+        .DEPTH(i == IN_REF ? REF_DEPTH : FIFO_DEPTH)
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -4,6 +4,7 @@ module fb_value_unit
   import fb_pkg::*;
 #(
     parameter int unsigned FIFO_DEPTH = IN_FIFO_DEPTH,
+    parameter int unsigned B_DEPTH = FIFO_DEPTH,
     localparam int unsigned N_IN = 2,
     localparam int unsigned N_OUT = 1,
     localparam int unsigned ALU_LATENCY = 3,
@@ -77,7 +78,7 @@ module fb_value_unit
 
     fb_fifo #(
         .WIDTH(TOKEN_W),
-        .DEPTH(FIFO_DEPTH)
+        .DEPTH(i == IN_B ? B_DEPTH : FIFO_DEPTH)
     ) u_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

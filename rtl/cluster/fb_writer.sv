@@ -4,6 +4,7 @@ module fb_writer
   import fb_pkg::*;
 #(
     parameter int unsigned WORD_DEPTH = 2,
+    parameter int unsigned CRD_DEPTH = IN_FIFO_DEPTH,
     localparam int unsigned N_IN = 2
 ) (
     input  logic                            clk_i,
@@ -58,7 +59,7 @@ module fb_writer
   for (genvar i = 0; i < N_IN; i++) begin : gen_in
     fb_fifo #(
         .WIDTH(TOKEN_W),
-        .DEPTH(IN_FIFO_DEPTH)
+        .DEPTH(i == 0 ? CRD_DEPTH : IN_FIFO_DEPTH)
     ) u_in_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -315,6 +315,7 @@ package fb_pkg;
 
   localparam int unsigned IN_FIFO_DEPTH = 4;
   localparam int unsigned MERGE_CRD_FIFO_DEPTH = 16;  // holds the lead of the row-wise value branch
+  localparam int unsigned LEAD_FIFO_DEPTH = 16;  // inputs that hold a fork's run-ahead
 
   // ring: lanes 0 to 3 run up, 4 to 7 down
   localparam int unsigned RING_LANES = 2 * NUM_RING_LANES;
