@@ -74,7 +74,12 @@ module fb_gather
   end
 
   // The last offset at which a row still fits the stream's length is
-  // len - row_bytes, negative when no row fits.
+  // len - row_bytes, negative when no row fits. The subtraction works on the
+  // registered selection, a cycle after it, because the selection alone fills
+  // most of a cycle. The first row reaches the compare four cycles after its
+  // reference is taken, so the limit is settled by then.
+  logic [     DATA_W-1:0] len_q;
+  logic [ROW_BYTES_W-1:0] row_bytes_q;
   logic [    LIMIT_W-1:0] limit_d;
   logic [    LIMIT_W-1:0] limit_q;
   logic [LINE_SIZE_W-1:0] row_lines_d;
@@ -82,18 +87,22 @@ module fb_gather
   logic [LINE_SIZE_W-1:0] size_d;
   logic [LINE_SIZE_W-1:0] size_q;
 
-  assign limit_d = {1'b0, len} - LIMIT_W'(row_bytes);
+  assign limit_d = {1'b0, len_q} - LIMIT_W'(row_bytes_q);
   assign row_lines_d = row_bytes[ROW_BYTES_W-1:LINE_BYTES_LOG2];
   assign size_d = region_i[stream_q.dst.tile][stream_q.dst.region].size;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q <= '0;
+      len_q <= '0;
+      row_bytes_q <= '0;
       limit_q <= '0;
       row_lines_q <= '0;
       size_q <= '0;
     end else begin
       stream_q <= stream_d;
+      len_q <= len;
+      row_bytes_q <= row_bytes;
       limit_q <= limit_d;
       row_lines_q <= row_lines_d;
       size_q <= size_d;
@@ -287,11 +296,12 @@ module fb_gather
   logic               settled;
 
   assign free_lines = COUNT_W'(size_q) - reserved_q;
-  assign settled = stream_q == stream_d && limit_q == limit_d && row_lines_q == row_lines_d
-      && size_q == size_d;
+  assign settled = stream_q == stream_d && len_q == len && row_bytes_q == row_bytes
+      && row_lines_q == row_lines_d && size_q == size_d;
 
   `FB_ASSERT_STABLE(req_stable, req_valid_o, req_ready_i || flush_i || start_i, req_o)
   `FB_ASSERT(config_settled, s1_valid_q |-> settled)
+  `FB_ASSERT(limit_settled, s4_valid_q |-> limit_q == limit_d)
   `FB_ASSERT(free_not_negative, reserved_q <= COUNT_W'(size_q))
   `FB_ASSERT(free_within_size, free && !clear |-> reserved_q >= COUNT_W'(row_lines_q))
   `FB_ASSERT(room_exact, s5_valid_q |-> room_q == (free_lines >= COUNT_W'(row_lines_q)))
