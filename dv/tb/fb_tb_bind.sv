@@ -10,3 +10,12 @@ bind fb_xbar fb_xbar_mon u_fb_xbar_mon (
   .dst_token_o(dst_token_o),
   .dst_ready_i(dst_ready_i)
 );
+
+bind fb_xbar fb_port_mon u_fb_port_mon (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .sel_i      (sel_i),
+    .dst_valid_o(dst_valid_o),
+    .dst_ready_i(dst_ready_i)
+);

@@ -8,6 +8,7 @@ dv/tb/fb_axil_if.sv
 dv/tb/fb_axi_mem.sv
 dv/tb/fb_stream_mon.sv
 dv/tb/fb_xbar_mon.sv
+dv/tb/fb_port_mon.sv
 dv/tb/fb_tb_bind.sv
 dv/tb/fb_cov.sv
 dv/tb/fb_axi_cov.sv
