@@ -84,9 +84,12 @@ def build_case(name, rng):
                 sddmm_job(rng, VT_BF16, 8, 40, 64, 0.2, empty_rows=(2,)),
                 sddmm_job(rng, VT_INT16, 6, 10, 64, 0.25)]
     if kind == "gmeasure":
-        # long rows of B for the rate figures, N = 64 then N = 512
+        # long rows of B for the rate figures, N = 64 then N = 512; then SDDMM at K = 64 and 32,
+        # the K = 32 mask twice as wide, so that both jobs run about as long
         return [spmm_job(rng, VT_BF16, 8, 4096, 64, 0.01, False, False),
-                spmm_job(rng, VT_BF16, 4, 4096, 512, 0.003, False, False)]
+                spmm_job(rng, VT_BF16, 4, 4096, 512, 0.003, False, False),
+                sddmm_job(rng, VT_BF16, 48, 64, 64, 0.1),
+                sddmm_job(rng, VT_BF16, 48, 128, 32, 0.1)]
     raise SystemExit("unknown gather case %s" % name)
 
 
