@@ -36,6 +36,23 @@ function automatic string shape(fb_job j);
                    m.arr[M_B_VAL].size());
 endfunction
 
+// multiplies of both value units 0 per cycle, against the dense-mode time of merge 0: each
+// (i, k) group takes its pairs, then its row of J values and 12 cycles
+function automatic void show_mttkrp_rate(fb_job j, int index);
+  fb_mttkrp_job m;
+  longint unsigned groups;
+  longint unsigned nonzeros;
+  longint unsigned mults;
+  longint unsigned estimate;
+  if (!$cast(m, j) || j.record.cycles == 0) return;
+  groups = m.arr[M_B_K_CRD].size();
+  nonzeros = m.arr[M_B_VAL].size();
+  mults = (nonzeros + groups) * m.dim_j;
+  estimate = nonzeros * (m.dim_j + 1) + groups * (m.dim_j + 13);
+  $display("MEASURE %s_job%0d_mults_per_cycle=%0.3f", test_name, index, real'(mults) / real'(j.record.cycles));
+  $display("MEASURE %s_job%0d_dense_estimate_cycles=%0d", test_name, index, estimate);
+endfunction
+
 // normal jobs on clusters 0 and 1, urgent ones on 2 and 3, so two jobs use lanes 0 to 2 at once
 task automatic test_mttkrp();
   fb_job jobs[$];
@@ -54,6 +71,7 @@ task automatic test_mttkrp();
     fb_job j = jobs[i];
     if (j.record == null) continue;
     $display("MEASURE %s_job%0d_cycles=%0d (%s)", test_name, i, j.record.cycles, shape(j));
+    show_mttkrp_rate(j, i);
     u_ring_cov.mttkrp_cg.sample(j.data.vtype, j.cls == CLASS_URGENT, b_nonzeros(j), j.record.status);
   end
   $display("tb_top: %s: %0d tokens left the ring", test_name, fb_tb_pkg::ring_tokens);
