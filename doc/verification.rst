@@ -23,7 +23,9 @@ The top-level testbench is class-based SystemVerilog and runs in Verilator
 * job classes that build descriptors, place arrays in tiles and regions, and
   write ring entries
 * stream monitors bound to all primitive outputs and a crossbar monitor in
-  each cluster
+  each cluster, and a port monitor that, with ``+port_stats``, prints for
+  each routed destination the cycles in which a token moved, waited on its
+  unit or was missing, at the end of every job
 * a scoreboard that compares output arrays, summaries and records with the
   model, and output values with the SciPy results
 * randomized classes with constraints for the random regression, and cover
@@ -461,8 +463,8 @@ magnitudes of the products m x a_k x b_k.
      - N = 128, K of 2,048 and 1,024, BF16 and INT16, a row of 90 nonzeros
    * - ``gather_spmm_512``
      - N = 512, BF16 with K = 4,096 and INT16 with K = 8,192
-   * - ``gather_sddmm_64``, ``_128``, ``_512``
-     - Gathered SDDMM with K = 64, 128 and 512, BF16 and INT16, mask rows
+   * - ``gather_sddmm_32``, ``_64``, ``_128``, ``_512``
+     - Gathered SDDMM with K = 32, 64, 128 and 512, BF16 and INT16, mask rows
        stored with no nonzeros. ``gather_sddmm_64`` adds two entirely zero
        masks, one with its rows stored and one without
    * - ``gather_stall``
@@ -510,7 +512,9 @@ magnitudes of the products m x a_k x b_k.
        must be exact
    * - ``gather_measure``
      - Gathered SpMM alone at a fixed read latency of 400 cycles with
-       backpressure, N = 64 and N = 512. Prints the rates below
+       backpressure, N = 64 and N = 512, then gathered SDDMM at K = 64
+       (48 x 64 mask) and K = 32 (48 x 128 mask), both at 10 % density.
+       Prints the rates below
    * - ``model_gather_spmm``, ``model_gather_sddmm``
      - The model alone against SciPy on the inputs of ``gather_spmm_512``
        and ``gather_sddmm_64``
@@ -741,7 +745,13 @@ Measured targets
      - 0.9 coordinates a cycle
      - Scanner unit test (``scanner_rate_a``, ``scanner_rate_b``): fibers of
        16 coordinates at the two placements of the architecture, with a
-       second reader streaming from the coordinate tile
+       second reader streaming from the coordinate tile. The same for fibers
+       of 16, 17, 31, 64 and 1,000 coordinates
+       (``scanner_rate_MODE_PLACE_LENGTH``), COMPRESSED (``crd``) and
+       CMP_VALUE with 16-bit values in a third tile (``val``), segments
+       beside the coordinates with consecutive references (``same``) or in
+       another tile with random references (``other``). The test requires
+       0.9 for each
    * - Gather rate
      - 1 value a cycle
      - Scanner unit test (``scanner_gather_rate_narrow``,
@@ -787,6 +797,18 @@ Measured targets
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,
        ``gather_spmm_n512_mults_per_cycle``): nonzeros of B times N over the
        cycles of the job's record, at 400 cycles of read latency
+   * - Gathered SDDMM multiply rate
+     - none
+     - Top-level ``gather_measure`` (``gather_sddmm_k64_mults_per_cycle``,
+       ``gather_sddmm_k32_mults_per_cycle``): nonzeros of the mask times K
+       over the cycles of the job's record, at 400 cycles of read latency
+   * - MTTKRP multiply rate
+     - none
+     - Top-level ``mttkrp_bf16`` and the other ``mttkrp`` tests
+       (``mttkrp_jobN_mults_per_cycle``): nonzeros of B and (i, k) groups
+       times J over the cycles of the job's record, beside
+       ``mttkrp_jobN_dense_estimate_cycles``, the time of merge 0 by the
+       dense-mode rule
    * - Gather read rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_read_beats_per_cycle``,
