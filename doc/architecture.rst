@@ -976,6 +976,13 @@ row of B with n nonzeros, because the merge takes the n x N products of the
 row and then emits its N values before it takes the next row (see `Rate and
 latency`_).
 
+A gathered job adds its start and end to the merge's time: the fills of B's
+levels and the first gathered row each take a memory round trip before the
+first multiply, and the last row of X is written after the last one. At 400
+cycles of read latency this is about 1,300 cycles a job, so eight rows of B
+with 41 nonzeros each at N = 64 run at about 0.90 multiplies a cycle, where
+the merge alone would allow 0.96.
+
 SDDMM
 -----
 
@@ -1038,6 +1045,10 @@ also feeds DMA gather input 1 (route 39 from 2). Row i of A is read once
 for each nonzero of mask row i, because the repeater emits i once for each
 of them. A mask row with no nonzeros gives a bare S0 at scanner 1 and no
 reference to either gather input.
+
+Value unit 0 takes one pair of row values a cycle, and each row pair ends
+with an S0, so gathered SDDMM runs at most at K / (K + 1) multiplies a
+cycle, less a start and end of about 1,300 cycles a job as in SpMM.
 
 Element-wise add and multiply
 -----------------------------
@@ -1202,6 +1213,10 @@ Routes: 0 from 25, 28 from 0, 23 from 1, 22 from 24, 29 from 18, 7 from 23,
    * - 2
      - Scanner 0 out0 (i)
      - The coordinate i. S0 and done at the end
+
+Merge 0 sets the pace. Each (i, k) group takes its pairs, then emits its row
+of J values (see `Rate and latency`_), and logical cluster 1 takes each row
+as it arrives.
 
 An (i, k) whose l fiber is empty reaches merge 0 as a bare S1 and gives a
 row of zeros. A stored i whose k fiber is empty reaches merge 1 as a bare
@@ -1854,6 +1869,14 @@ In both, the DMA fill of the tile has finished, no writer uses the tile, and
 the next segment pair is fetched while the current fiber streams. Random
 references with segments in the coordinate tile need 1.5 segment words per
 fiber and reach only about 0.8.
+
+Longer fibers need fewer accesses per coordinate, so the rate rises with the
+length toward one coordinate a cycle, which a fiber of 1,000 coordinates (500
+words at one access in two cycles) just allows. A CMP_VALUE scanner runs at
+the same rate when its values lie in a tile that no other reader streams
+from. Values in the coordinate tile would add a quarter of a word per
+coordinate (16-bit values) on the contended port, which bounds the rate at
+two thirds of a coordinate a cycle.
 
 In GATHER mode the scanner emits one token a cycle while its rows are in the
 region, so a row of DIM values takes DIM + 1 cycles with its S0. Each row
