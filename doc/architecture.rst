@@ -1713,7 +1713,9 @@ therefore runs about 17 rows ahead, which hides 425 cycles for R of 25 or
 more. In SDDMM each mask row also puts one S0 into those inputs, so a mask
 row of n nonzeros fills n + 1 entries with n references. Rows of 32 values
 (R = 33) need 13 references ahead, which mask rows of four or more nonzeros
-leave room for.
+leave room for. The stream's cap of 16 tags bounds it as well, to 16 rows in
+flight when each row is one burst, which at R = 33 is 528 cycles, little
+more than the round trip.
 
 Tag classes
 -----------
