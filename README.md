@@ -126,6 +126,8 @@ run) unless another target is named.
 | intersect bubbles with inputs valid and output ready | 0 | 0 | `make test`, intersect unit test |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs | at least 0.9 | 0.93 | `make test`, scanner unit test |
 | the same, random refs with segments in another tile | at least 0.9 | 0.93 | `make test`, scanner unit test |
+| scanner coordinates per cycle, fibers of 16 / 17 / 31 / 64 / 1,000, second reader on the coordinate tile, consecutive refs with segments in that tile (compressed and with 16-bit values in a third tile) | at least 0.9 | 0.930 / 0.933 / 0.957 / 0.972 / 0.995 | `make test`, scanner unit test |
+| the same, random refs with segments in another tile | at least 0.9 | 0.933 / 0.936 / 0.960 / 0.976 / 0.995 (0.994 with values at 1,000) | `make test`, scanner unit test |
 | urgent doorbell to first AR, normal reads saturating | at most 40 cycles | 4 (40 normal reads outstanding) | `make test`, top-level test `urgent` |
 | urgent doorbell to first AR, worst of 17 doorbells against 56 held normal tags (single, back to back, during an urgent load, four 10 cycles apart beside 52 urgent fill tags, URGENT_CLUSTERS moves), less the cycles another address waits on AR | at most 40 cycles | 4 | `make test`, top-level test `isolation` |
 | urgent ring-entry reads to AR on the kept tags, two and four 10 cycles apart or back to back, every other tag held | | 2 (worst) | `make test`, DMA unit test |
@@ -141,8 +143,10 @@ run) unless another target is named.
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
-| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.812 / 0.792 | `make test`, top-level test `gather_measure` |
-| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0544 / 0.0509 | `make test`, top-level test `gather_measure` |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.904 / 0.879 | `make test`, top-level test `gather_measure` |
+| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0606 / 0.0564 | `make test`, top-level test `gather_measure` |
+| gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.888 | `make test`, top-level test `gather_measure` |
+| fused MTTKRP multiplies per cycle, BF16, jobs 0 to 3 of the test (against merge 0's dense-mode time of 1,348 / 7,869 / 8,892 / 6,085 cycles) | | 0.522 / 0.826 / 0.573 / 0.835 | `make test`, top-level test `mttkrp_bf16` |
 | urgent doorbell to first AR beside gathered normal jobs | at most 40 cycles | 4 | `make test`, top-level test `gather_urgent` |
 | AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
@@ -161,7 +165,7 @@ ring and comes back beside jobs of the other class, urgent jobs beside normal jo
 every normal read tag (`isolation`), and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
 within (n-1)·2^-24·Σ|a_k·b_k|. The gather tests run gathered SpMM at N = 64, 128 and 512 with K of
-4,096 and 8,192, gathered SDDMM at K = 64, 128 and 512 with empty mask rows and entirely zero
+4,096 and 8,192, gathered SDDMM at K = 32, 64, 128 and 512 with empty mask rows and entirely zero
 masks, a gather fork whose scanner side stalls for about 9,000 cycles (`gather_stall`), aborts in
 mid-gather followed at once by a job on the same cluster (`gather_abort`), read errors and rows
 outside their array (`gather_err`), the gather checks (`gather_desc`), EMPTY references
@@ -254,14 +258,30 @@ Open items:
   it, took 27.5 minutes of wall time on eight cores (191 CPU-minutes): 178 test results passed,
   none failed, `make coverage` merged all 88 Verilator runs (98.8% of lines, 98.5% of branches),
   and of the 47 planted faults 45 were killed, one was proved equivalent and one is waived.
-- Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
-  against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
-  figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
-  input was given 16 entries (the figure was 0.44); the rest of the gap has not been traced.
-  Fused MTTKRP takes about twice the dense-mode estimate and was not analysed either.
-- The gather front end runs ahead of its scanner only by the references that the scanner's branch
-  of the fork holds (about seven), so gathered SDDMM with K below about 64 cannot hide 400 cycles of
-  latency and runs below one multiply a cycle (*Finback-SpTA architecture*, "Gather streams").
+- Gathered SpMM runs at 0.904 multiplies a cycle at N = 64 and 0.879 at N = 512
+  (`gather_measure`), up from 0.812 and 0.792. No requirement sets this figure. The crossbar port
+  monitor (`+port_stats`) traced the old gap to two causes. The scanner fork into value unit 0 gave
+  eight tokens in nine cycles, because input b held too few tokens for the longer path through the
+  repeater, and repeater 0's reference input bounded how far the gather stream ran ahead. Both
+  inputs now hold 16 entries (*Finback-SpTA architecture*, "Value unit", "Gather streams"). The
+  rest is the merge's own time, which the dense-mode rule gives within 1%, and about 1,300
+  cycles a job of start and end at 400 cycles of latency (the fills of B, the first row's round
+  trip and the write of X's last row), which the estimate of about 0.95 left out.
+- Fused MTTKRP runs at the pace of merge 0 in dense mode. Against merge 0's dense-mode time the
+  four jobs of `mttkrp_bf16` take 1.55, 1.09, 0.75 and 1.12 times as long (0.522, 0.826, 0.573 and
+  0.835 multiplies a cycle, from 0.534, 0.795, 0.592 and 0.782 before input b of the value units
+  was deepened). The small first job is dominated by its start and end, and the third has 384
+  groups of which most are empty, for which the rule's 12 cycles are an upper bound. The jobs run
+  two at a time at random read latency, so their times move by a few percent from run to run. The
+  earlier figure of about twice the estimate was not reproduced.
+- Gathered SDDMM at K = 32 runs at 0.888 multiplies a cycle against 0.916 at K = 64 (from 0.417
+  and 0.709 before the deeper inputs), for masks of the same density and jobs of about the same
+  length. Each row pair ends with an S0, so K / (K + 1) bounds the rate (0.970 and 0.985), and
+  against that bound the two reach 0.915 and 0.930. The remaining difference, about 340 more
+  cycles in which value unit 0 waited for a scanner, has not been traced. At K = 32 the short
+  branches of the mask fork are full most of the time, and they, the default region of 33 lines
+  and the stream's cap of 16 tags each allow about 16 rows (528 cycles) ahead, little more than
+  the round trip with read backpressure. Shorter rows would run below the rate.
 - A GATHER scanner with 32-bit rows beside a second reader that never stops loses about one cycle
   a row, because the row's free takes one more tile access.
 - A token with the reserved control code at a DMA gather input is reported as SERR_RESERVED of the
@@ -283,8 +303,14 @@ Open items:
 - The isolation test reads the read engine's tag counts to time its doorbells, because only the
   DMA knows when all 56 normal tags are held.
 - The write engine drains about one 64-bit word a cycle per class. Write bandwidth is not measured.
-- The scanner rate is measured on compressed fibers of 16 coordinates only, not on shorter fibers
-  or value fibers.
+- The scanner rate of value fibers is measured with the values in a tile that no other reader
+  uses. Values in the coordinate tile beside a second reader are bounded at about two thirds of a
+  coordinate a cycle by the port (*Finback-SpTA architecture*, "Scanner rate") and are not
+  measured.
+- The 16-entry inputs of repeater 0, both value units and writer 1 add 48 entries of 35 bits to
+  each cluster, about 6,700 registers in the block. The whole block has not been synthesized since
+  they were added, nor since the gather front end's row limit, one of the worst paths of the last
+  run, was moved a cycle behind the stream's selection.
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
@@ -297,11 +323,12 @@ Open items:
   arithmetic corner cases other than result classes are not collected yet, because the testbench
   sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
-  that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
-  eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
-  the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
-  ring two (M40, M41); the ring's files offered no datapath line to the draw. The gathers have
-  nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
-  and fetch stages. M42, in the tile's gate on appends to a full output region, first survived
-  every unit test, and the scanner test now drains one-line output regions slowly enough to catch
-  it.
+  that is never read while its tag is marked to discard. One more (M22) is proved equivalent by eqy.
+  Four drawn rows left the table because their lines were rewritten or removed, and a row of the
+  same unit was drawn in place of each (M130 for M47, the gather front end's row limit). The
+  merge-accumulator has six rows (M34 to M39) and the ring two (M40, M41); the ring's files offered
+  no datapath line to the draw. The gathers have eight of M42 to M50 in the gather front end, the
+  DMA's gather rows, the tile and the scanner's task and fetch stages, and M130 to M134 in the
+  gather front end's new and changed lines, all five killed by the cluster unit test. M42, in the
+  tile's gate on appends to a full output region, first survived every unit test, and the scanner
+  test now drains one-line output regions slowly enough to catch it.
