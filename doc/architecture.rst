@@ -295,7 +295,9 @@ marks its counts final and reports done. An EMPTY value token is written as
 stream error (SERR_ORDER), and an element past the array's capacity is
 SERR_OVERFLOW. Entries are packed into 64-bit words, and each word is
 written once, when it is full or at done, because the SRAM has no byte mask.
-A writer stalls while its output region is full.
+A writer stalls while its output region is full. Input 0 of writer 1 has a
+FIFO of 16 entries, and the other writer inputs the primitives' four (see
+`Gather streams`_).
 
 Examples (values v):
 
@@ -389,6 +391,11 @@ pairs with done.
      - ``S1 5 S0 S1 S2 D``
      - ``S1 p2 S0 S1 S2 D``
 
+The reference input of repeater 0 has a FIFO of 16 entries, and the other
+inputs of both repeaters have the primitives' four. A reference stays in
+the FIFO until its signal fiber has passed, so the deeper FIFO lets the unit
+that feeds it run up to 16 fibers ahead (see `Gather streams`_).
+
 Dropper
 -------
 
@@ -438,6 +445,12 @@ The pipeline has an issue register, three ALU stages and an output buffer
 that holds all tokens in flight, and it delivers one result a cycle. Every
 operation takes the three stages that the FP32 multiplier needs, so results
 leave in issue order.
+
+Input b of each value unit has a FIFO of 16 entries, and input a the
+primitives' four. In the row-wise mappings input b takes a scanner's values
+while input a waits for the references of the same fiber, which pass the
+repeater first (see `Deadlock freedom`_). In gathered SDDMM input b of value
+unit 1 holds the mask values of the rows in flight (see `Gather streams`_).
 
 Reducer
 -------
@@ -1023,6 +1036,13 @@ for a row of B with n nonzeros, because the merge takes the n x N products
 of a row while the N values of the row before leave (see `Rate and
 latency`_).
 
+A gathered job adds its start and end to the merge's time: the fills of B's
+levels and the first gathered row each take a memory round trip before the
+first multiply, and the last row of X is written after the last one. At 400
+cycles of read latency this is about 1,300 cycles a job, so eight rows of B
+with 41 nonzeros each at N = 64 run at about 0.90 multiplies a cycle, where
+the merge alone would allow 0.96.
+
 SDDMM
 -----
 
@@ -1085,6 +1105,10 @@ also feeds DMA gather input 1 (route 39 from 2). Row i of A is read once
 for each nonzero of mask row i, because the repeater emits i once for each
 of them. A mask row with no nonzeros gives a bare S0 at scanner 1 and no
 reference to either gather input.
+
+Value unit 0 takes one pair of row values a cycle, and each row pair ends
+with an S0, so gathered SDDMM runs at most at K / (K + 1) multiplies a
+cycle, less a start and end of about 1,300 cycles a job as in SpMM.
 
 Element-wise add and multiply
 -----------------------------
@@ -1250,6 +1274,10 @@ Routes: 0 from 25, 28 from 0, 23 from 1, 22 from 24, 29 from 18, 7 from 23,
      - Scanner 0 out0 (i)
      - The coordinate i. S0 and done at the end
 
+Merge 0 sets the pace. Each (i, k) group takes its pairs, then emits its row
+of J values (see `Rate and latency`_), and logical cluster 1 takes each row
+as it arrives.
+
 An (i, k) whose l fiber is empty reaches merge 0 as a bare S1 and gives a
 row of zeros. A stored i whose k fiber is empty reaches merge 1 as a bare
 S1 and gives a row of zeros in A. An entirely empty B gives an empty i
@@ -1279,8 +1307,10 @@ from the source but not yet consumed by the join, for the slow branch to
 produce the token the join waits for. A fork cannot deadlock when the fast
 branch holds its lead. Each branch holds at least a crossbar destination
 stage of two entries and a primitive input FIFO of four, so six tokens, plus
-the output register and input FIFOs of the units on it. The Held column
-gives that count for the short branch. The two outputs of one unit behave as
+the output register and input FIFOs of the units on it. The reference input
+of repeater 0, input b of both value units and input 0 of writer 1 hold 16
+entries, so a branch that ends there holds 18. The Held column gives that
+count for the short branch. The two outputs of one unit behave as
 a fork, since a unit moves on only when its outputs have
 taken the current token.
 
@@ -1299,7 +1329,7 @@ taken the current token.
      - scanner 1, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - Scanner 1 out0
      - dropper outer
      - repeater, scanner 2, intersect 0, dropper inner
@@ -1317,7 +1347,7 @@ taken the current token.
      - value unit, reducer, writer 1 val
      - Writer 1
      - 1
-     - 7
+     - 19
 
 In each case the join waits for the slow branch to produce tokens derived from
 the source token that it already holds on the fast branch, because each join
@@ -1349,25 +1379,25 @@ which is at most six in this mapping.
      - scanner 2, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - Row-wise: scanner 2 out0 and out1
      - value unit 0 b
      - repeater signal, repeater, value unit 0 a
      - Value unit 0
      - 1
-     - 6
+     - 18
    * - SDDMM: scanner 0 out0 and out1
      - repeater ref
      - scanner 1, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - SDDMM: scanner 1 out0 and out1
      - writer 1 crd, value unit 1 b
      - repeater, scanners 2 and 3, value unit 0, reducer, value unit 1 a
      - Value unit 1, writer 1
      - 1
-     - 6
+     - 18
    * - Element-wise: intersect 0 outputs
      - scanner 3
      - scanner 2
@@ -1379,7 +1409,7 @@ which is at most six in this mapping.
      - value unit, writer 1 val
      - Writer 1
      - 1
-     - 7
+     - 19
    * - MTTKRP: scanner 1 out0 and out1
      - lane 1, scanner 0 and value unit 0 b of cluster 1
      - scanners 2 and 3, repeater, value unit 0, merge, lane 0, value unit 0
@@ -1392,7 +1422,7 @@ which is at most six in this mapping.
      - scanner 3, repeater signal
      - Repeater 0
      - 1
-     - 6
+     - 18
    * - MTTKRP: scanner 3 out0
      - merge crd
      - repeater, value unit 0, merge val
@@ -1404,7 +1434,7 @@ which is at most six in this mapping.
      - repeater signal, repeater, value unit 0 a
      - Value unit 0
      - 1
-     - 6
+     - 18
    * - MTTKRP: scanner 0 out0 and out1 of cluster 1
      - merge crd
      - value unit 0 b, value unit 0, merge val
@@ -1417,7 +1447,12 @@ The row-wise rows hold for SpMSpM and SpMM alike. The value branch of
 scanner 2 out0 is 10 cycles longer than the coordinate branch (the
 repeater's two cycles, the value unit's six and two more hops), so the
 merge-accumulator's coordinate input holds 16 entries instead of four. With
-four, the fork ran at about half a token a cycle. The merge-accumulator
+four, the fork ran at about half a token a cycle. In the same way the
+references of scanner 2 out0 reach value unit 0 a through the repeater,
+while its values reach input b directly, and with four entries at input b
+the scanner gave eight tokens in nine cycles, because the loop from a
+token's entry into input b to the room that its partner frees there is
+longer than six tokens. Input b therefore holds 16 entries. The merge-accumulator
 takes its coordinate and value inputs as pairs, one token of each, so it
 waits on the value branch only for the partner of the coordinate it already
 holds. What else holds its inputs back (a pass waiting for a free bank, a
@@ -1437,7 +1472,9 @@ too. Room is therefore freed without any token of the fork beyond those
 already delivered to both branches, which is a lead of one token, and the
 region must hold at least one row, which the configuration check enforces
 (code 10). Reads behind a stalled scanner wait for room, and the ones in
-flight land.
+flight land. The deeper inputs that let a gather stream run ahead (see
+`Gather streams`_) only raise the Held counts of the forks, so the lead of
+one token still suffices.
 
 In gathered SDDMM the scanners' outputs meet at value unit 0, so scanner 3
 frees its rows only while scanner 2 keeps pace, and scanner 2's input comes
@@ -1532,7 +1569,10 @@ the stream is granted by the 184th tag to free. A normal tag frees within
 one per 36 cycles into its tile. This gives 184 x 688 = 126,592 cycles,
 rounded up to 126,600 in the table.
 
-The longest legal stall is therefore below 130,000 cycles, and the reset
+A gather stream that runs ahead keeps more rows in flight, up to the 18
+references that the other branches of its fork hold, but each row still
+lands within the terms above, so run-ahead adds no term. The longest legal
+stall is therefore below 130,000 cycles, and the reset
 value of WDOG_LIMIT (1,000,000) is more than seven times that. The bound is
 loose, because it lets every term take its worst value at once. A finished
 job waiting for a pending-completion entry is not counted, because its
@@ -1713,13 +1753,29 @@ region holds ceil(T / R) + 1 rows or more.
      - 513
      - 2
      - 64
+   * - 32
+     - 33
+     - 14
+     - 28
 
 The rows in flight are also bounded by the fork that feeds the gather
-input. The front end runs ahead of its scanner only by the references that
-the scanner's branch holds (its destination stage, its input FIFO and the
-row it reads, about seven), so rows shorter than about 60 cycles cannot
-hide 400 cycles of latency whatever the region's size. Gathered SDDMM with
-K below about 64 therefore runs below one multiply a cycle.
+input. The front end gets a reference only when the fork delivers it to
+every branch, so each other branch must hold the references of the rows
+between the one its scanner reads and the newest one requested, ceil(T / R)
+of them, with the stops among them. The branches that hold least consume
+one token for each row once the row has been read: repeater 0's reference
+input in SpMM, and input b of value unit 1 and input 0 of writer 1 in SDDMM.
+Each of these inputs has a FIFO of 16 entries, so with its destination stage
+the branch holds 18 tokens. A GATHER scanner's own branch holds more: its
+destination stage, input FIFO, decode and multiply stages, task queue, fiber
+register, emit FIFO and the row it reads. A stream of rows of R cycles
+therefore runs about 17 rows ahead, which hides 425 cycles for R of 25 or
+more. In SDDMM each mask row also puts one S0 into those inputs, so a mask
+row of n nonzeros fills n + 1 entries with n references. Rows of 32 values
+(R = 33) need 13 references ahead, which mask rows of four or more nonzeros
+leave room for. The stream's cap of 16 tags bounds it as well, to 16 rows in
+flight when each row is one burst, which at R = 33 is 528 cycles, little
+more than the round trip.
 
 Tag classes
 -----------
@@ -1875,6 +1931,14 @@ In both, the DMA fill of the tile has finished, no writer uses the tile, and
 the next segment pair is fetched while the current fiber streams. Random
 references with segments in the coordinate tile need 1.5 segment words per
 fiber and reach only about 0.8.
+
+Longer fibers need fewer accesses per coordinate, so the rate rises with the
+length toward one coordinate a cycle, which a fiber of 1,000 coordinates (500
+words at one access in two cycles) just allows. A CMP_VALUE scanner runs at
+the same rate when its values lie in a tile that no other reader streams
+from. Values in the coordinate tile would add a quarter of a word per
+coordinate (16-bit values) on the contended port, which bounds the rate at
+two thirds of a coordinate a cycle.
 
 In GATHER mode the scanner emits one token a cycle while its rows are in the
 region, so a row of DIM values takes DIM + 1 cycles with its S0. Each row
