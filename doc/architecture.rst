@@ -1582,13 +1582,72 @@ Its read responses are then received and dropped, and their tags freed. Fill
 writes into a tile are dropped unless they carry the tile's current job
 number, so no beat of an ended job reaches the next job's regions.
 
-Each class has a write stager with two 256-byte buffers. It pops an output
-region word by word into a buffer, issues the address once the burst is
-complete, and then sends its W beats. A burst runs to the next 256-byte
-boundary, or ends short only at the end of an array, once the writer's count
-is final. The last beat of an array carries the strobes of the array's end,
-and its strobed-off bytes are driven as zero. The fill queue of a tile holds
-two beats.
+Write bursts are staged whole before their addresses are issued. A burst
+runs to the next 256-byte boundary, or ends short only at the end of an
+array, once the writer's count is final. The last beat of an array carries
+the strobes of the array's end, and its strobed-off bytes are driven as
+zero. The fill queue of a tile holds two beats.
+
+Each class picks at most one burst a cycle, round robin over its write
+streams whose region holds the burst's words, whose tile's drain engine has
+room, and while the class has a free staging buffer. A stream is not picked
+again in the cycle right after its own pick, because its burst state is
+updated in that cycle. The burst takes one of its class's 16 staging
+buffers of eight beats and joins the queue of its tile's drain engine.
+
+Each of the 16 tiles has its own drain engine, so streams in different
+tiles drain in parallel. An engine queues two bursts and pops its tile's
+output regions one word a cycle, burst after burst without a gap, in the
+order it took them. The returning words are assembled into beats in two
+beat registers, and a pop that starts a beat is issued only while one of
+them is free. The staging buffers of both classes are one 256 x 256-bit
+1R1W RAM, written one beat a cycle. When several engines have a beat in the
+same cycle, urgent engines go first, then round robin. A burst is staged
+when its last beat has been written, and it then joins its class's staged
+queue. At most one burst is staged a cycle, so the staged queues hold
+bursts in the order their staging completed. Bursts of one stream pass one
+drain engine in address order, so they are also staged and issued in that
+order.
+
+Addresses are issued in the order that *Finback-SpTA interface*,
+"Priority", gives: an urgent command write, the head of the urgent staged
+queue, a normal command write, the head of the normal staged queue.
+An urgent burst is never queued behind normal bursts, because the classes
+have their own buffers, staged queues and picks, and urgent engines win the
+RAM's write port. It waits only for an address already on AW and for the
+limit of two bursts with W beats outstanding.
+
+W beats are read from the staging RAM in the order of the addresses, one a
+cycle, into a three-entry queue ahead of the W register, and the read of a
+burst's last beat frees its buffer. A command write's beat comes from its
+own register in its turn.
+
+.. list-table:: Write path, one beat's way from a tile to W
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage
+     - Cycles
+   * - Pick, buffer and drain engine queue
+     - 1, from the stream's burst being ready
+   * - Pop to word at the engine
+     - 3 at the tile (the tile's response latency)
+   * - Beat register to staging RAM
+     - 1, more while other engines hold the write port
+   * - Address
+     - 1 from staging, more while the channel or the open-burst limit holds
+       it
+   * - Staging RAM read to W
+     - 2, more under W backpressure
+
+At a job end, in the same cycle as the cluster flush, the bursts of the
+job in drain engines are dropped and their buffers freed. An engine that
+held them ignores its tile's responses for four cycles, because pops
+granted before the flush can still answer. The job's staged bursts without
+an address are dropped. Their buffers are freed when their entries reach
+the head of the staged queue, so a later burst in the same buffer is never
+issued out of its turn. Bursts whose address has been issued are sent
+whole, and their responses are counted as before the end.
 
 Gather streams
 --------------
@@ -1724,9 +1783,10 @@ A tile takes one word a cycle, a quarter of a beat. Full AXI read bandwidth
 (one beat a cycle) therefore needs fills into four or more tiles at once,
 each with its port not taken by other clients, streams long enough for
 eight-beat bursts, and memory latency of at most 512 cycles. The bandwidth
-figure is measured under that condition. Writes run at up to one word a
-cycle for each class, because each class has one stager popping one word a
-cycle.
+figure is measured under that condition. Writes reach one beat a cycle on
+W under the same rule: four or more tiles with finished bursts, each
+drained by its own engine at one word a cycle. One stream alone drains at
+one word a cycle, a quarter of W.
 
 Cluster
 =======

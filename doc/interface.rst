@@ -241,8 +241,9 @@ Writes
 ``AWID`` is the class (0 normal, 1 urgent), so the responses of one class
 arrive in order. A burst is staged whole before its address is issued, and
 at most two bursts have W beats outstanding at a time, so an urgent burst
-waits behind at most 16 normal W beats. W beats follow the order of the
-addresses. A burst's first W beat may be sent before, with or after its
+waits behind at most 16 normal W beats. The bursts of one write stream are
+issued in address order. Between streams of one class the order is free.
+W beats follow the order of the addresses. A burst's first W beat may be sent before, with or after its
 address. ``BREADY`` is high after reset, except that it may fall after an
 error response until that error has been passed on to its job.
 
@@ -1545,6 +1546,20 @@ Where requests meet
        the running jobs of its class
    * - Urgent and normal addresses on AR or AW in the same cycle
      - Urgent first
+   * - A staged urgent write burst while normal bursts are staged ahead of it
+     - The urgent address is issued first. It waits only for an address
+       already on AW and for the limit of two bursts with W beats
+       outstanding
+   * - Write bursts of several streams of one class staged at once
+     - The order between streams is free. The bursts of one stream keep
+       address order
+   * - Write streams of one tile with bursts ready in the same cycle
+     - The tile's words are popped one burst after another, in the order
+       the bursts were picked. The order between the streams is free
+   * - A job end while its write bursts are popped, staged or sent
+     - Bursts without an address are dropped and never reach AW. Bursts
+       with an address are sent whole on W, and the job stays busy until
+       their responses have arrived
    * - Urgent command read and urgent data read
      - Command read first
    * - Ring-entry read and descriptor read of one class

@@ -297,6 +297,18 @@ Corner cases
      - DMA unit test: each stream's bursts, their class and the appended
        words in reference order, computed from the row addresses, the one
        error address, and no append of the ended job
+   * - Write-back from many tiles at once: four clusters with two streams
+       each, W always ready and W held back, a SLVERR and a DECERR on one
+       job in mid-burst beside other jobs, a discard in mid-drain followed
+       at once by a job on the cluster, urgent bursts staged behind queued
+       normal bursts
+     - DMA unit test: every written byte and every untouched byte past an
+       array's end, the error addresses, one address per burst, the bursts
+       of each stream in address order, the urgent addresses ahead of the
+       queued normal ones, and no address of the ended job after its end.
+       Top-level ``write_bw``: SpMM at N = 512 on several clusters, with W
+       backpressure, a write error in mid-burst and an urgent job beside
+       three normal ones, every output against the model
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry
@@ -782,6 +794,20 @@ Measured targets
      - 1 beat a cycle
      - DMA unit test (``dma_beats_per_cycle``): fills into four tiles with
        eight-beat bursts
+   * - Write bandwidth
+     - 1 beat a cycle
+     - DMA unit test (``dma_w_beats_per_cycle``): eight streams on four
+       clusters, each in its own tile, W and AW always ready, W beats over
+       the cycles from the first W beat to the last. The test requires
+       0.95, which the first and last bursts allow. One stream alone
+       (``dma_w_beats_per_cycle_one_stream``) is reported, with no limit
+   * - Urgent write address behind queued normal writes
+     - 16 normal W beats
+     - DMA unit test (``dma_urgent_aw_wait``): cycles from an urgent
+       array's count becoming final to its first ``AWVALID``, while normal
+       bursts of eight tiles are queued, less the same wait with the DMA
+       otherwise idle (``dma_urgent_aw_wait_alone``). The test requires at
+       most 18, the 16 beats and one address already on AW
    * - Gathered SpMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,
