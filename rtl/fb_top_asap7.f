@@ -47,6 +47,8 @@ rtl/dma/fb_dma_rd_req.sv
 rtl/dma/fb_dma_tags.sv
 rtl/dma/fb_dma_rob.sv
 rtl/dma/fb_dma_fill.sv
+rtl/dma/fb_dma_wr_pick.sv
+rtl/dma/fb_dma_wr_drain.sv
 rtl/dma/fb_dma_wr_stage.sv
 rtl/dma/fb_dma_wr.sv
 rtl/dma/fb_dma.sv
@@ -62,6 +64,7 @@ rtl/cmd/fb_cmd_proc.sv
 rtl/asap7/fb_ram_1r1w_regfile.sv
 rtl/asap7/fb_ram_tile.sv
 rtl/asap7/fb_ram_rob.sv
+rtl/asap7/fb_ram_stage.sv
 rtl/asap7/fb_ram_merge.sv
 rtl/asap7/fb_ram_desc.sv
 rtl/top/fb_ring.sv

@@ -39,23 +39,28 @@ package fb_dma_pkg;
   // write streams
   localparam int unsigned WR_ALL_STREAMS = NUM_CLUSTERS * WR_STREAMS;
   localparam int unsigned WR_STREAM_W = $clog2(WR_ALL_STREAMS);
-  localparam int unsigned STAGE_BUFFERS = 2;
   localparam int unsigned B_QUEUE_DEPTH = 16;
   localparam int unsigned B_COUNT_W = $clog2(2 * B_QUEUE_DEPTH + 1);
+
+  // write drain: one engine per tile, staging buffers of eight beats per class
+  localparam int unsigned DRAIN_ENGINES = FILL_DESTS;
+  localparam int unsigned ENGINE_W = $clog2(DRAIN_ENGINES);
+  localparam int unsigned DRAIN_QUEUE = 2;
+  localparam int unsigned DRAIN_BEATS = 2;
   localparam int unsigned DRAIN_QUIET_CYCLES = 4;
+  localparam int unsigned STAGE_BUFFERS = 16;
+  localparam int unsigned STAGE_BUFFER_W = $clog2(STAGE_BUFFERS);
+  localparam int unsigned STAGE_WORDS = 2 * STAGE_BUFFERS * BURST_BEATS;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS);
+  localparam int unsigned W_QUEUE_DEPTH = 3;
 
-  typedef enum logic [1:0] {
-    BUFFER_FREE   = 2'd0,
-    BUFFER_FILL   = 2'd1,
-    BUFFER_STAGED = 2'd2,
-    BUFFER_ISSUED = 2'd3
+  typedef enum logic [2:0] {
+    BUFFER_FREE    = 3'd0,
+    BUFFER_FILL    = 3'd1,
+    BUFFER_STAGED  = 3'd2,
+    BUFFER_ISSUED  = 3'd3,
+    BUFFER_DROPPED = 3'd4
   } fb_dma_buffer_e;
-
-  typedef enum logic [1:0] {
-    STAGE_IDLE  = 2'd0,
-    STAGE_POP   = 2'd1,
-    STAGE_QUIET = 2'd2
-  } fb_dma_stage_e;
 
   // a read burst handed to the tag table when its address is granted
   typedef struct packed {
@@ -113,12 +118,10 @@ package fb_dma_pkg;
     logic      entry;
   } fb_dma_free_t;
 
-  // a write burst taken from a write stream into staging
+  // a write burst picked from a write stream
   typedef struct packed {
     logic                    valid;
-    logic [WR_STREAM_W-1:0]  stream;
-    logic [CLUSTER_W-1:0]    cluster;
-    logic [TILE_SEL_W-1:0]   tile;
+    logic [ENGINE_W-1:0]     engine;
     logic [REGION_W-1:0]     region;
     logic [JOB_W-1:0]        job;
     logic [BEAT_ADDR_W-1:0]  addr;
@@ -126,6 +129,25 @@ package fb_dma_pkg;
     logic [BURST_WORD_W-1:0] words;
     logic [AXI_STRB_W-1:0]   strb_last;
   } fb_dma_wr_burst_t;
+
+  // a burst queued at a drain engine
+  typedef struct packed {
+    fb_class_e                 cls;
+    logic [STAGE_BUFFER_W-1:0] buffer;
+    logic [REGION_W-1:0]       region;
+    logic [JOB_W-1:0]          job;
+    logic [BURST_WORD_W-1:0]   words;
+  } fb_dma_drain_entry_t;
+
+  // an assembled beat on its way into the staging RAM
+  typedef struct packed {
+    fb_class_e                 cls;
+    logic [STAGE_BUFFER_W-1:0] buffer;
+    logic [BEAT_INDEX_W-1:0]   beat;
+    logic                      last;
+    logic [JOB_W-1:0]          job;
+    logic [AXI_DATA_W-1:0]     data;
+  } fb_dma_stage_beat_t;
 
   // a staged burst waiting for its address
   typedef struct packed {
@@ -137,12 +159,21 @@ package fb_dma_pkg;
 
   // order of write bursts on W, one entry per issued address
   typedef struct packed {
-    logic               command;
-    fb_class_e          cls;
-    logic               buffer;
-    logic [BURST_W-1:0] beats;
-    logic [JOB_W-1:0]   job;
+    logic                      command;
+    fb_class_e                 cls;
+    logic [STAGE_BUFFER_W-1:0] buffer;
+    logic [BURST_W-1:0]        beats;
+    logic [JOB_W-1:0]          job;
   } fb_dma_w_entry_t;
+
+  // a W beat between the staging RAM and the W register
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+    logic                  command;
+    logic [JOB_W-1:0]      job;
+  } fb_dma_w_beat_t;
 
   // write response bookkeeping per class, in address order
   typedef struct packed {

@@ -43,282 +43,122 @@ module fb_dma_wr
     output logic              [    NUM_JOBS-1:0]                       job_active_o
 );
 
-  localparam int unsigned DEST_SEL_W = CLUSTER_W + TILE_SEL_W;
   localparam logic [1:0] W_LIMIT = 2'(MAX_WR_OUTSTANDING);
   localparam int unsigned BURST_BYTES_W = $clog2(BURST_BYTES);
+  localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
 
-  function automatic logic [BURST_W-1:0] burst_beats(logic [BEAT_INDEX_W-1:0] offset,
-                                                     logic [WRITE_BEATS_W-1:0] left);
-    logic [BURST_W-1:0] to_boundary;
-    to_boundary = BURST_W'(BURST_BEATS) - BURST_W'(offset);
-    if (left < WRITE_BEATS_W'(to_boundary)) begin
-      return BURST_W'(left);
-    end
-    return to_boundary;
-  endfunction
-
-  // write stream state
-  logic [WR_ALL_STREAMS-1:0] active_q;
-  logic [WR_ALL_STREAMS-1:0] active_d;
-  logic [WR_ALL_STREAMS-1:0] busy_q;
-  logic [WR_ALL_STREAMS-1:0] busy_d;
-  logic [WR_ALL_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_q;
-  logic [WR_ALL_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_d;
-  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] written_q;
-  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] written_d;
-  fb_array_loc_t [WR_ALL_STREAMS-1:0] src_q;
-  logic [WR_ALL_STREAMS-1:0][0:0] writer_q;
-  fb_array_e [WR_ALL_STREAMS-1:0] array_q;
-
-  // array size, sampled a cycle behind the writer
-  logic [WR_ALL_STREAMS-1:0] final_q;
-  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] total_q;
-  logic [WR_ALL_STREAMS-1:0][BEAT_OFFSET_W-1:0] tail_q;
-
-  // next burst, one cycle behind the state above
-  logic [WR_ALL_STREAMS-1:0] ready_q;
-  logic [WR_ALL_STREAMS-1:0][BURST_W-1:0] next_beats_q;
-  logic [WR_ALL_STREAMS-1:0] next_last_q;
-
-  logic [WR_ALL_STREAMS-1:0] stream_urgent;
-  logic [WR_ALL_STREAMS-1:0][JOB_W-1:0] stream_job;
-  logic [WR_ALL_STREAMS-1:0] stream_killed;
-  logic [WR_ALL_STREAMS-1:0] stream_complete;
-
-  always_comb begin
-    for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-      stream_urgent[s] = cluster_cls_i[s/WR_STREAMS] == CLASS_URGENT;
-      stream_job[s] = cluster_job_i[s/WR_STREAMS];
-      stream_killed[s] = discard_i && (stream_job[s] == discard_job_i);
-      stream_complete[s] = final_q[s] && (total_q[s] == written_q[s]) && !busy_q[s];
-    end
-  end
-
-  // array sizes in beats
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      final_q <= '0;
-      total_q <= '0;
-      tail_q  <= '0;
-    end else begin
-      for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        fb_array_count_t count;
-        logic [33:0] bytes;
-        count = (array_q[s] <= ARRAY_VAL) ?
-            array_count_i[s/WR_STREAMS][writer_q[s]][array_q[s]] : '0;
-        unique case (count.elem_bytes)
-          3'd1: bytes = {2'b00, count.elements};
-          3'd2: bytes = {1'b0, count.elements, 1'b0};
-          default: bytes = {count.elements, 2'b00};
-        endcase
-        if (load_i[s/WR_STREAMS] || !active_q[s]) begin
-          final_q[s] <= 1'b0;
-          total_q[s] <= '0;
-          tail_q[s]  <= '0;
-        end else begin
-          final_q[s] <= count.final_count;
-          total_q[s] <= WRITE_BEATS_W'(bytes[33:BEAT_OFFSET_W]) +
-              WRITE_BEATS_W'(count.final_count && (bytes[BEAT_OFFSET_W-1:0] != '0));
-          tail_q[s] <= bytes[BEAT_OFFSET_W-1:0];
-        end
-      end
-    end
-  end
-
-  // a burst is taken whole to its 256-byte boundary, or shorter only at the end of the array
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-      next_beats_q <= '0;
-      next_last_q <= '0;
-    end else begin
-      for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        logic [WRITE_BEATS_W-1:0] left;
-        logic [BURST_W-1:0] to_boundary;
-        left = total_q[s] - written_q[s];
-        to_boundary = BURST_W'(BURST_BEATS) - BURST_W'(addr_q[s][BEAT_INDEX_W-1:0]);
-        ready_q[s] <= active_q[s] && (left != '0) &&
-            (final_q[s] || (left >= WRITE_BEATS_W'(to_boundary)));
-        next_beats_q[s] <= burst_beats(addr_q[s][BEAT_INDEX_W-1:0], left);
-        next_last_q[s] <= final_q[s] && (left <= WRITE_BEATS_W'(to_boundary));
-      end
-    end
-  end
-
-  // burst selection per class
-  logic [1:0][WR_ALL_STREAMS-1:0] pick_req;
-  logic [1:0][WR_ALL_STREAMS-1:0] pick_gnt;
-  logic [1:0] pick_ready;
+  // burst picks
+  logic [DRAIN_ENGINES-1:0] engine_room;
+  logic [1:0] class_room;
   fb_dma_wr_burst_t [1:0] pick_burst;
+  logic [NUM_JOBS-1:0] stream_pending;
+  logic [NUM_JOBS-1:0] stream_busy;
 
-  for (genvar c = 0; c < 2; c++) begin : gen_pick
-    always_comb begin
-      for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        pick_req[c][s] = ready_q[s] && active_q[s] && !busy_q[s] && !stream_killed[s] &&
-            (stream_urgent[s] == (c == CLASS_URGENT));
-      end
-    end
+  fb_dma_wr_pick u_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load_i),
+      .cluster_job_i(cluster_job_i),
+      .cluster_cls_i(cluster_cls_i),
+      .wr_stream_i  (wr_stream_i),
+      .array_count_i(array_count_i),
+      .discard_i    (discard_i),
+      .discard_job_i(discard_job_i),
+      .engine_room_i(engine_room),
+      .class_room_i (class_room),
+      .burst_o      (pick_burst),
+      .job_pending_o(stream_pending),
+      .job_busy_o   (stream_busy)
+  );
 
-    fb_rr_arb #(
-        .N(WR_ALL_STREAMS)
-    ) u_arb (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .req_i (pick_req[c]),
-        .gnt_o (pick_gnt[c]),
-        .take_i(pick_ready[c])
-    );
-
-    always_comb begin
-      logic [BEAT_OFFSET_W-1:0] tail;
-      logic last;
-      pick_burst[c] = '0;
-      tail = '0;
-      last = 1'b0;
-      // and-or select on the one-hot grant
-      for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        pick_burst[c].stream = pick_burst[c].stream |
-            (WR_STREAM_W'(s) & {WR_STREAM_W{pick_gnt[c][s]}});
-        pick_burst[c].cluster = pick_burst[c].cluster |
-            (CLUSTER_W'(s / WR_STREAMS) & {CLUSTER_W{pick_gnt[c][s]}});
-        pick_burst[c].tile = pick_burst[c].tile | (src_q[s].tile & {TILE_SEL_W{pick_gnt[c][s]}});
-        pick_burst[c].region = pick_burst[c].region |
-            (src_q[s].region & {REGION_W{pick_gnt[c][s]}});
-        pick_burst[c].job = pick_burst[c].job | (stream_job[s] & {JOB_W{pick_gnt[c][s]}});
-        pick_burst[c].addr = pick_burst[c].addr | (addr_q[s] & {BEAT_ADDR_W{pick_gnt[c][s]}});
-        pick_burst[c].beats = pick_burst[c].beats | (next_beats_q[s] & {BURST_W{pick_gnt[c][s]}});
-        tail = tail | (tail_q[s] & {BEAT_OFFSET_W{pick_gnt[c][s]}});
-        last = last | (next_last_q[s] && pick_gnt[c][s]);
-      end
-      pick_burst[c].valid = |pick_gnt[c];
-      pick_burst[c].words = BURST_WORD_W'(pick_burst[c].beats) * BURST_WORD_W'(WORDS_PER_BEAT);
-      pick_burst[c].strb_last = '1;
-      if (last && (tail != '0)) begin
-        pick_burst[c].words = BURST_WORD_W'(pick_burst[c].beats - 1'b1) *
-            BURST_WORD_W'(WORDS_PER_BEAT) + BURST_WORD_W'((6'(tail) + 6'd7) >> 3);
-        pick_burst[c].strb_last = (AXI_STRB_W'(1) << tail) - 1'b1;
-      end
-    end
-  end
-
-  // stagers, one per class
-  logic [1:0] stage_done;
-  logic [1:0][WR_STREAM_W-1:0] stage_done_stream;
-  logic [1:0][DEST_SEL_W-1:0] stage_dest;
-  fb_tile_req_t [1:0] stage_req;
-  logic [1:0] stage_gnt;
-  fb_tile_rsp_t [1:0] stage_rsp;
+  // staging buffers, staging RAM and staged queues
+  logic [1:0][STAGE_BUFFER_W-1:0] alloc_buffer;
+  logic [DRAIN_ENGINES-1:0] beat_valid;
+  fb_dma_stage_beat_t [DRAIN_ENGINES-1:0] beat;
+  logic [DRAIN_ENGINES-1:0] beat_take;
   fb_dma_staged_t [1:0] staged;
-  logic [1:0] staged_buffer;
+  logic [1:0][STAGE_BUFFER_W-1:0] staged_buffer;
   logic [1:0] stage_issue;
-  logic [1:0][AXI_DATA_W-1:0] stage_data;
-  logic [1:0][AXI_STRB_W-1:0] stage_strb;
-  logic [1:0] stage_release;
-  logic [1:0][NUM_JOBS-1:0] stage_pending;
-  fb_dma_w_entry_t w_head;
-  logic [BEAT_INDEX_W-1:0] w_beat_q;
+  logic stage_read;
+  logic stage_ram_read;
+  fb_class_e stage_read_cls;
+  logic [STAGE_BUFFER_W-1:0] stage_read_buffer;
+  logic [BEAT_INDEX_W-1:0] stage_read_beat;
+  logic [AXI_STRB_W-1:0] stage_strb;
+  logic [AXI_DATA_W-1:0] stage_data;
+  logic stage_release;
+  logic [NUM_JOBS-1:0] stage_pending;
 
-  for (genvar c = 0; c < 2; c++) begin : gen_stage
-    fb_dma_wr_stage u_stage (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .burst_i         (pick_burst[c]),
-        .burst_ready_o   (pick_ready[c]),
-        .done_o          (stage_done[c]),
-        .done_stream_o   (stage_done_stream[c]),
-        .drain_dest_o    (stage_dest[c]),
-        .drain_req_o     (stage_req[c]),
-        .drain_gnt_i     (stage_gnt[c]),
-        .drain_rsp_i     (stage_rsp[c]),
-        .staged_o        (staged[c]),
-        .staged_buffer_o (staged_buffer[c]),
-        .issue_i         (stage_issue[c]),
-        .read_buffer_i   (w_head.buffer),
-        .read_beat_i     (w_beat_q),
-        .read_data_o     (stage_data[c]),
-        .read_strb_o     (stage_strb[c]),
-        .release_i       (stage_release[c]),
-        .release_buffer_i(w_head.buffer),
-        .discard_i       (discard_i),
-        .discard_job_i   (discard_job_i),
-        .job_pending_o   (stage_pending[c])
+  fb_dma_wr_stage u_stage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .burst_i         (pick_burst),
+      .class_room_o    (class_room),
+      .alloc_buffer_o  (alloc_buffer),
+      .beat_valid_i    (beat_valid),
+      .beat_i          (beat),
+      .beat_take_o     (beat_take),
+      .staged_o        (staged),
+      .staged_buffer_o (staged_buffer),
+      .issue_i         (stage_issue),
+      .read_i          (stage_ram_read),
+      .read_cls_i      (stage_read_cls),
+      .read_buffer_i   (stage_read_buffer),
+      .read_beat_i     (stage_read_beat),
+      .read_strb_o     (stage_strb),
+      .read_data_o     (stage_data),
+      .release_i       (stage_release),
+      .release_cls_i   (stage_read_cls),
+      .release_buffer_i(stage_read_buffer),
+      .discard_i       (discard_i),
+      .discard_job_i   (discard_job_i),
+      .job_pending_o   (stage_pending)
+  );
+
+  // drain engines, one per tile
+  logic [DRAIN_ENGINES-1:0] engine_pop;
+  logic [DRAIN_ENGINES-1:0][JOB_W-1:0] engine_pop_job;
+
+  for (genvar e = 0; e < DRAIN_ENGINES; e++) begin : gen_engine
+    localparam int unsigned CLUSTER = e / NUM_TILES;
+    localparam int unsigned TILE = e % NUM_TILES;
+
+    logic take;
+    fb_dma_drain_entry_t entry;
+
+    always_comb begin
+      take  = 1'b0;
+      entry = '0;
+      for (int c = 0; c < 2; c++) begin
+        if (pick_burst[c].valid && (pick_burst[c].engine == ENGINE_W'(e))) begin
+          take = 1'b1;
+          entry.cls = fb_class_e'(c);
+          entry.buffer = alloc_buffer[c];
+          entry.region = pick_burst[c].region;
+          entry.job = pick_burst[c].job;
+          entry.words = pick_burst[c].words;
+        end
+      end
+    end
+
+    fb_dma_wr_drain u_drain (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .take_i       (take),
+        .entry_i      (entry),
+        .room_o       (engine_room[e]),
+        .drain_req_o  (drain_req_o[CLUSTER][TILE]),
+        .drain_gnt_i  (drain_gnt_i[CLUSTER][TILE]),
+        .drain_rsp_i  (drain_rsp_i[CLUSTER][TILE]),
+        .beat_valid_o (beat_valid[e]),
+        .beat_o       (beat[e]),
+        .beat_take_i  (beat_take[e]),
+        .discard_i    (discard_i),
+        .discard_job_i(discard_job_i)
     );
 
-    assign stage_gnt[c] = drain_gnt_i[stage_dest[c][DEST_SEL_W-1:TILE_SEL_W]]
-                                     [stage_dest[c][TILE_SEL_W-1:0]] && stage_req[c].valid;
-    assign stage_rsp[c] = drain_rsp_i[stage_dest[c][DEST_SEL_W-1:TILE_SEL_W]]
-                                     [stage_dest[c][TILE_SEL_W-1:0]];
-  end
-
-  // drain clients; a cluster runs one class at a time, so the urgent stager wins a tie
-  always_comb begin
-    drain_req_o = '0;
-    for (int c = 0; c < 2; c++) begin
-      if (stage_req[c].valid) begin
-        drain_req_o[stage_dest[c][DEST_SEL_W-1:TILE_SEL_W]][stage_dest[c][TILE_SEL_W-1:0]] =
-            stage_req[c];
-      end
-    end
-  end
-
-  // stream updates
-  always_comb begin
-    active_d = active_q;
-    busy_d = busy_q;
-    addr_d = addr_q;
-    written_d = written_q;
-    for (int c = 0; c < 2; c++) begin
-      for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        if (pick_ready[c] && pick_gnt[c][s]) begin
-          busy_d[s] = 1'b1;
-          addr_d[s] = addr_q[s] + BEAT_ADDR_W'(next_beats_q[s]);
-          written_d[s] = written_q[s] + WRITE_BEATS_W'(next_beats_q[s]);
-        end
-      end
-      if (stage_done[c]) begin
-        busy_d[stage_done_stream[c]] = 1'b0;
-      end
-    end
-    for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-      if (active_q[s] && stream_killed[s]) begin
-        active_d[s] = 1'b0;
-      end
-    end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (load_i[c]) begin
-        for (int w = 0; w < WR_STREAMS; w++) begin
-          active_d[c*WR_STREAMS+w] = wr_stream_i[c][w].enable;
-          addr_d[c*WR_STREAMS+w] = wr_stream_i[c][w].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-          written_d[c*WR_STREAMS+w] = '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= '0;
-      busy_q <= '0;
-      addr_q <= '0;
-      written_q <= '0;
-      src_q <= '0;
-      writer_q <= '0;
-      array_q <= {WR_ALL_STREAMS{ARRAY_SEG}};
-    end else begin
-      active_q <= active_d;
-      busy_q <= busy_d;
-      addr_q <= addr_d;
-      written_q <= written_d;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (load_i[c]) begin
-          for (int w = 0; w < WR_STREAMS; w++) begin
-            src_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].src;
-            writer_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].writer[0];
-            array_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].array;
-          end
-        end
-      end
-    end
+    assign engine_pop[e] = drain_req_o[CLUSTER][TILE].valid && drain_gnt_i[CLUSTER][TILE];
+    assign engine_pop_job[e] = drain_req_o[CLUSTER][TILE].job;
   end
 
   // command write, one beat
@@ -452,16 +292,27 @@ module fb_dma_wr
   assign aw_qos_o = {3'b000, aw_cls_q == CLASS_URGENT};
 
   // data channel follows address order
+  fb_dma_w_entry_t w_head;
   logic w_head_valid;
   logic w_head_pop;
+  logic [BEAT_INDEX_W-1:0] read_beat_q;
+  logic read_last;
+  logic read_valid_q;
+  logic read_command_q;
+  logic [AXI_STRB_W-1:0] read_strb_q;
+  logic read_last_q;
+  logic [JOB_W-1:0] read_job_q;
+  fb_dma_w_beat_t w_push;
+  logic w_queue_valid;
+  fb_dma_w_beat_t w_queue_head;
+  logic [W_COUNT_W-1:0] w_queue_count;
+  logic w_load;
   logic w_valid_q;
   logic [AXI_DATA_W-1:0] w_data_q;
   logic [AXI_STRB_W-1:0] w_strb_q;
   logic w_last_q;
-  logic [JOB_W-1:0] w_job_q;
   logic w_command_q;
-  logic w_load;
-  logic w_head_last;
+  logic [JOB_W-1:0] w_job_q;
 
   fb_fifo #(
       .WIDTH($bits(fb_dma_w_entry_t)),
@@ -481,33 +332,84 @@ module fb_dma_wr
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign w_load = w_head_valid && (!w_valid_q || w_ready_i);
-  assign w_head_last = (32'(w_beat_q) + 1) == 32'(w_head.beats);
-  assign w_head_pop = w_load && w_head_last;
-  assign cmd_release = w_head_pop && w_head.command;
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      stage_release[c] = w_head_pop && !w_head.command && (w_head.cls == fb_class_e'(c));
-    end
-  end
+  // staging RAM reads, one beat a cycle while the W queue has room for what is in flight
+  assign stage_read = w_head_valid && ((32'(w_queue_count) + 32'(read_valid_q)) < W_QUEUE_DEPTH);
+  assign read_last = (32'(read_beat_q) + 1) == 32'(w_head.beats);
+  assign stage_ram_read = stage_read && !w_head.command;
+  assign w_head_pop = stage_read && read_last;
+  assign stage_read_cls = w_head.cls;
+  assign stage_read_buffer = w_head.buffer;
+  assign stage_read_beat = read_beat_q;
+  // the read of a burst's last beat frees its buffer
+  assign stage_release = w_head_pop && !w_head.command;
+  assign cmd_release = read_valid_q && read_command_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
+      read_beat_q <= '0;
+      read_valid_q <= 1'b0;
+      read_command_q <= 1'b0;
+      read_strb_q <= '0;
+      read_last_q <= 1'b0;
+      read_job_q <= '0;
+    end else begin
+      read_valid_q <= stage_read;
+      if (stage_read) begin
+        read_beat_q <= read_last ? '0 : read_beat_q + 1'b1;
+        read_command_q <= w_head.command;
+        read_strb_q <= w_head.command ? cmd_strb_q : stage_strb;
+        read_last_q <= read_last;
+        read_job_q <= w_head.job;
+      end
+    end
+  end
+
+  // bytes past the array are driven as zero
+  always_comb begin
+    w_push.strb = read_strb_q;
+    w_push.last = read_last_q;
+    w_push.command = read_command_q;
+    w_push.job = read_job_q;
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      w_push.data[i*8+:8] = (read_command_q ? cmd_data_q[i*8+:8] : stage_data[i*8+:8]) &
+          {8{read_strb_q[i]}};
+    end
+  end
+
+  fb_fifo #(
+      .WIDTH($bits(fb_dma_w_beat_t)),
+      .DEPTH(W_QUEUE_DEPTH)
+  ) u_w_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_valid_q),
+      .in_data_i  (w_push),
+      /* verilator lint_off PINCONNECTEMPTY */  // reads are issued only into room
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_valid_o(w_queue_valid),
+      .out_data_o (w_queue_head),
+      .out_ready_i(w_load),
+      .count_o    (w_queue_count)
+  );
+
+  assign w_load = w_queue_valid && (!w_valid_q || w_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       w_valid_q <= 1'b0;
       w_strb_q <= '0;
       w_last_q <= 1'b0;
-      w_job_q <= '0;
       w_command_q <= 1'b0;
+      w_job_q <= '0;
     end else begin
       if (w_load) begin
-        w_beat_q <= w_head_last ? '0 : w_beat_q + 1'b1;
         w_valid_q <= 1'b1;
-        w_strb_q <= w_head.command ? cmd_strb_q : stage_strb[w_head.cls];
-        w_last_q <= w_head_last;
-        w_job_q <= w_head.job;
-        w_command_q <= w_head.command;
+        w_strb_q <= w_queue_head.strb;
+        w_last_q <= w_queue_head.last;
+        w_command_q <= w_queue_head.command;
+        w_job_q <= w_queue_head.job;
       end else if (w_ready_i) begin
         w_valid_q <= 1'b0;
       end
@@ -516,7 +418,7 @@ module fb_dma_wr
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_data_q <= w_head.command ? cmd_data_q : stage_data[w_head.cls];
+      w_data_q <= w_queue_head.data;
     end
   end
 
@@ -630,21 +532,13 @@ module fb_dma_wr
 
   // job status
   always_comb begin
-    job_pending_o = stage_pending[0] | stage_pending[1];
-    job_busy_o = stage_pending[0] | stage_pending[1];
+    job_pending_o = stage_pending | stream_pending;
+    job_busy_o = stage_pending | stream_busy;
     job_active_o = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (b_count_q[j] != '0) begin
         job_pending_o[j] = 1'b1;
         job_busy_o[j] = 1'b1;
-      end
-    end
-    for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-      if (active_q[s]) begin
-        job_busy_o[stream_job[s]] = 1'b1;
-        if (!stream_complete[s]) begin
-          job_pending_o[stream_job[s]] = 1'b1;
-        end
       end
     end
     if (aw_valid_q && aw_ready_i && !aw_command_q) begin
@@ -656,9 +550,9 @@ module fb_dma_wr
     if (b_fire && !b_done.command) begin
       job_active_o[b_done.job] = 1'b1;
     end
-    for (int c = 0; c < 2; c++) begin
-      if (stage_gnt[c]) begin
-        job_active_o[stage_req[c].job] = 1'b1;
+    for (int e = 0; e < DRAIN_ENGINES; e++) begin
+      if (engine_pop[e]) begin
+        job_active_o[engine_pop_job[e]] = 1'b1;
       end
     end
   end
@@ -666,8 +560,7 @@ module fb_dma_wr
   `FB_ASSERT(b_id_class, b_valid_i |-> (32'(b_id_i) < 2))
   `FB_ASSERT(b_expected, b_fire |-> b_queue_valid[b_cls])
   `FB_ASSERT(w_open_limit, w_open_q <= W_LIMIT)
-  `FB_ASSERT(drain_one_owner,
-             !(stage_req[0].valid && stage_req[1].valid && (stage_dest[0] == stage_dest[1])))
+  `FB_ASSERT(w_queue_room, read_valid_q |-> 32'(w_queue_count) < W_QUEUE_DEPTH || w_load)
   `FB_ASSERT(cmd_write_aligned, cmd_wr_req_i.valid |-> cmd_wr_req_i.addr[BEAT_OFFSET_W-1:0] == '0)
   `FB_ASSERT_STABLE(aw_stable, aw_valid_o, aw_ready_i, {aw_id_o, aw_addr_o, aw_len_o, aw_qos_o})
   `FB_ASSERT_STABLE(w_stable, w_valid_o, w_ready_i, {w_data_o, w_strb_o, w_last_o})

@@ -4,250 +4,270 @@ module fb_dma_wr_stage
   import fb_pkg::*;
   import fb_dma_pkg::*;
 (
-    input  logic                                        clk_i,
+    input  logic                                                        clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
-    input  logic                                        rst_ni,
+    input  logic                                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  fb_dma_wr_burst_t                            burst_i,
-    output logic                                        burst_ready_o,
-    output logic                                        done_o,
-    output logic             [         WR_STREAM_W-1:0] done_stream_o,
-    output logic             [CLUSTER_W+TILE_SEL_W-1:0] drain_dest_o,
-    output fb_tile_req_t                                drain_req_o,
-    input  logic                                        drain_gnt_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // a pop never reports an error
-    input  fb_tile_rsp_t                                drain_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output fb_dma_staged_t                              staged_o,
-    output logic                                        staged_buffer_o,
-    input  logic                                        issue_i,
-    input  logic                                        read_buffer_i,
-    input  logic             [        BEAT_INDEX_W-1:0] read_beat_i,
-    output logic             [          AXI_DATA_W-1:0] read_data_o,
-    output logic             [          AXI_STRB_W-1:0] read_strb_o,
-    input  logic                                        release_i,
-    input  logic                                        release_buffer_i,
-    input  logic                                        discard_i,
-    input  logic             [               JOB_W-1:0] discard_job_i,
-    output logic             [            NUM_JOBS-1:0] job_pending_o
+    input  fb_dma_wr_burst_t   [               1:0]                     burst_i,
+    output logic               [               1:0]                     class_room_o,
+    output logic               [               1:0][STAGE_BUFFER_W-1:0] alloc_buffer_o,
+    input  logic               [ DRAIN_ENGINES-1:0]                     beat_valid_i,
+    input  fb_dma_stage_beat_t [ DRAIN_ENGINES-1:0]                     beat_i,
+    output logic               [ DRAIN_ENGINES-1:0]                     beat_take_o,
+    output fb_dma_staged_t     [               1:0]                     staged_o,
+    output logic               [               1:0][STAGE_BUFFER_W-1:0] staged_buffer_o,
+    input  logic               [               1:0]                     issue_i,
+    input  logic                                                        read_i,
+    input  fb_class_e                                                   read_cls_i,
+    input  logic               [STAGE_BUFFER_W-1:0]                     read_buffer_i,
+    input  logic               [  BEAT_INDEX_W-1:0]                     read_beat_i,
+    output logic               [    AXI_STRB_W-1:0]                     read_strb_o,
+    output logic               [    AXI_DATA_W-1:0]                     read_data_o,
+    input  logic                                                        release_i,
+    input  fb_class_e                                                   release_cls_i,
+    input  logic               [STAGE_BUFFER_W-1:0]                     release_buffer_i,
+    input  logic                                                        discard_i,
+    input  logic               [         JOB_W-1:0]                     discard_job_i,
+    output logic               [      NUM_JOBS-1:0]                     job_pending_o
 );
 
-  localparam int unsigned QUIET_W = $clog2(DRAIN_QUIET_CYCLES + 1);
-  localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
+  // buffers of both classes
+  fb_dma_buffer_e [1:0][STAGE_BUFFERS-1:0] buffer_q;
+  fb_dma_buffer_e [1:0][STAGE_BUFFERS-1:0] buffer_d;
+  logic [1:0][STAGE_BUFFERS-1:0][JOB_W-1:0] buffer_job_q;
+  logic [1:0][STAGE_BUFFERS-1:0][BEAT_ADDR_W-1:0] buffer_addr_q;
+  logic [1:0][STAGE_BUFFERS-1:0][BURST_W-1:0] buffer_beats_q;
+  logic [1:0][STAGE_BUFFERS-1:0][AXI_STRB_W-1:0] buffer_strb_q;
+  logic [1:0] free_any_q;
+  logic [1:0][STAGE_BUFFER_W-1:0] free_index_q;
 
-  // staging buffers
-  logic [STAGE_BUFFERS-1:0][BURST_BEATS-1:0][AXI_DATA_W-1:0] data_q;
-  fb_dma_buffer_e [STAGE_BUFFERS-1:0] buffer_q;
-  fb_dma_buffer_e [STAGE_BUFFERS-1:0] buffer_d;
-  logic [STAGE_BUFFERS-1:0][JOB_W-1:0] buffer_job_q;
-  logic [STAGE_BUFFERS-1:0][BEAT_ADDR_W-1:0] buffer_addr_q;
-  logic [STAGE_BUFFERS-1:0][BURST_W-1:0] buffer_beats_q;
-  logic [STAGE_BUFFERS-1:0][AXI_STRB_W-1:0] buffer_strb_q;
-  logic first_q;
-  logic first_d;
+  assign class_room_o   = free_any_q;
+  assign alloc_buffer_o = free_index_q;
 
-  // stager
-  fb_dma_stage_e state_q;
-  fb_dma_stage_e state_d;
-  logic [WR_STREAM_W-1:0] current_stream_q;
-  logic [CLUSTER_W-1:0] current_cluster_q;
-  logic [TILE_SEL_W-1:0] current_tile_q;
-  logic [REGION_W-1:0] current_region_q;
-  logic [JOB_W-1:0] current_job_q;
-  logic [BURST_WORD_W-1:0] current_words_q;
-  logic fill_buffer_q;
-  logic [BURST_WORD_W-1:0] requested_q;
-  logic [BURST_WORD_W-1:0] requested_d;
-  logic [BURST_WORD_W-1:0] received_q;
-  logic [BURST_WORD_W-1:0] received_d;
-  logic [QUIET_W-1:0] quiet_q;
-  logic [QUIET_W-1:0] quiet_d;
-
-  logic free_buffer;
-  logic any_free;
-  logic take;
-  logic abort;
-  logic complete;
-
-  assign any_free = (buffer_q[0] == BUFFER_FREE) || (buffer_q[1] == BUFFER_FREE);
-  assign free_buffer = buffer_q[0] != BUFFER_FREE;
-  assign burst_ready_o = (state_q == STAGE_IDLE) && any_free;
-  assign take = burst_ready_o && burst_i.valid;
-  assign abort = (state_q == STAGE_POP) && discard_i && (current_job_q == discard_job_i);
-  assign complete = (state_q == STAGE_POP) && !abort && drain_rsp_i.valid &&
-      ((received_q + 1'b1) == current_words_q);
-
-  // pops
-  always_comb begin
-    drain_req_o = '0;
-    drain_req_o.valid = (state_q == STAGE_POP) && (requested_q != current_words_q);
-    drain_req_o.op = TILE_POP;
-    drain_req_o.region = current_region_q;
-    drain_req_o.job = current_job_q;
-  end
-
-  assign drain_dest_o = {current_cluster_q, current_tile_q};
+  // staging RAM write port: urgent beats first, then round robin
+  logic [DRAIN_ENGINES-1:0] urgent_req;
+  logic [DRAIN_ENGINES-1:0] urgent_gnt;
+  logic [DRAIN_ENGINES-1:0] normal_gnt;
+  logic urgent_any;
+  fb_dma_stage_beat_t granted;
+  logic granted_killed;
+  logic write_valid_q;
+  fb_dma_stage_beat_t write_q;
+  logic write_killed;
+  logic stage_done;
 
   always_comb begin
-    state_d = state_q;
-    requested_d = requested_q;
-    received_d = received_q;
-    quiet_d = quiet_q;
-    unique case (state_q)
-      STAGE_IDLE: begin
-        if (take) begin
-          state_d = STAGE_POP;
-          requested_d = '0;
-          received_d = '0;
-        end
-      end
-      STAGE_POP: begin
-        if (drain_req_o.valid && drain_gnt_i) begin
-          requested_d = requested_q + 1'b1;
-        end
-        if (drain_rsp_i.valid) begin
-          received_d = received_q + 1'b1;
-        end
-        if (complete) begin
-          state_d = STAGE_IDLE;
-        end
-        // responses to pops already granted may still arrive, so wait before the next burst
-        if (abort) begin
-          state_d = STAGE_QUIET;
-          quiet_d = QUIET_W'(DRAIN_QUIET_CYCLES);
-        end
-      end
-      STAGE_QUIET: begin
-        quiet_d = quiet_q - 1'b1;
-        if (quiet_q == QUIET_W'(1)) begin
-          state_d = STAGE_IDLE;
-        end
-      end
-      default: begin
-        state_d = STAGE_IDLE;
-      end
-    endcase
+    for (int e = 0; e < DRAIN_ENGINES; e++) begin
+      urgent_req[e] = beat_valid_i[e] && (beat_i[e].cls == CLASS_URGENT);
+    end
   end
 
-  assign done_o = complete || abort;
-  assign done_stream_o = current_stream_q;
+  assign urgent_any = |urgent_req;
+
+  fb_rr_arb #(
+      .N(DRAIN_ENGINES)
+  ) u_urgent_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (urgent_req),
+      .gnt_o (urgent_gnt),
+      .take_i(urgent_any)
+  );
+
+  fb_rr_arb #(
+      .N(DRAIN_ENGINES)
+  ) u_normal_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (beat_valid_i),
+      .gnt_o (normal_gnt),
+      .take_i(|beat_valid_i && !urgent_any)
+  );
+
+  assign beat_take_o = urgent_any ? urgent_gnt : normal_gnt;
+
+  always_comb begin
+    granted = '0;
+    for (int e = 0; e < DRAIN_ENGINES; e++) begin
+      granted = granted | (beat_i[e] & {$bits(fb_dma_stage_beat_t) {beat_take_o[e]}});
+    end
+  end
+
+  // a beat of a job that ends in this cycle goes no further
+  assign granted_killed = discard_i && (granted.job == discard_job_i);
+  assign write_killed = discard_i && (write_q.job == discard_job_i);
+  assign stage_done = write_valid_q && write_q.last && !write_killed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_q <= '0;
+    end else begin
+      write_valid_q <= |beat_take_o && !granted_killed;
+      if (|beat_take_o) begin
+        write_q <= granted;
+      end
+    end
+  end
+
+  fb_ram_stage u_ram (
+      .clk_i  (clk_i),
+      .we_i   (write_valid_q),
+      .waddr_i({write_q.cls, write_q.buffer, write_q.beat}),
+      .wdata_i(write_q.data),
+      .re_i   (read_i),
+      .raddr_i({read_cls_i, read_buffer_i, read_beat_i}),
+      .rdata_o(read_data_o)
+  );
+
+  // staged queues, in the order staging completed
+  logic [1:0] queue_push;
+  logic [1:0] queue_ready;
+  logic [1:0] queue_valid;
+  logic [1:0][STAGE_BUFFER_W-1:0] queue_head;
+  logic [1:0] head_dropped;
+  logic [1:0] queue_pop;
+
+  for (genvar c = 0; c < 2; c++) begin : gen_queue
+    assign queue_push[c] = stage_done && (write_q.cls == fb_class_e'(c));
+    assign head_dropped[c] = queue_valid[c] && (buffer_q[c][queue_head[c]] == BUFFER_DROPPED);
+    assign queue_pop[c] = head_dropped[c] || issue_i[c];
+
+    fb_fifo #(
+        .WIDTH(STAGE_BUFFER_W),
+        .DEPTH(STAGE_BUFFERS)
+    ) u_staged (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (queue_push[c]),
+        .in_data_i  (write_q.buffer),
+        .in_ready_o (queue_ready[c]),
+        .out_valid_o(queue_valid[c]),
+        .out_data_o (queue_head[c]),
+        .out_ready_i(queue_pop[c]),
+        /* verilator lint_off PINCONNECTEMPTY */  // one entry per buffer, never full
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    always_comb begin
+      staged_buffer_o[c] = queue_head[c];
+      staged_o[c].valid = queue_valid[c] && (buffer_q[c][queue_head[c]] == BUFFER_STAGED);
+      staged_o[c].job = buffer_job_q[c][queue_head[c]];
+      staged_o[c].addr = buffer_addr_q[c][queue_head[c]];
+      staged_o[c].beats = buffer_beats_q[c][queue_head[c]];
+    end
+  end
 
   // buffer states
   always_comb begin
     buffer_d = buffer_q;
-    first_d  = first_q;
-    if (take) begin
-      buffer_d[free_buffer] = BUFFER_FILL;
+    for (int c = 0; c < 2; c++) begin
+      if (burst_i[c].valid) begin
+        buffer_d[c][free_index_q[c]] = BUFFER_FILL;
+      end
+      if (queue_push[c]) begin
+        buffer_d[c][write_q.buffer] = BUFFER_STAGED;
+      end
+      if (head_dropped[c]) begin
+        buffer_d[c][queue_head[c]] = BUFFER_FREE;
+      end
+      if (issue_i[c]) begin
+        buffer_d[c][queue_head[c]] = BUFFER_ISSUED;
+      end
+      if (release_i && (release_cls_i == fb_class_e'(c))) begin
+        buffer_d[c][release_buffer_i] = BUFFER_FREE;
+      end
+      // staged buffers of an ended job wait for their queue entry to leave before reuse
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        if (discard_i && (buffer_job_q[c][b] == discard_job_i)) begin
+          if (buffer_q[c][b] == BUFFER_FILL) begin
+            buffer_d[c][b] = BUFFER_FREE;
+          end
+          if ((buffer_q[c][b] == BUFFER_STAGED) &&
+              !(issue_i[c] && (queue_head[c] == STAGE_BUFFER_W'(b)))) begin
+            buffer_d[c][b] = BUFFER_DROPPED;
+          end
+        end
+      end
     end
-    if (complete) begin
-      buffer_d[fill_buffer_q] = BUFFER_STAGED;
-      first_d = (buffer_q[!fill_buffer_q] == BUFFER_STAGED) ? !fill_buffer_q : fill_buffer_q;
-    end
-    if (abort) begin
-      buffer_d[fill_buffer_q] = BUFFER_FREE;
-    end
-    if (issue_i) begin
-      buffer_d[staged_buffer_o] = BUFFER_ISSUED;
-    end
-    if (release_i) begin
-      buffer_d[release_buffer_i] = BUFFER_FREE;
-    end
-    // staged bursts without an address are dropped with their job
-    for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      if (discard_i && (buffer_q[b] == BUFFER_STAGED) && (buffer_job_q[b] == discard_job_i) &&
-          !(issue_i && (staged_buffer_o == 1'(b)))) begin
-        buffer_d[b] = BUFFER_FREE;
+  end
+
+  // lowest free buffer of each class, ready for the next cycle's pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_q <= {2 * STAGE_BUFFERS{BUFFER_FREE}};
+      free_any_q <= '0;
+      free_index_q <= '0;
+    end else begin
+      buffer_q <= buffer_d;
+      for (int c = 0; c < 2; c++) begin
+        free_any_q[c]   <= 1'b0;
+        free_index_q[c] <= '0;
+        for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
+          if (buffer_d[c][b] == BUFFER_FREE) begin
+            free_any_q[c]   <= 1'b1;
+            free_index_q[c] <= STAGE_BUFFER_W'(b);
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= STAGE_IDLE;
-      current_stream_q <= '0;
-      current_cluster_q <= '0;
-      current_tile_q <= '0;
-      current_region_q <= '0;
-      current_job_q <= '0;
-      current_words_q <= '0;
-      fill_buffer_q <= 1'b0;
-      requested_q <= '0;
-      received_q <= '0;
-      quiet_q <= '0;
-      buffer_q <= {STAGE_BUFFERS{BUFFER_FREE}};
-      buffer_job_q <= '0;
-      buffer_addr_q <= '0;
+      buffer_job_q   <= '0;
+      buffer_addr_q  <= '0;
       buffer_beats_q <= '0;
-      buffer_strb_q <= '0;
-      first_q <= 1'b0;
+      buffer_strb_q  <= '0;
     end else begin
-      state_q <= state_d;
-      requested_q <= requested_d;
-      received_q <= received_d;
-      quiet_q <= quiet_d;
-      buffer_q <= buffer_d;
-      first_q <= first_d;
-      if (take) begin
-        current_stream_q <= burst_i.stream;
-        current_cluster_q <= burst_i.cluster;
-        current_tile_q <= burst_i.tile;
-        current_region_q <= burst_i.region;
-        current_job_q <= burst_i.job;
-        current_words_q <= burst_i.words;
-        fill_buffer_q <= free_buffer;
-        buffer_job_q[free_buffer] <= burst_i.job;
-        buffer_addr_q[free_buffer] <= burst_i.addr;
-        buffer_beats_q[free_buffer] <= burst_i.beats;
-        buffer_strb_q[free_buffer] <= burst_i.strb_last;
+      for (int c = 0; c < 2; c++) begin
+        if (burst_i[c].valid) begin
+          buffer_job_q[c][free_index_q[c]]   <= burst_i[c].job;
+          buffer_addr_q[c][free_index_q[c]]  <= burst_i[c].addr;
+          buffer_beats_q[c][free_index_q[c]] <= burst_i[c].beats;
+          buffer_strb_q[c][free_index_q[c]]  <= burst_i[c].strb_last;
+        end
       end
     end
   end
 
-  // popped words, in order
-  always_ff @(posedge clk_i) begin
-    if ((state_q == STAGE_POP) && drain_rsp_i.valid) begin
-      data_q[fill_buffer_q][received_q[BURST_WORD_W-2:WORD_SEL_W]][received_q[WORD_SEL_W-1:0]*
-          WORD_W+:WORD_W] <= drain_rsp_i.rdata;
-    end
-  end
-
-  // oldest staged burst goes first
-  always_comb begin
-    staged_buffer_o = first_q;
-    if (buffer_q[first_q] != BUFFER_STAGED) begin
-      staged_buffer_o = !first_q;
-    end
-    staged_o.valid = buffer_q[staged_buffer_o] == BUFFER_STAGED;
-    staged_o.job   = buffer_job_q[staged_buffer_o];
-    staged_o.addr  = buffer_addr_q[staged_buffer_o];
-    staged_o.beats = buffer_beats_q[staged_buffer_o];
-  end
-
-  // write data, bytes past the array masked off
+  // strobes of the beat being read; the array's end is on the burst's last beat
   always_comb begin
     read_strb_o = '1;
-    if ((32'(read_beat_i) + 1) == 32'(buffer_beats_q[read_buffer_i])) begin
-      read_strb_o = buffer_strb_q[read_buffer_i];
-    end
-    for (int i = 0; i < AXI_STRB_W; i++) begin
-      read_data_o[i*8+:8] = data_q[read_buffer_i][read_beat_i][i*8+:8] & {8{read_strb_o[i]}};
+    if ((32'(read_beat_i) + 1) == 32'(buffer_beats_q[read_cls_i][read_buffer_i])) begin
+      read_strb_o = buffer_strb_q[read_cls_i][read_buffer_i];
     end
   end
 
   always_comb begin
     job_pending_o = '0;
-    for (int b = 0; b < STAGE_BUFFERS; b++) begin
-      if (buffer_q[b] != BUFFER_FREE) begin
-        job_pending_o[buffer_job_q[b]] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        if ((buffer_q[c][b] != BUFFER_FREE) && (buffer_q[c][b] != BUFFER_DROPPED)) begin
+          job_pending_o[buffer_job_q[c][b]] = 1'b1;
+        end
       end
     end
   end
 
-  `FB_ASSERT(take_nonempty, take |-> (burst_i.words != '0) && (burst_i.beats != '0))
-  `FB_ASSERT(rsp_expected, drain_rsp_i.valid && (state_q == STAGE_POP) |-> received_q < requested_q)
-  `FB_ASSERT(issue_staged, issue_i |-> staged_o.valid)
-  `FB_ASSERT(release_issued, release_i |-> buffer_q[release_buffer_i] == BUFFER_ISSUED)
-  `FB_ASSERT(pop_held, drain_req_o.valid && !drain_gnt_i && !abort |=> drain_req_o.valid && $stable
-                       (drain_req_o))
+  `FB_ASSERT_ONEHOT0(take_onehot, beat_take_o)
+  `FB_ASSERT(take_valid, (beat_take_o & ~beat_valid_i) == '0)
+  `FB_ASSERT(urgent_first, urgent_any |-> (beat_take_o & urgent_req) != '0)
+
+  for (genvar c = 0; c < 2; c++) begin : gen_check
+    `FB_ASSERT(alloc_free,
+               burst_i[c].valid |-> free_any_q[c] && (buffer_q[c][free_index_q[c]] == BUFFER_FREE))
+    `FB_ASSERT(push_room, queue_push[c] |-> queue_ready[c])
+    `FB_ASSERT(push_filling, queue_push[c] |-> buffer_q[c][write_q.buffer] == BUFFER_FILL)
+    `FB_ASSERT(issue_staged, issue_i[c] |-> staged_o[c].valid)
+    `FB_ASSERT(head_waiting,
+               queue_valid[c] |-> (buffer_q[c][queue_head[c]] == BUFFER_STAGED) ||
+               (buffer_q[c][queue_head[c]] == BUFFER_DROPPED))
+    `FB_ASSERT(release_issued,
+               release_i && (release_cls_i == fb_class_e'(c)) |->
+               buffer_q[c][release_buffer_i] == BUFFER_ISSUED)
+  end
 
 endmodule
