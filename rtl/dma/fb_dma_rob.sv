@@ -182,14 +182,18 @@ module fb_dma_rob
     end
   end
 
-  // fill queue credits
+  // fill queue credits; a delivery is taken off a cycle late, from the registered beat, and its
+  // queue's room already counts it, so the grant no longer feeds the counters
   logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_q;
   logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_d;
+  logic [FILL_DESTS-1:0] flushed_q;
+  logic [FILL_DESTS-1:0] spent;
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
+      spent[d] = beat_q.valid && (beat_q.dest == DEST_W'(d)) && !flushed_q[d];
       credit_d[d] = credit_q[d];
-      if (deliver && (deliver_i.dest == DEST_W'(d))) begin
+      if (spent[d]) begin
         credit_d[d] = credit_d[d] - 1'b1;
       end
       if (fill_pop_i[d]) begin
@@ -203,16 +207,18 @@ module fb_dma_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= {FILL_DESTS{FULL_CREDIT}};
+      credit_q  <= {FILL_DESTS{FULL_CREDIT}};
+      flushed_q <= '0;
     end else begin
-      credit_q <= credit_d;
+      credit_q  <= credit_d;
+      flushed_q <= fill_flush_i;
     end
   end
 
   always_comb begin
     room_o = '1;
     for (int d = 0; d < FILL_DESTS; d++) begin
-      room_o[d] = credit_q[d] != '0;
+      room_o[d] = credit_q[d] > CREDIT_W'(spent[d]);
     end
   end
 
@@ -267,6 +273,7 @@ module fb_dma_rob
 `ifdef FB_ASSERTIONS_ON
   for (genvar d = 0; d < FILL_DESTS; d++) begin : gen_credit_check
     `FB_ASSERT(credit_bounded, credit_q[d] <= FULL_CREDIT)
+    `FB_ASSERT(credit_spent, spent[d] |-> credit_q[d] != '0)
   end
 `endif
 
