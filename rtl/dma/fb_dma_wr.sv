@@ -51,6 +51,7 @@ module fb_dma_wr
   logic [DRAIN_ENGINES-1:0] engine_room;
   logic [1:0] class_room;
   fb_dma_wr_burst_t [1:0] pick_burst;
+  fb_dma_wr_burst_t [1:0] live_burst;
   logic [NUM_JOBS-1:0] stream_pending;
   logic [NUM_JOBS-1:0] stream_busy;
 
@@ -70,6 +71,17 @@ module fb_dma_wr
       .job_pending_o(stream_pending),
       .job_busy_o   (stream_busy)
   );
+
+  // a burst of a job that ends in this cycle is picked but goes nowhere, so the discard compare
+  // stays off the pick arbiters
+  always_comb begin
+    live_burst = pick_burst;
+    for (int c = 0; c < 2; c++) begin
+      if (discard_i && (pick_burst[c].job == discard_job_i)) begin
+        live_burst[c].valid = 1'b0;
+      end
+    end
+  end
 
   // staging buffers, staging RAM and staged queues
   logic [1:0][STAGE_BUFFER_W-1:0] alloc_buffer;
@@ -92,7 +104,7 @@ module fb_dma_wr
   fb_dma_wr_stage u_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .burst_i         (pick_burst),
+      .burst_i         (live_burst),
       .class_room_o    (class_room),
       .alloc_buffer_o  (alloc_buffer),
       .beat_valid_i    (beat_valid),
@@ -130,13 +142,13 @@ module fb_dma_wr
       take  = 1'b0;
       entry = '0;
       for (int c = 0; c < 2; c++) begin
-        if (pick_burst[c].valid && (pick_burst[c].engine == ENGINE_W'(e))) begin
+        if (live_burst[c].valid && (live_burst[c].engine == ENGINE_W'(e))) begin
           take = 1'b1;
           entry.cls = fb_class_e'(c);
           entry.buffer = alloc_buffer[c];
-          entry.region = pick_burst[c].region;
-          entry.job = pick_burst[c].job;
-          entry.words = pick_burst[c].words;
+          entry.region = live_burst[c].region;
+          entry.job = live_burst[c].job;
+          entry.words = live_burst[c].words;
         end
       end
     end

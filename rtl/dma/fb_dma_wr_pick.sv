@@ -127,7 +127,7 @@ module fb_dma_wr_pick
   for (genvar c = 0; c < 2; c++) begin : gen_pick
     always_comb begin
       for (int s = 0; s < WR_ALL_STREAMS; s++) begin
-        pick_req[c][s] = ready_q[s] && active_q[s] && !picked_q[s] && !stream_killed[s] &&
+        pick_req[c][s] = ready_q[s] && active_q[s] && !picked_q[s] &&
             (stream_urgent[s] == (c == CLASS_URGENT)) && engine_room_i[stream_engine[s]] &&
             class_room_i[c];
       end
