@@ -458,6 +458,8 @@ module tb_dma;
     int unsigned cycle;
     logic urgent;
     longint unsigned addr;
+    int beats;
+    int unsigned start;
   } aw_log_t;
 
   wr_burst_t aw_q[$];
@@ -465,6 +467,9 @@ module tb_dma;
   aw_log_t aw_log[$];
   logic [7:0] wmem[longint unsigned];
   int unsigned w_beats = 0;
+  int unsigned w_last_cycle = 0;
+  int unsigned aw_start = 0;
+  bit aw_waiting = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -490,7 +495,7 @@ module tb_dma;
         w.beats = int'(awlen) + 1;
         w.got = 0;
         aw_q.push_back(w);
-        aw_log.push_back('{cycle, awid[0], a});
+        aw_log.push_back('{cycle, awid[0], a, int'(awlen) + 1, aw_waiting ? aw_start : cycle});
         if (aw_q.size() > MAX_WR_OUTSTANDING) fail("more than two bursts with W outstanding");
       end
       if (wvalid && wready) begin
@@ -506,11 +511,19 @@ module tb_dma;
           if (!wlast && wstrb != '1) fail("partial WSTRB before the last beat");
           aw_q[0].got++;
           w_beats++;
+          w_last_cycle = cycle;
           if (wlast) begin
             b_q[w.id].push_back('{longint'(cycle) + latency(), write_resp(w.addr)});
             void'(aw_q.pop_front());
           end
         end
+      end
+      // the cycle each address first appeared on AW
+      if (awvalid && !awready && !aw_waiting) begin
+        aw_waiting = 1'b1;
+        aw_start   = cycle;
+      end else if (awvalid && awready) begin
+        aw_waiting = 1'b0;
       end
       awready <= chance(awready_rate);
       // the slave waits for the address before it takes data
@@ -638,6 +651,7 @@ module tb_dma;
     longint unsigned addr;
     int seed;
     bit active;
+    int unsigned final_cycle;
   } writer_t;
 
   writer_t writers[$];
@@ -697,6 +711,7 @@ module tb_dma;
           idx = region_index(writers[i].c, writers[i].t, writers[i].r);
           output_q[idx].push_back(array_word(writers[i].seed, writers[i].pushed));
           writers[i].pushed++;
+          if (writers[i].pushed == writers[i].words) writers[i].final_cycle = cycle;
         end
         if (writers[i].active) begin
           fb_array_count_t count;
@@ -869,6 +884,7 @@ module tb_dma;
     w.addr = addr;
     w.seed = job * 1000 + c * 100 + s;
     w.active = 1'b0;
+    w.final_cycle = 0;
     writers.push_back(w);
   endtask
 
@@ -1859,6 +1875,328 @@ module tb_dma;
     $display("tb_dma: gather discard done, %0d reads of the old job in flight", in_flight);
   endtask
 
+  // write-back from many tiles: write addresses of their own, away from the earlier phases
+  function automatic longint unsigned wb_base(input int key, input int c, input int s);
+    return 64'h0000_A000_0000 + 64'(key) * 64'h0100_0000 + 64'(c) * 64'h0010_0000 +
+        64'(s) * 64'h0001_0000;
+  endfunction
+
+  // the bursts of an array: whole beats, split at 256-byte boundaries
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+  } wr_expect_t;
+
+  function automatic void array_bursts(input longint unsigned addr, input int bytes,
+                                       output wr_expect_t bursts[$]);
+    longint unsigned a;
+    longint unsigned stop;
+    bursts.delete();
+    a = addr;
+    stop = addr + 64'(((bytes + 31) / 32) * 32);
+    while (a < stop) begin
+      longint unsigned next;
+      next = (a | 64'hFF) + 1;
+      if (next > stop) next = stop;
+      bursts.push_back('{a, int'((next - a) / 32)});
+      a = next;
+    end
+  endfunction
+
+  // every burst of the job's arrays on AW once, in address order per array, in its class
+  task automatic check_bursts(input int job, input logic urgent, input int unsigned since);
+    foreach (writers[i]) begin
+      if (writers[i].job == job) begin
+        wr_expect_t want[$];
+        int seen;
+        longint unsigned hi;
+        array_bursts(writers[i].addr, writers[i].elements * writers[i].elem_bytes, want);
+        hi   = writers[i].addr + 64'(writers[i].elements * writers[i].elem_bytes);
+        seen = 0;
+        foreach (aw_log[k]) begin
+          if (aw_log[k].cycle >= since && aw_log[k].addr >= writers[i].addr &&
+              aw_log[k].addr < hi) begin
+            if (seen >= want.size()) begin
+              fail($sformatf("extra burst at %h", aw_log[k].addr));
+            end else if (aw_log[k].addr != want[seen].addr ||
+                         aw_log[k].beats != want[seen].beats || aw_log[k].urgent != urgent) begin
+              fail($sformatf(
+                   "burst %0d of the array at %h: %h x %0d urgent %0d, expected %h x %0d",
+                   seen,
+                   writers[i].addr,
+                   aw_log[k].addr,
+                   aw_log[k].beats,
+                   aw_log[k].urgent,
+                   want[seen].addr,
+                   want[seen].beats
+                   ));
+            end
+            seen++;
+          end
+        end
+        if (seen != want.size()) begin
+          fail($sformatf(
+               "%0d bursts of the array at %h, expected %0d", seen, writers[i].addr, want.size()));
+        end
+      end
+    end
+  endtask
+
+  function automatic int expected_write_errors(input int job);
+    int n;
+    n = 0;
+    foreach (writers[i]) begin
+      if (writers[i].job == job) begin
+        wr_expect_t want[$];
+        array_bursts(writers[i].addr, writers[i].elements * writers[i].elem_bytes, want);
+        foreach (want[k]) if (write_resp(want[k].addr) != 2'b00) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic end_jobs(input int first, input int count);
+    for (int j = first; j < first + count; j++) discard_job(j);
+    for (int j = first; j < first + count; j++) wait_job(j, 1'b1);
+  endtask
+
+  // two streams on each of four clusters, each stream in its own tile
+  task automatic four_cluster_writes(input int key, input int first_job, input int elements);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int s = 0; s < 2; s++) begin
+        add_write(first_job + c, c, s, 2 * s, 4 + s, s, ARRAY_VAL, 4, elements + $urandom_range(
+                  300, 0), wb_base(key, c, s) + 64'(32 * s));
+      end
+    end
+    @(negedge clk);
+    for (int c = 0; c < NUM_CLUSTERS; c++) start_job(first_job + c, CLASS_NORMAL, 4'(1 << c));
+  endtask
+
+  function automatic int unsigned rate_x100(input int unsigned beats, input int unsigned cycles);
+    return (beats * 100 + cycles / 2) / cycles;
+  endfunction
+
+  task automatic phase_write_bandwidth();
+    int unsigned b0;
+    int unsigned c0;
+    int unsigned since;
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+
+    // four clusters at once, W always ready
+    since = cycle;
+    b0 = w_beats;
+    four_cluster_writes(1, 1, 6000);
+    while (w_beats == b0) @(negedge clk);
+    c0 = w_last_cycle;
+    b0 = w_beats - 1;
+    for (int j = 1; j <= 4; j++) wait_job(j, 1'b0);
+    measure_x100 = rate_x100(w_beats - b0, w_last_cycle - c0 + 1);
+    $display("MEASURE dma_w_beats_per_cycle=%0d.%02d", measure_x100 / 100, measure_x100 % 100);
+    if (measure_x100 < 95) fail("write bandwidth below 0.95 beats a cycle");
+    for (int j = 1; j <= 4; j++) begin
+      check_writes(j);
+      check_bursts(j, 1'b0, since);
+    end
+    end_jobs(1, 4);
+
+    // one stream alone
+    writers.delete();
+    since = cycle;
+    b0 = w_beats;
+    add_write(5, 2, 0, 3, 2, 0, ARRAY_CRD, 4, 4000, wb_base(2, 2, 0));
+    @(negedge clk);
+    start_job(5, CLASS_NORMAL, 4'b0100);
+    while (w_beats == b0) @(negedge clk);
+    c0 = w_last_cycle;
+    b0 = w_beats - 1;
+    wait_job(5, 1'b0);
+    measure_x100 = rate_x100(w_beats - b0, w_last_cycle - c0 + 1);
+    $display("MEASURE dma_w_beats_per_cycle_one_stream=%0d.%02d", measure_x100 / 100,
+             measure_x100 % 100);
+    check_writes(5);
+    check_bursts(5, 1'b0, since);
+    end_jobs(5, 1);
+
+    // four clusters again, W and AW held back at random, slow writers
+    writers.delete();
+    since = cycle;
+    wready_rate = 45;
+    awready_rate = 60;
+    writer_rate = 70;
+    drain_rate = 80;
+    lat_min = 100;
+    lat_max = 400;
+    four_cluster_writes(3, 6, 2000);
+    for (int j = 6; j <= 9; j++) wait_job(j, 1'b0);
+    for (int j = 6; j <= 9; j++) begin
+      check_writes(j);
+      check_bursts(j, 1'b0, since);
+    end
+    end_jobs(6, 4);
+    $display("tb_dma: write bandwidth done");
+  endtask
+
+  // SLVERR and DECERR in mid-array on one job, two clean jobs beside it, W held back
+  task automatic phase_write_errors();
+    int unsigned since;
+    int want;
+    writers.delete();
+    since = cycle;
+    wready_rate = 60;
+    awready_rate = 80;
+    writer_rate = 80;
+    // three bursts ahead of the SLVERR window, then four inside; two ahead of the DECERR one
+    add_write(1, 0, 0, 0, 4, 0, ARRAY_VAL, 4, 400, B_SLVERR_BASE - 64'h300);
+    add_write(1, 0, 1, 1, 5, 1, ARRAY_CRD, 4, 250, B_DECERR_BASE - 64'h200 + 64'h20);
+    add_write(2, 1, 0, 0, 4, 0, ARRAY_VAL, 2, 3001, wb_base(4, 1, 0));
+    add_write(2, 1, 1, 2, 4, 1, ARRAY_CRD, 4, 1500, wb_base(4, 1, 1) + 64'h40);
+    add_write(3, 2, 0, 1, 4, 0, ARRAY_VAL, 4, 2500, wb_base(4, 2, 0) + 64'hE0);
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    start_job(2, CLASS_NORMAL, 4'b0010);
+    start_job(3, CLASS_NORMAL, 4'b0100);
+    for (int j = 1; j <= 3; j++) wait_job(j, 1'b0);
+    want = expected_write_errors(1);
+    if (want < 2) fail($sformatf("the error windows give %0d bursts", want));
+    if (count_errors(1, DMA_ERR_WRITE, since) != want) begin
+      fail($sformatf("%0d write errors, expected %0d", count_errors(1, DMA_ERR_WRITE, since), want
+           ));
+    end
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= since && err_log[i].kind == DMA_ERR_WRITE && write_resp(
+              err_log[i].addr
+          ) == 2'b00) begin
+        fail($sformatf("write error reported at %h", err_log[i].addr));
+      end
+    end
+    for (int j = 2; j <= 3; j++) begin
+      if (count_errors(j, DMA_ERR_WRITE, since) != 0) fail("write error on a clean job");
+      check_writes(j);
+    end
+    for (int j = 1; j <= 3; j++) check_bursts(j, 1'b0, since);
+    end_jobs(1, 3);
+    $display("tb_dma: write errors done");
+  endtask
+
+  // a discard in mid-drain, then at once a new job on the same tiles
+  task automatic phase_write_discard();
+    int unsigned since;
+    int unsigned b0;
+    int unsigned gone;
+    writers.delete();
+    since = cycle;
+    wready_rate = 70;
+    awready_rate = 90;
+    writer_rate = 100;
+    drain_rate = 90;
+    add_write(4, 1, 0, 0, 4, 0, ARRAY_VAL, 4, 8000, wb_base(5, 1, 0));
+    add_write(4, 1, 1, 3, 4, 1, ARRAY_CRD, 4, 6000, wb_base(5, 1, 1));
+    add_write(5, 3, 0, 2, 4, 0, ARRAY_VAL, 4, 3000, wb_base(5, 3, 0));
+    @(negedge clk);
+    start_job(4, CLASS_NORMAL, 4'b0010);
+    start_job(5, CLASS_NORMAL, 4'b1000);
+    b0 = w_beats;
+    while (w_beats < b0 + 300) @(negedge clk);
+    repeat ($urandom_range(7, 0)) @(negedge clk);
+    discard_job(4);
+    gone = cycle;
+    add_write(6, 1, 0, 0, 4, 0, ARRAY_VAL, 4, 1200, wb_base(6, 1, 0) + 64'h20);
+    add_write(6, 1, 1, 3, 5, 1, ARRAY_CRD, 2, 999, wb_base(6, 1, 1));
+    start_job(6, CLASS_NORMAL, 4'b0010);
+    wait_job(6, 1'b0);
+    wait_job(5, 1'b0);
+    wait_job(4, 1'b1);
+    check_writes(6);
+    check_writes(5);
+    check_bursts(6, 1'b0, since);
+    check_bursts(5, 1'b0, since);
+    // an address already chosen in the discard cycle may still appear on AW in the next one
+    foreach (aw_log[k]) begin
+      if (aw_log[k].start > gone && aw_log[k].addr >= wb_base(
+              5, 1, 0
+          ) && aw_log[k].addr < wb_base(
+              5, 1, 2
+          )) begin
+        fail($sformatf("address %h of the ended job at cycle %0d", aw_log[k].addr, aw_log[k].start
+             ));
+      end
+    end
+    end_jobs(5, 2);
+    if (stale_appends != 0) fail("stale appends seen");
+    $display("tb_dma: write discard done");
+  endtask
+
+  // cycles from the urgent array's count turning final to its first address on AW
+  task automatic urgent_wait(input int job, input int key, output int unsigned wait_cycles);
+    int unsigned since;
+    add_write(job, 3, 0, 1, 6, 0, ARRAY_VAL, 4, 64, wb_base(key, 3, 0));
+    since = aw_log.size();
+    start_job(job, CLASS_URGENT, 4'b1000);
+    wait_job(job, 1'b0);
+    wait_cycles = 0;
+    for (int k = since; k < aw_log.size(); k++) begin
+      if (aw_log[k].urgent && aw_log[k].addr == wb_base(key, 3, 0)) begin
+        wait_cycles = aw_log[k].start - writers[writers.size()-1].final_cycle;
+      end
+    end
+    if (wait_cycles == 0) fail("urgent burst not seen on AW");
+    check_writes(job);
+    check_bursts(job, 1'b1, 0);
+  endtask
+
+  task automatic phase_write_urgent();
+    int unsigned alone;
+    int unsigned loaded;
+    int unsigned b0;
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    @(negedge clk);
+    urgent_wait(10, 7, alone);
+    end_jobs(10, 1);
+
+    // normal bursts of eight tiles on clusters 0 and 1 fill their staged queue
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        add_write(1 + c, c, t, t, 4, t % 2, fb_array_e'(t / 2 + 1), 4, 5000, wb_base(8, c, t));
+      end
+    end
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    start_job(2, CLASS_NORMAL, 4'b0010);
+    b0 = w_beats;
+    while (w_beats < b0 + 400) @(negedge clk);
+    urgent_wait(11, 9, loaded);
+    $display("MEASURE dma_urgent_aw_wait_alone=%0d", alone);
+    $display("MEASURE dma_urgent_aw_wait=%0d", loaded);
+    if (loaded > alone + 18) begin
+      fail($sformatf("urgent address waited %0d cycles, %0d alone", loaded, alone));
+    end
+    wait_job(1, 1'b0);
+    wait_job(2, 1'b0);
+    check_writes(1);
+    check_writes(2);
+    end_jobs(1, 2);
+    end_jobs(11, 1);
+    lat_min = 100;
+    lat_max = 400;
+    awready_rate = 80;
+    wready_rate = 80;
+    writer_rate = 60;
+    drain_rate = 70;
+    $display("tb_dma: urgent write wait done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -1887,6 +2225,10 @@ module tb_dma;
     phase_gather();
     phase_gather_cap();
     phase_gather_discard();
+    phase_write_bandwidth();
+    phase_write_errors();
+    phase_write_discard();
+    phase_write_urgent();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
