@@ -433,6 +433,13 @@ def build_case(name, rng):
         return [rowwise_job(rng, VT_BF16, (20, k, n), 0.1, True, True, heavy=((2, k),),
                             kernel=KERNEL_SPMM),
                 rowwise_job(rng, VT_INT16, (12, k, n), 0.05, False, False, kernel=KERNEL_SPMM)]
+    if name == "wbw_512":
+        # dense 512-column rows of C from several clusters at once, for the write path
+        return [rowwise_job(rng, VT_BF16, (14, 16, 512), 0.15, False, True, kernel=KERNEL_SPMM),
+                rowwise_job(rng, VT_BF16, (12, 16, 512), 0.2, True, True, heavy=((5, 16),),
+                            kernel=KERNEL_SPMM),
+                rowwise_job(rng, VT_INT16, (10, 16, 512), 0.15, False, False, kernel=KERNEL_SPMM),
+                rowwise_job(rng, VT_BF16, (8, 16, 512), 0.1, False, True, kernel=KERNEL_SPMM)]
     if name == "subnormal":
         jobs = [random_job(rng, vtype=VT_BF16, size=(16, 64, 16), density=0.25, keep=False),
                 random_job(rng, vtype=VT_BF16, size=(8, 200, 8), density=0.5, keep=True),

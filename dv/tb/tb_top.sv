@@ -924,6 +924,7 @@ module tb_top;
 
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
+  `include "tb_write_bw.svh"
 
   initial begin
     automatic int unsigned seed = 1;
@@ -992,6 +993,7 @@ module tb_top;
       "gather_desc": test_gather_desc();
       "gather_union": test_gather_union();
       "gather_urgent": test_gather_urgent();
+      "write_bw": test_write_bw();
       default: cover_run_test(test_name);
     endcase
     finish();
