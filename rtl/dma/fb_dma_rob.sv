@@ -182,16 +182,17 @@ module fb_dma_rob
     end
   end
 
-  // fill queue credits; a delivery is taken off a cycle late, from the registered beat, and its
-  // queue's room already counts it, so the grant no longer feeds the counters
+  // fill queue credits; a delivery is taken off a cycle late, from a registered one-hot of its
+  // queue, and that queue's room already counts it, so the grant no longer feeds the counters
   logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_q;
   logic [FILL_DESTS-1:0][CREDIT_W-1:0] credit_d;
+  logic [FILL_DESTS-1:0] delivered_q;
   logic [FILL_DESTS-1:0] flushed_q;
   logic [FILL_DESTS-1:0] spent;
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
-      spent[d] = beat_q.valid && (beat_q.dest == DEST_W'(d)) && !flushed_q[d];
+      spent[d] = delivered_q[d] && !flushed_q[d];
       credit_d[d] = credit_q[d];
       if (spent[d]) begin
         credit_d[d] = credit_d[d] - 1'b1;
@@ -207,11 +208,15 @@ module fb_dma_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q  <= {FILL_DESTS{FULL_CREDIT}};
-      flushed_q <= '0;
+      credit_q    <= {FILL_DESTS{FULL_CREDIT}};
+      delivered_q <= '0;
+      flushed_q   <= '0;
     end else begin
       credit_q  <= credit_d;
       flushed_q <= fill_flush_i;
+      for (int d = 0; d < FILL_DESTS; d++) begin
+        delivered_q[d] <= deliver && (deliver_i.dest == DEST_W'(d));
+      end
     end
   end
 
