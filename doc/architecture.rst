@@ -1615,7 +1615,11 @@ queue, a normal command write, the head of the normal staged queue.
 An urgent burst is never queued behind normal bursts, because the classes
 have their own buffers, staged queues and picks, and urgent engines win the
 RAM's write port. It waits only for an address already on AW and for the
-limit of two bursts with W beats outstanding.
+limit of two bursts with W beats outstanding. Each class keeps the bursts
+that wait for their write responses in a queue of 16, in address order, and
+its next address waits while that queue is full. W therefore stays at one
+beat a cycle only while responses return within about 128 cycles of their
+addresses.
 
 W beats are read from the staging RAM in the order of the addresses, one a
 cycle, into a three-entry queue ahead of the W register, and the read of a
@@ -1634,11 +1638,11 @@ own register in its turn.
      - 3 at the tile (the tile's response latency)
    * - Beat register to staging RAM
      - 1, more while other engines hold the write port
-   * - Address
-     - 1 from staging, more while the channel or the open-burst limit holds
-       it
-   * - Staging RAM read to W
-     - 2, more under W backpressure
+   * - Last beat written to ``AWVALID``
+     - 2, more while the channel or the open-burst limit holds it
+   * - Staging RAM read to ``WVALID``
+     - 3, the first read in the cycle after the address is chosen, more
+       under W backpressure
 
 At a job end, in the same cycle as the cluster flush, the bursts of the
 job in drain engines are dropped and their buffers freed. An engine that

@@ -306,9 +306,10 @@ Corner cases
        array's end, the error addresses, one address per burst, the bursts
        of each stream in address order, the urgent addresses ahead of the
        queued normal ones, and no address of the ended job after its end.
-       Top-level ``write_bw``: SpMM at N = 512 on several clusters, with W
-       backpressure, a write error in mid-burst and an urgent job beside
-       three normal ones, every output against the model
+       Top-level ``write_bw``: SpMM at N = 512 on all four clusters at once,
+       then on three beside an urgent job on its own cluster, with W held
+       back and a write error in mid-burst on one job, every other output
+       against the model
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry

@@ -51,7 +51,8 @@ tensor addresses; the engine loads it into shadow configuration and runs it from
 - Fiber DMA with 64 read tags shared by two classes of at most 56 each, four tags kept for urgent
   ring-entry reads, urgent first on every freed tag, normal fills and descriptor bursts taking
   turns on freed normal tags, a 512-beat reorder buffer, per-stream in-order
-  delivery, whole-burst write staging and job-tagged discard at every job end.
+  delivery, a drain engine on every tile and whole-burst write staging in a shared RAM, so
+  write-back reaches one beat a cycle from four tiles, and job-tagged discard at every job end.
 - Command processor with an AXI4-Lite register file, submission rings for both classes read up to
   four entries ahead of the descriptor load, a completion ring, interrupt, descriptor checks and
   cluster allocation.
@@ -131,13 +132,16 @@ run) unless another target is named.
 | urgent ring-entry reads to AR on the kept tags, two and four 10 cycles apart or back to back, every other tag held | | 2 (worst) | `make test`, DMA unit test |
 | urgent beats out of the reorder buffer in a row past a ready normal beat | at most 15 | 15 | `make test`, DMA unit test |
 | urgent shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.13 (Verilator) | `make test`, DMA unit test |
-| urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.43 / 1.00 (Verilator) | `make test`, DMA unit test |
+| urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.12 (Verilator) | `make test`, DMA unit test |
+| urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.40 / 0.99 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
 | urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.40 | `make test`, top-level test `isolation` |
 | urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3233 / 3333 | `make test`, top-level test `isolation` |
 | the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
+| W beats per cycle, four clusters writing back from eight tiles, W always ready | 1 | 1.00 | `make test`, DMA unit test |
+| W beats per cycle, one stream alone, W always ready | | 0.25 | `make test`, DMA unit test |
+| urgent write address after its array is final, alone / behind queued normal writes (cycles) | at most 18 more (16 normal W beats, one address on AW) | 41 / 42 | `make test`, DMA unit test |
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
@@ -158,7 +162,9 @@ fails each of those results. The
 top-level tests run inner-product SpMSpM (BF16 and INT16, densities from 0.01% to tens of percent,
 skewed rows), element-wise add and multiply, two-cluster jobs whose value stream crosses the
 ring and comes back beside jobs of the other class, urgent jobs beside normal jobs that hold
-every normal read tag (`isolation`), and the corner and error cases of the test plan from
+every normal read tag (`isolation`), SpMM at N = 512 writing back from four clusters at once
+with W backpressure and a write error in mid-burst, beside an urgent job and without one
+(`write_bw`), and the corner and error cases of the test plan from
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
 within (n-1)·2^-24·Σ|a_k·b_k|. The gather tests run gathered SpMM at N = 64, 128 and 512 with K of
 4,096 and 8,192, gathered SDDMM at K = 64, 128 and 512 with empty mask rows and entirely zero
@@ -215,7 +221,10 @@ Open items:
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 68 ps by the synthesis tool's
   estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
   ring: 1.48 million cells, 284,000 registers). The worst path in that run is the DMA reorder
-  buffer's credit counter, which the gathers did not change. The run before the gathers gave 48 ps,
+  buffer's credit counter, which the gathers did not change. That counter now takes a delivery
+  off a cycle late from a registered one-hot of its queue, and the write engine's discard compare no longer
+  runs ahead of its burst arbiters. `make synth` has not been run since, so the figure above is
+  from before these cuts. The run before the gathers gave 48 ps,
   in the scanner's dense range end into its task queue. This is the third round of RTL cuts on the
   clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
   reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
@@ -282,7 +291,14 @@ Open items:
   to the urgent class, which normal frees bring about 400 cycles later.
 - The isolation test reads the read engine's tag counts to time its doorbells, because only the
   DMA knows when all 56 normal tags are held.
-- The write engine drains about one 64-bit word a cycle per class. Write bandwidth is not measured.
+- Each class can have at most 16 write bursts waiting for their responses, because its
+  response queue holds 16 entries. That is 128 beats per round trip, so W stays at one beat a
+  cycle only while write responses return within about 128 cycles. The DMA unit test measures
+  the write rate at 100 cycles of latency. At 400 cycles the bound, worked out from the queue
+  depth and not measured, is about a third of a beat a cycle for each class.
+- One stream alone drains at one word a cycle, a quarter of W, because its tile gives one word a
+  cycle. The top-level test `write_bw` checks every output and that four clusters ran at once,
+  but it does not measure the write rate.
 - The scanner rate is measured on compressed fibers of 16 coordinates only, not on shorter fibers
   or value fibers.
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
@@ -304,4 +320,6 @@ Open items:
   nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
   and fetch stages. M42, in the tile's gate on appends to a full output region, first survived
   every unit test, and the scanner test now drains one-line output regions slowly enough to catch
-  it.
+  it. The rows of the old write stager and its pick (M04, M14, M33) left the table when those lines
+  were rewritten, and six rows (M120 to M125, three in control logic) were drawn from the new write
+  drain, its pick and staging, and the reorder buffer's fill credits.
