@@ -222,9 +222,9 @@ Open items:
   estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
   ring: 1.48 million cells, 284,000 registers). The worst path in that run is the DMA reorder
   buffer's credit counter, which the gathers did not change. That counter now takes a delivery
-  off a cycle late from a registered one-hot of its queue, and the write engine's discard compare no longer
-  runs ahead of its burst arbiters. `make synth` has not been run since, so the figure above is
-  from before these cuts. The run before the gathers gave 48 ps,
+  off a cycle late from a registered one-hot of its queue, and the write engine's discard compare
+  no longer runs ahead of its burst arbiters. `make synth` has not been run since, so the figure
+  above is from before these cuts. The run before the gathers gave 48 ps,
   in the scanner's dense range end into its task queue. This is the third round of RTL cuts on the
   clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
   reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
