@@ -160,41 +160,84 @@ module fb_dma_wr_stage
     end
   end
 
-  // buffer states
+  // buffer states, first without this cycle's allocation
+  fb_dma_buffer_e [1:0][STAGE_BUFFERS-1:0] buffer_next;
+  logic [1:0][STAGE_BUFFERS-1:0] free_mask;
+  logic [1:0][STAGE_BUFFERS-1:0] other_mask;
+  logic [1:0] free_any_d;
+  logic [1:0][STAGE_BUFFER_W-1:0] free_index_d;
+
   always_comb begin
-    buffer_d = buffer_q;
+    buffer_next = buffer_q;
     for (int c = 0; c < 2; c++) begin
-      if (burst_i[c].valid) begin
-        buffer_d[c][free_index_q[c]] = BUFFER_FILL;
-      end
       if (queue_push[c]) begin
-        buffer_d[c][write_q.buffer] = BUFFER_STAGED;
+        buffer_next[c][write_q.buffer] = BUFFER_STAGED;
       end
       if (head_dropped[c]) begin
-        buffer_d[c][queue_head[c]] = BUFFER_FREE;
+        buffer_next[c][queue_head[c]] = BUFFER_FREE;
       end
       if (issue_i[c]) begin
-        buffer_d[c][queue_head[c]] = BUFFER_ISSUED;
+        buffer_next[c][queue_head[c]] = BUFFER_ISSUED;
       end
       if (release_i && (release_cls_i == fb_class_e'(c))) begin
-        buffer_d[c][release_buffer_i] = BUFFER_FREE;
+        buffer_next[c][release_buffer_i] = BUFFER_FREE;
       end
       // staged buffers of an ended job wait for their queue entry to leave before reuse
       for (int b = 0; b < STAGE_BUFFERS; b++) begin
         if (discard_i && (buffer_job_q[c][b] == discard_job_i)) begin
           if (buffer_q[c][b] == BUFFER_FILL) begin
-            buffer_d[c][b] = BUFFER_FREE;
+            buffer_next[c][b] = BUFFER_FREE;
           end
           if ((buffer_q[c][b] == BUFFER_STAGED) &&
               !(issue_i[c] && (queue_head[c] == STAGE_BUFFER_W'(b)))) begin
-            buffer_d[c][b] = BUFFER_DROPPED;
+            buffer_next[c][b] = BUFFER_DROPPED;
           end
         end
       end
     end
   end
 
-  // lowest free buffer of each class, ready for the next cycle's pick
+  // the allocated buffer is free before the allocation, so only the final state and the choice
+  // of the next free buffer wait for the pick
+  always_comb begin
+    buffer_d = buffer_next;
+    for (int c = 0; c < 2; c++) begin
+      if (burst_i[c].valid) begin
+        buffer_d[c][free_index_q[c]] = BUFFER_FILL;
+      end
+    end
+  end
+
+  // lowest free buffer of each class, with and without the buffer allocated now
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic first_any;
+      logic other_any;
+      logic [STAGE_BUFFER_W-1:0] first_index;
+      logic [STAGE_BUFFER_W-1:0] other_index;
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        free_mask[c][b]  = buffer_next[c][b] == BUFFER_FREE;
+        other_mask[c][b] = free_mask[c][b] && (free_index_q[c] != STAGE_BUFFER_W'(b));
+      end
+      first_any   = 1'b0;
+      other_any   = 1'b0;
+      first_index = '0;
+      other_index = '0;
+      for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
+        if (free_mask[c][b]) begin
+          first_any   = 1'b1;
+          first_index = STAGE_BUFFER_W'(b);
+        end
+        if (other_mask[c][b]) begin
+          other_any   = 1'b1;
+          other_index = STAGE_BUFFER_W'(b);
+        end
+      end
+      free_any_d[c]   = burst_i[c].valid ? other_any : first_any;
+      free_index_d[c] = burst_i[c].valid ? other_index : first_index;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_q <= {2 * STAGE_BUFFERS{BUFFER_FREE}};
@@ -202,16 +245,8 @@ module fb_dma_wr_stage
       free_index_q <= '0;
     end else begin
       buffer_q <= buffer_d;
-      for (int c = 0; c < 2; c++) begin
-        free_any_q[c]   <= 1'b0;
-        free_index_q[c] <= '0;
-        for (int b = STAGE_BUFFERS - 1; b >= 0; b--) begin
-          if (buffer_d[c][b] == BUFFER_FREE) begin
-            free_any_q[c]   <= 1'b1;
-            free_index_q[c] <= STAGE_BUFFER_W'(b);
-          end
-        end
-      end
+      free_any_q <= free_any_d;
+      free_index_q <= free_index_d;
     end
   end
 
