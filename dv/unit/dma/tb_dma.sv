@@ -2129,6 +2129,31 @@ module tb_dma;
     end
     end_jobs(5, 2);
     if (stale_appends != 0) fail("stale appends seen");
+
+    // a discard in the very cycle one staged burst of the job gets its address, with more staged
+    // behind it: that burst goes out, the others never do
+    writers.delete();
+    since = aw_log.size();
+    awready_rate = 0;
+    wready_rate = 100;
+    add_write(7, 2, 0, 1, 4, 0, ARRAY_VAL, 4, 384, wb_base(6, 2, 0));
+    @(negedge clk);
+    start_job(7, CLASS_NORMAL, 4'b0100);
+    repeat (600) @(negedge clk);
+    if (!awvalid) fail("no address held on AW");
+    awready_rate = 100;
+    @(negedge clk);
+    discard_job(7);
+    wait_job(7, 1'b1);
+    begin
+      int sent;
+      sent = 0;
+      for (int k = since; k < aw_log.size(); k++) begin
+        if (aw_log[k].addr >= wb_base(6, 2, 0) && aw_log[k].addr < wb_base(6, 2, 1)) sent++;
+      end
+      if (sent != 2) fail($sformatf("%0d addresses of a job ended as its third was chosen", sent));
+    end
+    awready_rate = 90;
     $display("tb_dma: write discard done");
   endtask
 
