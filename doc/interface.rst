@@ -1558,8 +1558,9 @@ Where requests meet
        the bursts were picked. The order between the streams is free
    * - A job end while its write bursts are popped, staged or sent
      - Bursts without an address are dropped and never reach AW. Bursts
-       with an address are sent whole on W, and the job stays busy until
-       their responses have arrived
+       with an address, including one whose address is chosen in the cycle
+       of the end, are sent whole on W, and the job stays busy until their
+       responses have arrived
    * - Urgent command read and urgent data read
      - Command read first
    * - Ring-entry read and descriptor read of one class
