@@ -300,8 +300,9 @@ Corner cases
    * - Write-back from many tiles at once: four clusters with two streams
        each, W always ready and W held back, a SLVERR and a DECERR on one
        job in mid-burst beside other jobs, a discard in mid-drain followed
-       at once by a job on the cluster, urgent bursts staged behind queued
-       normal bursts
+       at once by a job on the cluster, a discard in the cycle a staged
+       burst of the job gets its address, urgent bursts staged behind
+       queued normal bursts
      - DMA unit test: every written byte and every untouched byte past an
        array's end, the error addresses, one address per burst, the bursts
        of each stream in address order, the urgent addresses ahead of the
