@@ -1747,12 +1747,75 @@ Configuration
 
 The shadow copy takes one configuration write a cycle and is reset to the
 idle image in one cycle at the start of each load, so nothing of an earlier
-job survives. Its checks are evaluated continuously and reported two cycles
-after the write that caused them. A start copies shadow to active in one
-cycle in all clusters of the job. A flush resets the active copy, each
-unit, FIFO, crossbar stage, tile client, region pointer, ring stop and
-ring link of the job's clusters in one cycle, and leaves the shadow copy
-alone.
+job survives. A start copies shadow to active in one cycle in all clusters
+of the job. A flush resets the active copy, each unit, FIFO, crossbar
+stage, tile client, region pointer, ring stop and ring link of the job's
+clusters in one cycle, and leaves the shadow copy and its check alone.
+
+The address of each write is checked as it arrives (code 1). The other
+checks of *Finback-SpTA interface*, "Configuration checks", are made by a
+walk of 40 steps that restarts in the cycle after every write or clear.
+At step k each item class below is checked on item k, where it has one,
+with a few comparators each, against the shadow copy as it stands. Each
+group of findings keeps only its first failing item, in a register of
+a valid bit, the step and a case number. The step after the last one
+chooses the finding of the lowest group and registers it, so the
+cluster's findings are final 42 cycles after the last write or clear.
+Until then the cluster reports none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Items
+     - Steps
+     - Codes
+     - Summary kept across steps
+   * - Crossbar destination d
+     - d, 0 to 39
+     - 4, 6, 10
+     -
+   * - Crossbar source s, compared with all 40 selects
+     - s, 0 to 31
+     - 5
+     - Eject sources 24 to 31 routed, for the ring checks
+   * - Region r of tile t
+     - 8t + r
+     - 2, 10, 11, 12
+     -
+   * - Region pair (a, b) of all four tiles
+     - 0 to 27
+     - 3
+     -
+   * - Read stream s
+     - s, 0 to 15
+     - 7, 8, 10, 11
+     - For each scanner, whether a GATHER stream into its VAL region has
+       another row or reference source
+   * - Write stream s
+     - s, 0 to 7
+     - 9, 11
+     -
+   * - Array a of writer w
+     - 4w + a
+     - 12
+     -
+   * - Writer w, reducer u, merge-accumulator
+     - w, u, 0
+     - 11, 13
+     -
+   * - Scanner u and its three arrays
+     - 16 + u
+     - 10, 11, 15
+     -
+
+The sums of region ends, lengths and rows are formed from one item a
+step, so no path runs from the whole copy into the findings. Because a
+write restarts the walk, a finding never mixes two versions of the copy.
+The ring checks of code 14 compare the lane modes of a cluster with
+those of its neighbours continuously and take the routed eject sources
+from the walk, so they too are final 42 cycles after the cluster's last
+write or clear and two cycles after a neighbour's.
 
 Level-buffer tile
 -----------------
@@ -1902,9 +1965,10 @@ uses lie inside its run and are flushed with it. A link between clusters of
 two different jobs carries no token, so emptying it touches neither job, and
 the stops and links of other jobs keep their tokens and keep moving.
 
-The ring checks compare the shadow copies of neighbouring clusters and are
-reported, like a cluster's own checks, at most two cycles after the write
-that caused them.
+The ring checks compare the shadow copies of neighbouring clusters. Like a
+cluster's own checks they are final 42 cycles after its last write or
+clear, and two cycles after a write to a neighbour's lanes (see
+`Configuration`_).
 
 Largest job shapes
 ==================

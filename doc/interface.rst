@@ -884,11 +884,13 @@ of the class on other clusters can start before it.
 #. **Check.** An entry with a logical cluster out of range, or a failed
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
-   goes on. A cluster reports its own checks and the ring checks (code 14)
-   at most two cycles after the write that caused them. The check
-   stage samples them three cycles after the last entry is written, so a
-   last entry that fails a ring check rejects the job, and the job never
-   starts.
+   goes on. The findings of a cluster, the ring checks (code 14) included,
+   are final 42 cycles after the last write or clear of its shadow copy
+   (see `Configuration checks`_). The check stage waits 43 cycles after
+   the last entry is written, or after the clear for a descriptor without
+   entries, and then samples every cluster of the job once. A job therefore
+   never starts on a shadow copy whose check has not finished, and a last
+   entry that fails any check rejects it.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
    configuration becomes active in all of them in one cycle and the job's
    DMA streams start. Starts are taken one a cycle, urgent first, then the
@@ -1385,7 +1387,27 @@ Configuration checks
 The shadow copy of each cluster is checked for the cases below. The
 record's ``err_info`` carries the check code in bits [31:24] and the indices
 concerned in bits [23:0], for diagnosis only. When several checks fail, the
-lowest code is reported.
+lowest code is reported, and within a code the first failing item in the
+order given in `Check findings`_.
+
+A write to an address outside the configuration map (code 1) is found as
+it is written, and the first one is kept until the next clear. Every other
+check is made by a walk over the shadow copy that starts again at each
+write and at each clear of the copy, and ends 42 cycles after it starts.
+While a walk runs the cluster reports no finding, code 1 included. The
+findings of a cluster are therefore final 42 cycles after the last write or
+clear of its copy, and they hold until the next one. The ring checks use
+the lane modes of the neighbouring clusters as they stand, so a write to a
+neighbour's lanes reaches them within two cycles, without a new walk.
+
+The walk restarts in the cycle after each write or clear, and keeps nothing
+of the walk that it replaces. A clear at the start of a new load therefore
+drops all findings of the earlier one. A reset leaves the idle image with
+no walk running, and the idle image passes every check. A flush touches
+neither the shadow copy nor its walk. A load that stops part way (a fetch
+error or a logical cluster out of range) leaves its walk to finish on the
+partial copy. Its findings are never sampled, and the next load clears
+the copy.
 
 .. list-table::
    :header-rows: 1
@@ -1459,6 +1481,132 @@ lowest code is reported.
        that is not an INPUT region. COMPRESSED reads SEG and CRD, CMP_VALUE
        reads SEG, CRD and VAL, DENSE_VAL and LOOKUP read VAL, and DENSE reads
        no array
+
+Check findings
+--------------
+
+The table gives, for each code, the unit reported in ``err_unit`` and the
+two index fields of ``err_info``. Items of a code are taken in the order of
+the rows, and within a row in the order of the last column. A port is the
+position of the input or output among those of its unit, as numbered in
+`Crossbar numbering`_ (0 for a unit with one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 25 20 20 28
+
+   * - Code
+     - Unit
+     - Bits [23:16]
+     - Bits [15:0]
+     - Order
+   * - 1
+     - Unit field of the address
+     - 0
+     - The address
+     - First such write
+   * - 2
+     - Tile t
+     - 0
+     - Region
+     - t, then region
+   * - 3
+     - Tile t
+     - Region b
+     - Region a, below b
+     - t, then a, then b
+   * - 4
+     - Unit of the input
+     - Destination
+     - Port
+     - Destination
+   * - 5
+     - Unit of the output
+     - Source
+     - Port
+     - Source
+   * - 6
+     - Crossbar
+     - Source number
+     - Destination
+     - Destination
+   * - 7, 8
+     - Read streams
+     - 0
+     - Stream
+     - Stream
+   * - 9
+     - Write streams
+     - 0
+     - Stream
+     - Stream
+   * - 10
+     - Read streams
+     - Case: 0 region, 1 row length, 2 stride, 3 address plus length,
+       4 gather source shared, 5 region shared, 6 gather input unrouted
+     - Stream
+     - Stream, then case
+   * -
+     - Crossbar (a routed gather input that no stream reads)
+     - Source number
+     - Destination 38 + g
+     - g
+   * -
+     - Tile t (a GATHER region)
+     - Case: 0 not filled, 1 not read
+     - Region
+     - t, then region, then case
+   * -
+     - Scanner u in GATHER mode
+     - Case: 0 root mode, 1 VAL region, 2 row, 3 region shared,
+       4 reference source
+     - 0
+     - u, then case
+   * - 11
+     - Scanner u, then writer w, then reducer u
+     - 0
+     - 0
+     - Unit
+   * -
+     - Tile t (region kind)
+     - 0
+     - Region
+     - t, then region
+   * -
+     - Read streams (kind 3), then read streams (gather source bits)
+     - 0, then 1
+     - Stream
+     - Stream
+   * -
+     - Write streams (array 3)
+     - 0
+     - Stream
+     - Stream
+   * - 12
+     - Tile t (an OUTPUT region of size 0)
+     - 0
+     - Region
+     - t, then region
+   * -
+     - Writer w
+     - Array: 0 SEG, 1 CRD, 2 VAL
+     - 0
+     - w, then array
+   * - 13
+     - Merge-accumulator
+     - 0
+     - SPILL location
+     - One item
+   * - 14
+     - Ring stop
+     - Lane
+     - 0
+     - Lane
+   * - 15
+     - Scanner u
+     - Array: 0 SEG, 1 CRD, 2 VAL
+     - 0
+     - u, then array
 
 Tokens
 ======
