@@ -311,46 +311,58 @@ module fb_cluster_cfg
     end
   end
 
-  // shadow checks
+  // shadow checks, walked again after every write and clear
+  logic check_restart;
+  logic check_done;
+  logic [RING_LANES-1:0] eject_routed;
   fb_cluster_err_t check_err;
   fb_cluster_err_t scanner_err;
 
+  assign check_restart = cfg_wr_i.valid || clear_i;
+
   fb_cluster_cfg_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .scanner_i    (shadow_q.scanner),
-      .writer_i     (shadow_q.writer),
-      .isect_i      (shadow_q.isect),
-      .repeat_i     (shadow_q.repeater),
-      .drop_i       (shadow_q.drop),
-      .value_i      (shadow_q.value),
-      .reducer_i    (shadow_q.reducer),
-      .merge_i      (shadow_q.merge),
-      .sel_i        (shadow_q.sel),
-      .region_i     (shadow_q.region),
-      .rd_stream_i  (shadow_q.rd_stream),
-      .wr_stream_i  (shadow_q.wr_stream),
-      .ring_i       (shadow_q.ring),
-      .err_o        (check_err),
-      .scanner_err_o(scanner_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (check_restart),
+      .scanner_i     (shadow_q.scanner),
+      .writer_i      (shadow_q.writer),
+      .isect_i       (shadow_q.isect),
+      .repeat_i      (shadow_q.repeater),
+      .drop_i        (shadow_q.drop),
+      .value_i       (shadow_q.value),
+      .reducer_i     (shadow_q.reducer),
+      .merge_i       (shadow_q.merge),
+      .sel_i         (shadow_q.sel),
+      .region_i      (shadow_q.region),
+      .rd_stream_i   (shadow_q.rd_stream),
+      .wr_stream_i   (shadow_q.wr_stream),
+      .ring_i        (shadow_q.ring),
+      .done_o        (check_done),
+      .eject_routed_o(eject_routed),
+      .err_o         (check_err),
+      .scanner_err_o (scanner_err)
   );
 
   // ring checks come after the cluster's own checks, except the scanner arrays of code 15
   fb_cluster_err_t ring_err;
 
   fb_ring_check u_ring_check (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .own_i  (ring_shadow_o),
-      .below_i(ring_below_i),
-      .above_i(ring_above_i),
-      .sel_i  (shadow_q.sel),
-      .err_o  (ring_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .own_i         (ring_shadow_o),
+      .below_i       (ring_below_i),
+      .above_i       (ring_above_i),
+      .inject_sel_i  (shadow_q.sel[DST_RING+:RING_LANES]),
+      .eject_routed_i(eject_routed),
+      .err_o         (ring_err)
   );
 
+  // nothing is reported while a walk runs, not even an address error
   always_comb begin
-    if (address_err_q.valid) begin
+    if (!check_done) begin
+      shadow_err_o = '0;
+    end else if (address_err_q.valid) begin
       shadow_err_o = address_err_q;
     end else if (check_err.valid) begin
       shadow_err_o = check_err;
@@ -386,6 +398,7 @@ module fb_cluster_cfg
   `FB_ASSERT(flush_keeps_shadow, flush_i && !clear_i && !cfg_wr_i.valid |=> $stable(shadow_q))
   `FB_ASSERT(address_err_sticky, address_err_q.valid && !clear_i |=> $stable(address_err_q))
   `FB_ASSERT_KNOWN(shadow_err_known, shadow_err_o.valid)
+  `FB_ASSERT(quiet_while_walking, !check_done |-> !shadow_err_o.valid)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

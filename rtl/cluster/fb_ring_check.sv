@@ -3,16 +3,17 @@
 module fb_ring_check
   import fb_pkg::*;
 (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
-  input  logic                                            clear_i,
-  input  fb_ring_shadow_t                                 own_i,
-  input  fb_ring_shadow_t                                 below_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the link to the cluster above is this cluster's own
-  input  fb_ring_shadow_t                                 above_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic            [XBAR_DSTS-1:0][XBAR_SEL_W-1:0] sel_i,
-  output fb_cluster_err_t                                 err_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  fb_ring_shadow_t                                  own_i,
+    input  fb_ring_shadow_t                                  below_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the link to the cluster above is this cluster's own
+    input  fb_ring_shadow_t                                  above_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [RING_LANES-1:0][XBAR_SEL_W-1:0] inject_sel_i,
+    input  logic            [RING_LANES-1:0]                 eject_routed_i,
+    output fb_cluster_err_t                                  err_o
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -25,18 +26,6 @@ module fb_ring_check
   function automatic logic receives(fb_lane_mode_e mode);
     return mode == LANE_PASS || mode == LANE_EJECT;
   endfunction
-
-  // eject sources that some destination selects
-  logic [RING_LANES-1:0] eject_routed;
-
-  always_comb begin
-    eject_routed = '0;
-    for (int d = 0; d < XBAR_DSTS; d++) begin
-      for (int l = 0; l < RING_LANES; l++) begin
-        if (sel_i[d] == XBAR_SEL_W'(SRC_RING + l)) eject_routed[l] = 1'b1;
-      end
-    end
-  end
 
   // up lanes leave toward the cluster above, down lanes toward the one below
   logic [RING_LANES-1:0] lane_bad;
@@ -51,8 +40,8 @@ module fb_ring_check
       automatic logic in_in_run = up ? below_i.link_up : own_i.link_up;
       lane_bad[l] = (sends(mode) && !(out_in_run && receives(next))) ||
           (receives(mode) && !(in_in_run && sends(previous))) ||
-          (sel_i[DST_RING+l] != XBAR_NONE && mode != LANE_INJECT) ||
-          (eject_routed[l] && mode != LANE_EJECT);
+          (inject_sel_i[l] != XBAR_NONE && mode != LANE_INJECT) ||
+          (eject_routed_i[l] && mode != LANE_EJECT);
     end
   end
 

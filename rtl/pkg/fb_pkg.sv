@@ -502,6 +502,9 @@ package fb_pkg;
     logic                   gather_sink;
   } fb_cluster_cfg_t;
 
+  // cycles from the last write or clear of a shadow copy until its checks are final
+  localparam int unsigned SHADOW_CHECK_CYCLES = 42;
+
   // job status and errors
   typedef enum logic [3:0] {
     STATUS_OK         = 4'd0,

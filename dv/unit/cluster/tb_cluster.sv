@@ -11,6 +11,7 @@ module tb_cluster;
 
   // checks of the shadow copy, info[31:24]
   localparam int unsigned CHECK_ADDRESS = 1;
+  localparam int unsigned CHECK_REGION_PAST_TILE = 2;
   localparam int unsigned CHECK_REGION_OVERLAP = 3;
   localparam int unsigned CHECK_INPUT_UNROUTED = 4;
   localparam int unsigned CHECK_OUTPUT_UNROUTED = 5;
@@ -289,19 +290,22 @@ module tb_cluster;
   always #1 clk = ~clk;
 
   // fill and drain ports, a word a grant
-  fb_tile_req_t              fill_queue [NUM_TILES][$];
-  fb_tile_req_t              drain_queue[NUM_TILES][$];
-  logic         [WORD_W-1:0] drained    [NUM_TILES][$];
+  fb_tile_req_t              fill_queue  [NUM_TILES][$];
+  fb_tile_req_t              drain_queue [NUM_TILES][$];
+  logic         [WORD_W-1:0] drained     [NUM_TILES][$];
   int unsigned               cycle;
   int unsigned               errors;
   int unsigned               moved;
+  int unsigned               last_change;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
       moved <= 0;
+      last_change <= 0;
     end else begin
       cycle <= cycle + 1;
+      if (cfg_wr.valid || cfg_clear) last_change <= cycle;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_cluster: watchdog at cycle %0d", cycle);
       if (active) moved <= moved + 1;
       for (int t = 0; t < NUM_TILES; t++) begin
@@ -426,9 +430,18 @@ module tb_cluster;
     signal = 1'b0;
   endtask
 
+  // nothing may be reported until the walk after the last write or clear has ended
   task automatic expect_shadow(string name, logic valid, int unsigned unit, int unsigned code,
                                int unsigned second, int unsigned first);
     @(negedge clk);
+    while (cycle < last_change + SHADOW_CHECK_CYCLES) begin
+      if (shadow_err.valid !== 1'b0) begin
+        $error("tb_cluster: %s: shadow error %0b %0d cycles after the last write", name,
+               shadow_err.valid, cycle - last_change);
+        errors++;
+      end
+      @(negedge clk);
+    end
     if (shadow_err.valid !== valid
         || (valid && (shadow_err.status != STATUS_DESCRIPTOR || shadow_err.unit != CFG_UNIT_W'(unit)
                       || shadow_err.info != {8'(code), 8'(second), 16'(first)}))) begin
@@ -945,7 +958,7 @@ module tb_cluster;
       errors++;
     end
 
-    // shadow checks, each seen two cycles after its write
+    // shadow checks, each final a fixed number of cycles after the last write
     pulse(cfg_clear);
     region(0, 0, 0, 8, REGION_INPUT);
     cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_CMP_VALUE << 1));
@@ -1034,7 +1047,7 @@ module tb_cluster;
     expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35, DST_SCANNER + 1);
     pulse(cfg_clear);
 
-    // ring checks come one cycle later, and this cluster has no neighbour in its run
+    // this cluster has no neighbour in its run
     route(DST_RING + 2, SRC_SCANNER + 0);
     @(negedge clk);
     expect_shadow("route to an idle lane", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
@@ -1165,6 +1178,59 @@ module tb_cluster;
     expect_shadow("SDDMM second stream unrouted", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6, 11);
     pulse(cfg_clear);
     expect_shadow("clear after gather checks", 1'b0, 0, 0, 0, 0);
+
+    // two loads back to back, each with its own fault, the second also in the middle of a walk
+    pulse(cfg_clear);
+    region(1, 0, 0, 8, REGION_INPUT);
+    region(1, 3, 4, 8, REGION_INPUT);
+    expect_shadow("first load of two", 1'b1, UNIT_TILE + 1, CHECK_REGION_OVERLAP, 3, 0);
+    pulse(cfg_clear);
+    region(0, 2, 0, 1, REGION_INPUT);
+    cfg_write(UNIT_RDSTREAM, 8 * 6 + 2, 33);
+    cfg_write(UNIT_RDSTREAM, 8 * 6 + 3, RD_FILL | (0 << 2) | (2 << 4));
+    expect_shadow("second load of two", 1'b1, UNIT_RDSTREAM, CHECK_FILL_LENGTH, 0, 6);
+    pulse(cfg_clear);
+    region(2, 5, 1020, 8, REGION_OUTPUT);
+    region(2, 6, 0, 0, REGION_OUTPUT);
+    repeat (30) @(negedge clk);
+    pulse(cfg_clear);
+    cfg_write(UNIT_WRSTREAM, 4 * 3 + 2, 1 | (0 << 4) | (2 << 6));
+    expect_shadow("load over a walk in progress", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_REGION, 0, 3);
+
+    // a reset and a flush in the middle of a walk, each followed at once by a clean load
+    pulse(cfg_clear);
+    region(3, 1, 1000, 100, REGION_INPUT);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1));
+    repeat (15) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    if (shadow_err.valid !== 1'b0) begin
+      $error("tb_cluster: shadow error right after a reset in the middle of a walk");
+      errors++;
+    end
+    pulse(cfg_clear);
+    region(3, 1, 0, 100, REGION_INPUT);
+    route(DST_SCANNER + 1, SRC_REPEAT + 1);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1));
+    expect_shadow("clean load after a reset", 1'b0, 0, 0, 0, 0);
+    pulse(cfg_clear);
+    region(3, 1, 1000, 100, REGION_INPUT);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1));
+    repeat (10) @(negedge clk);
+    pulse(flush);
+    pulse(cfg_clear);
+    region(3, 1, 0, 100, REGION_INPUT);
+    route(DST_SCANNER + 1, SRC_REPEAT + 1);
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_DENSE << 1));
+    expect_shadow("clean load after a flush", 1'b0, 0, 0, 0, 0);
+    pulse(cfg_clear);
+    region(3, 1, 1000, 100, REGION_INPUT);
+    repeat (10) @(negedge clk);
+    pulse(flush);
+    expect_shadow("flush leaves the walk", 1'b1, UNIT_TILE + 3, CHECK_REGION_PAST_TILE, 0, 1);
+    pulse(cfg_clear);
+    expect_shadow("clear after the walk tests", 1'b0, 0, 0, 0, 0);
 
     // first job, run to the end
     load_inner_product(first);
