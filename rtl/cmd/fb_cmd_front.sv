@@ -59,7 +59,9 @@ module fb_cmd_front
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned DESC_BEATS_W = 11;
   localparam int unsigned OUT_W = BUFFER_COUNT_W + 1;
-  localparam int unsigned CHECK_WAIT = 3;
+  // the checks of the last cluster written are final one cycle before the sample
+  localparam int unsigned CHECK_WAIT = SHADOW_CHECK_CYCLES + 1;
+  localparam int unsigned CHECK_WAIT_W = $clog2(CHECK_WAIT + 1);
   localparam int unsigned ENTRY_SLOTS = 4;
   localparam int unsigned SLOT_COUNT_W = $clog2(ENTRY_SLOTS + 1);
   localparam logic [DESC_LEN_W:0] DESC_LEN_MAX =
@@ -118,8 +120,8 @@ module fb_cmd_front
   logic [ENTRY_COUNT_W-1:0] left_d;
   logic [1:0] lane_q;
   logic [1:0] lane_d;
-  logic [1:0] wait_q;
-  logic [1:0] wait_d;
+  logic [CHECK_WAIT_W-1:0] wait_q;
+  logic [CHECK_WAIT_W-1:0] wait_d;
 
   // outputs
   logic [NUM_CLUSTERS-1:0] clear_q;
@@ -388,7 +390,7 @@ module fb_cmd_front
           clear_d = job_q.mask;
           left_d  = entries_q;
           lane_d  = '0;
-          wait_d  = 2'(CHECK_WAIT);
+          wait_d  = CHECK_WAIT_W'(CHECK_WAIT);
           state_d = (entries_q == '0) ? FRONT_CHECK : FRONT_LOAD;
         end
       end
@@ -415,7 +417,7 @@ module fb_cmd_front
         end
       end
 
-      // the clusters report a shadow error from one cycle after the write
+      // sampled once, after every cluster's walk has ended
       FRONT_CHECK: begin
         wait_d = wait_q - 1'b1;
         if (wait_q == '0) begin

@@ -335,6 +335,8 @@ module tb_cmd;
   logic [NUM_CLUSTERS-1:0] inject_err;
   logic [NUM_CLUSTERS-1:0] shadow_bad;
   logic [NUM_CLUSTERS-1:0] ring_pending;
+  fb_cluster_err_t [NUM_CLUSTERS-1:0] shadow_found;
+  int unsigned walk_left[NUM_CLUSTERS];
   logic [NUM_CLUSTERS-1:0] running;
   logic [NUM_CLUSTERS-1:0] cleared;
   int unsigned countdown[NUM_CLUSTERS];
@@ -349,23 +351,31 @@ module tb_cmd;
         shadow_bad[c] <= 1'b0;
         running[c] <= 1'b0;
         cleared[c] <= 1'b0;
-        shadow_err[c] <= '0;
+        shadow_found[c] <= '0;
+        walk_left[c] <= 0;
         ring_pending[c] <= 1'b0;
         cluster_err[c] <= '0;
         countdown[c] <= 0;
         cfg_log_count[c] <= 0;
       end else begin
-        // every ring write stands for a lane that leaves the run, reported as the ring check is
+        // every ring write stands for a lane that leaves the run, found as the ring check is
         ring_pending[c] <= cfg_wr[c].valid && cfg_wr[c].addr[15:10] == UNIT_RING;
-        if (ring_pending[c] && !shadow_err[c].valid) begin
-          shadow_err[c].valid  <= 1'b1;
-          shadow_err[c].status <= STATUS_DESCRIPTOR;
-          shadow_err[c].unit   <= UNIT_RING;
-          shadow_err[c].info   <= {8'd14, 24'd1 << 16};
+        if (ring_pending[c] && !shadow_found[c].valid) begin
+          shadow_found[c].valid  <= 1'b1;
+          shadow_found[c].status <= STATUS_DESCRIPTOR;
+          shadow_found[c].unit   <= UNIT_RING;
+          shadow_found[c].info   <= {8'd14, 24'd1 << 16};
+        end
+
+        // findings show only once the walk after the last write or clear has ended
+        if (cfg_wr[c].valid || cfg_clear[c]) begin
+          walk_left[c] <= SHADOW_CHECK_CYCLES - 1;
+        end else if (walk_left[c] != 0) begin
+          walk_left[c] <= walk_left[c] - 1;
         end
         if (cfg_clear[c]) begin
           shadow_bad[c] <= 1'b0;
-          shadow_err[c] <= '0;
+          shadow_found[c] <= '0;
           ring_pending[c] <= 1'b0;
           cleared[c] <= 1'b1;
           cfg_log_count[c] <= 0;
@@ -378,18 +388,21 @@ module tb_cmd;
           cfg_log_data[c][cfg_log_count[c]%LOG_DEPTH] <= cfg_wr[c].data;
           cfg_log_count[c] <= cfg_log_count[c] + 1;
           if (cfg_wr[c].addr[15:10] >= CFG_UNIT_W'(NUM_CFG_UNITS)) begin
-            shadow_err[c].valid  <= 1'b1;
-            shadow_err[c].status <= STATUS_DESCRIPTOR;
-            shadow_err[c].unit   <= cfg_wr[c].addr[15:10];
-            shadow_err[c].info   <= 32'(cfg_wr[c].addr);
+            shadow_found[c].valid  <= 1'b1;
+            shadow_found[c].status <= STATUS_DESCRIPTOR;
+            shadow_found[c].unit   <= cfg_wr[c].addr[15:10];
+            shadow_found[c].info   <= 32'(cfg_wr[c].addr);
           end
         end
         if (cfg_start[c]) begin
           if (running[c]) begin
             fail("start on a cluster that still runs a job");
           end
-          if (shadow_err[c].valid) begin
+          if (shadow_found[c].valid) begin
             fail("start of a shadow copy with an error");
+          end
+          if (walk_left[c] != 0) begin
+            fail("start of a shadow copy whose walk has not ended");
           end
           running[c] <= 1'b1;
           cleared[c] <= 1'b0;
@@ -411,6 +424,7 @@ module tb_cmd;
       end
     end
 
+    assign shadow_err[c] = walk_left[c] == 0 ? shadow_found[c] : '0;
     assign sinks_done[c] = running[c] && countdown[c] == 0 && !hang[c];
     assign cluster_active[c] = running[c] && countdown[c] != 0 && !hang[c];
 
@@ -1111,7 +1125,7 @@ module tb_cmd;
     reg_expect(REG_INT_STATUS, 32'h5);
     reg_write(REG_INT_STATUS, 32'hF);
 
-    // a bad lane write as the last entry fails its ring check two cycles after the write
+    // a bad lane write as the last entry fails its ring check, shown only as its walk ends
     $display("tb_cmd: cycle %0d: last entry a bad lane write, clusters idle", cycle);
     begin
       int unsigned starts_before[NUM_CLUSTERS];
@@ -1127,6 +1141,42 @@ module tb_cmd;
       check_record(32'h280, STATUS_DESCRIPTOR, CLASS_NORMAL);
       if (starts_seen != starts_before) begin
         fail("a job whose last entry fails the ring check started");
+      end
+      reg_write(REG_INT_STATUS, 32'hF);
+    end
+
+    // two descriptors back to back on one cluster, each with its own fault
+    $display("tb_cmd: cycle %0d: two faulty descriptors back to back on one cluster", cycle);
+    begin
+      logic [31:0] expected_info[2];
+      logic [15:0] expected_unit[2];
+      clear_records();
+      descs[0] = desc_default(48'h1_E000, 1, 7);
+      descs[0].bad_unit = 2;
+      descs[1] = desc_default(48'h1_E800, 1, 5);
+      descs[1].bad_lane = 4;
+      expected_unit[0] = 16'd40;
+      expected_info[0] = {16'd0, 6'd40, 10'd3};
+      expected_unit[1] = 16'(UNIT_RING);
+      expected_info[1] = {8'd14, 8'd1, 16'd0};
+      for (int d = 0; d < 2; d++) begin
+        write_desc(descs[d]);
+        ring_normal(descs[d], 32'h290 + 32'(d));
+      end
+      reg_write(REG_NQ_TAIL, 32'(normal_slot));
+      wait_tail((records + 2) % 8);
+      records += 2;
+      for (int d = 0; d < 2; d++) begin
+        check_record(32'h290 + 32'(d), STATUS_DESCRIPTOR, CLASS_NORMAL);
+        for (int slot = 0; slot < 8; slot++) begin
+          fb_record_t record;
+          record = fb_record_t'(mem[beat_index(CQ_BASE+48'(32*slot))]);
+          if (record.tag == 32'h290 + 32'(d)
+              && (record.err_unit != expected_unit[d] || record.err_info != expected_info[d])) begin
+            fail($sformatf("back-to-back descriptor %0d: unit 0x%0h info 0x%0h, expected 0x%0h 0x%0h",
+                           d, record.err_unit, record.err_info, expected_unit[d], expected_info[d]));
+          end
+        end
       end
       reg_write(REG_INT_STATUS, 32'hF);
     end
