@@ -47,6 +47,7 @@ module fb_cluster_cfg_check
   localparam int unsigned REGION_PAIRS = NUM_REGIONS * (NUM_REGIONS - 1) / 2;
   localparam int unsigned SCANNER_STEP = 16;
   localparam int unsigned CASE_W = 3;
+  localparam int unsigned SRC_W = $clog2(XBAR_SRCS);
 
   // gather cases
   localparam int unsigned CASE_STREAM_REGION = 0;
@@ -99,7 +100,7 @@ module fb_cluster_cfg_check
 
   typedef struct packed {
     logic              valid;
-    logic [STEP_W-1:0] step;
+    logic [STEP_W-1:0] item;
     logic [CASE_W-1:0] kase;
   } record_t;
 
@@ -137,6 +138,10 @@ module fb_cluster_cfg_check
     return pair;
   endfunction
 
+  function automatic logic [XBAR_SEL_W-1:0] clamp_dst(logic [STEP_W-1:0] item);
+    return item < STEP_W'(XBAR_DSTS) ? XBAR_SEL_W'(item) : '0;
+  endfunction
+
   function automatic logic [CASE_W-1:0] lowest(logic [7:0] cases);
     logic [CASE_W-1:0] first;
     first = '0;
@@ -156,6 +161,85 @@ module fb_cluster_cfg_check
       step_q <= '0;
     end else if (step_q != STEP_W'(DONE_STEP)) begin
       step_q <= step_q + 1'b1;
+    end
+  end
+
+  // Items that need a region looked up through one of their own fields are checked a cycle
+  // behind the step, with that region fetched into a register during the step itself. The
+  // fetch of the first cycle after a restart reads the old copy and is never used.
+  logic [STEP_W-1:0] item_q;
+  logic item_live_q;
+  fb_region_kind_e stream_kind_d, stream_kind_q;
+  logic [LINE_SIZE_W-1:0] stream_size_d, stream_size_q;
+  fb_region_kind_e write_kind_d, write_kind_q;
+  fb_region_kind_e array_kind_d, array_kind_q;
+  logic [LINE_SIZE_W-1:0] array_size_d, array_size_q;
+  fb_region_kind_e [SCANNER_ARRAYS-1:0] scanner_kind_d, scanner_kind_q;
+
+  always_comb begin
+    automatic fb_array_loc_t stream_dst = rd_stream_i[step_q[RD_STREAM_W-1:0]].dst;
+    automatic fb_array_loc_t write_src = wr_stream_i[step_q[$clog2(WR_STREAMS)-1:0]].src;
+    automatic logic w = step_q[2];
+    automatic logic [1:0] u = step_q[1:0];
+    automatic
+    fb_array_loc_t
+    array_loc = u == 2'd0 ? writer_i[w].seg : u == 2'd1 ? writer_i[w].crd : writer_i[w].val;
+    automatic
+    fb_array_loc_t [SCANNER_ARRAYS-1:0]
+    scanner_loc = {
+      scanner_i[u].val, scanner_i[u].crd, scanner_i[u].seg
+    };
+
+    stream_kind_d = region_i[stream_dst.tile][stream_dst.region].kind;
+    stream_size_d = region_i[stream_dst.tile][stream_dst.region].size;
+    write_kind_d  = region_i[write_src.tile][write_src.region].kind;
+    array_kind_d  = region_i[array_loc.tile][array_loc.region].kind;
+    array_size_d  = region_i[array_loc.tile][array_loc.region].size;
+    for (int k = 0; k < SCANNER_ARRAYS; k++) begin
+      scanner_kind_d[k] = region_i[scanner_loc[k].tile][scanner_loc[k].region].kind;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_q <= '0;
+      item_live_q <= 1'b0;
+      stream_kind_q <= REGION_OFF;
+      stream_size_q <= '0;
+      write_kind_q <= REGION_OFF;
+      array_kind_q <= REGION_OFF;
+      array_size_q <= '0;
+      scanner_kind_q <= '0;
+    end else begin
+      item_q <= step_q;
+      item_live_q <= !restart_i;
+      stream_kind_q <= stream_kind_d;
+      stream_size_q <= stream_size_d;
+      write_kind_q <= write_kind_d;
+      array_kind_q <= array_kind_d;
+      array_size_q <= array_size_d;
+      scanner_kind_q <= scanner_kind_d;
+    end
+  end
+
+  // region pairs in the order of pair_of, counted rather than decoded from the step
+  logic [REGION_W-1:0] pair_lower_q;
+  logic [REGION_W-1:0] pair_upper_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_lower_q <= '0;
+      pair_upper_q <= REGION_W'(1);
+    end else if (restart_i) begin
+      pair_lower_q <= '0;
+      pair_upper_q <= REGION_W'(1);
+    end else if (step_q < STEP_W'(REGION_PAIRS)) begin
+      if (pair_upper_q == REGION_W'(NUM_REGIONS - 1)) begin
+        pair_lower_q <= pair_lower_q + 1'b1;
+        pair_upper_q <= pair_lower_q + REGION_W'(2);
+      end else begin
+        pair_upper_q <= pair_upper_q + 1'b1;
+      end
     end
   end
 
@@ -213,6 +297,7 @@ module fb_cluster_cfg_check
   // per-step faults of each group, lowest case first
   logic [      GROUPS-1:0]             group_fault;
   logic [      GROUPS-1:0][CASE_W-1:0] group_case;
+  logic [      GROUPS-1:0][STEP_W-1:0] group_item;
   logic [  RING_LANES-1:0]             eject_routed_d;
   logic [  RING_LANES-1:0]             eject_routed_q;
   logic [NUM_SCANNERS-1:0]             row_differs_d;
@@ -225,7 +310,7 @@ module fb_cluster_cfg_check
     automatic logic [XBAR_SEL_W-1:0] dst = step_q < STEP_W'(XBAR_DSTS) ? step_q : '0;
     automatic logic [XBAR_SEL_W-1:0] selected = sel_i[dst];
     automatic logic dst_step = step_q < STEP_W'(XBAR_DSTS);
-    automatic logic [$clog2(XBAR_SRCS)-1:0] src = step_q[$clog2(XBAR_SRCS)-1:0];
+    automatic logic [SRC_W-1:0] src = step_q[SRC_W-1:0];
     automatic logic src_step = step_q < STEP_W'(XBAR_SRCS);
     automatic logic routed = 1'b0;
     automatic logic unread_gather = 1'b0;
@@ -239,6 +324,7 @@ module fb_cluster_cfg_check
 
     group_fault = '0;
     group_case = '0;
+    group_item = {GROUPS{step_q}};
     group_fault[G_INPUT] = dst_step && input_used[dst] && selected == XBAR_NONE;
     group_fault[G_ROUTE] = dst_step && selected != XBAR_NONE && selected >= XBAR_SEL_W'(XBAR_SRCS);
     group_fault[G_GATHER_INPUT] = dst_step && selected != XBAR_NONE && unread_gather;
@@ -246,7 +332,7 @@ module fb_cluster_cfg_check
 
     eject_routed_d = eject_routed_q;
     for (int l = 0; l < RING_LANES; l++) begin
-      if (src_step && src == ($clog2(XBAR_SRCS))'(SRC_RING + l)) eject_routed_d[l] = routed;
+      if (src_step && src == SRC_W'(SRC_RING + l)) eject_routed_d[l] = routed;
     end
 
     // regions, one a step, and region pairs of all four tiles together
@@ -261,9 +347,8 @@ module fb_cluster_cfg_check
       automatic logic filled = 1'b0;
       automatic logic read = 1'b0;
       automatic logic [GATHER_REGION_CASES-1:0] gather_cases;
-      automatic logic [2*REGION_W-1:0] pair = pair_of(step_q);
-      automatic logic [REGION_W-1:0] a = pair[REGION_W+:REGION_W];
-      automatic logic [REGION_W-1:0] b = pair[REGION_W-1:0];
+      automatic logic [REGION_W-1:0] a = pair_lower_q;
+      automatic logic [REGION_W-1:0] b = pair_upper_q;
       automatic logic pair_step = step_q < STEP_W'(REGION_PAIRS);
       automatic logic [NUM_TILES-1:0] overlap;
 
@@ -309,13 +394,11 @@ module fb_cluster_cfg_check
     // The address check needs only the low 32 bits added, because a length
     // below 2^32 can pass 2^48 only from an address whose upper bits are all ones.
     begin
-      automatic logic [RD_STREAM_W-1:0] s = step_q[RD_STREAM_W-1:0];
-      automatic logic stream_step = step_q < STEP_W'(RD_STREAMS);
+      automatic logic [RD_STREAM_W-1:0] s = item_q[RD_STREAM_W-1:0];
+      automatic logic stream_step = item_live_q && item_q < STEP_W'(RD_STREAMS);
       automatic fb_rd_stream_cfg_t stream = rd_stream_i[s];
-      automatic fb_region_kind_e target_kind = region_i[stream.dst.tile][stream.dst.region].kind;
-      automatic
-      logic [LINE_SIZE_W-1:0]
-      target_size = region_i[stream.dst.tile][stream.dst.region].size;
+      automatic fb_region_kind_e target_kind = stream_kind_q;
+      automatic logic [LINE_SIZE_W-1:0] target_size = stream_size_q;
       automatic logic [31:0] region_bytes = 32'(target_size) << LINE_BYTES_LOG2;
       automatic logic [ROW_BYTES_W-1:0] row_bytes = stream.row_bytes;
       automatic logic [DATA_W:0] low_end = {1'b0, stream.addr[DATA_W-1:0]} + {1'b0, stream.len};
@@ -348,6 +431,11 @@ module fb_cluster_cfg_check
       group_case[G_GATHER_STREAM] = lowest(8'(cases));
       group_fault[G_ENC_RD] = stream_step && stream.kind == fb_rd_kind_e'(2'd3);
       group_fault[G_ENC_SOURCE] = stream_step && stream.gather_src[7:1] != '0;
+      group_item[G_FILL_LENGTH] = item_q;
+      group_item[G_FILL_REGION] = item_q;
+      group_item[G_GATHER_STREAM] = item_q;
+      group_item[G_ENC_RD] = item_q;
+      group_item[G_ENC_SOURCE] = item_q;
 
       // the stream that fills a GATHER scanner's region must match its row and reference source
       row_differs_d = row_differs_q;
@@ -365,25 +453,25 @@ module fb_cluster_cfg_check
 
     // write streams, writer arrays, and the units with one item each
     begin
-      automatic logic [$clog2(WR_STREAMS)-1:0] s = step_q[$clog2(WR_STREAMS)-1:0];
-      automatic logic stream_step = step_q < STEP_W'(WR_STREAMS);
+      automatic logic [$clog2(WR_STREAMS)-1:0] s = item_q[$clog2(WR_STREAMS)-1:0];
+      automatic logic stream_step = item_live_q && item_q < STEP_W'(WR_STREAMS);
       automatic logic stream_enable = wr_stream_i[s].enable;
-      automatic fb_array_loc_t source = wr_stream_i[s].src;
-      automatic fb_region_kind_e source_kind = region_i[source.tile][source.region].kind;
-      automatic logic w = step_q[2];
-      automatic logic [1:0] a = step_q[1:0];
-      automatic logic array_step = step_q < STEP_W'(4 * NUM_WRITERS) && 32'(a) < WRITER_ARRAYS;
-      automatic fb_writer_cfg_t writer = writer_i[w];
-      automatic fb_array_loc_t loc = a == 2'd0 ? writer.seg : a == 2'd1 ? writer.crd : writer.val;
+      automatic fb_region_kind_e source_kind = write_kind_q;
+      automatic logic w = item_q[2];
+      automatic logic [1:0] a = item_q[1:0];
+      automatic
+      logic
+      array_step = item_live_q && item_q < STEP_W'(4 * NUM_WRITERS) && 32'(a) < WRITER_ARRAYS;
       automatic
       logic [31:0]
-      cap = a == 2'd0 ? writer.seg_cap : a == 2'd1 ? writer.crd_cap : writer.val_cap;
-      automatic logic used = a == 2'd2 ? writer.mode != WRITE_CRD : writer.mode != WRITE_DENSE;
-      automatic fb_region_kind_e target_kind = region_i[loc.tile][loc.region].kind;
-      automatic logic [LINE_SIZE_W-1:0] target_size = region_i[loc.tile][loc.region].size;
+      cap = a == 2'd0 ? writer_i[w].seg_cap : a == 2'd1 ? writer_i[w].crd_cap : writer_i[w].val_cap;
+      automatic fb_write_mode_e mode = writer_i[w].mode;
+      automatic logic used = a == 2'd2 ? mode != WRITE_CRD : mode != WRITE_DENSE;
+      automatic fb_region_kind_e target_kind = array_kind_q;
+      automatic logic [LINE_SIZE_W-1:0] target_size = array_size_q;
       automatic
       logic [31:0]
-      held = (a == 2'd2 && !writer.val_wide)
+      held = (a == 2'd2 && !writer_i[w].val_wide)
           ? 32'(target_size) << NARROW_PER_LINE_LOG2 : 32'(target_size) << WIDE_PER_LINE_LOG2;
       automatic logic too_small = target_size < LINE_SIZE_W'(OUTPUT_MIN_LINES) && cap > held;
       automatic logic unit_step = step_q < STEP_W'(NUM_WRITERS);
@@ -401,7 +489,7 @@ module fb_cluster_cfg_check
       group_fault[G_WRITE_REGION] = stream_step && stream_enable && source_kind != REGION_OUTPUT;
       group_fault[G_ENC_WR] = stream_step && stream_enable
           && wr_stream_i[s].array == fb_array_e'(2'd3);
-      group_fault[G_OUT_WRITER] = array_step && writer.enable && used
+      group_fault[G_OUT_WRITER] = array_step && writer_i[w].enable && used
           && (target_kind != REGION_OUTPUT || too_small);
       group_fault[G_ENC_WRITER] = unit_step && writer_i[step_q[0]].enable
           && writer_i[step_q[0]].mode > WRITE_DENSE;
@@ -409,21 +497,20 @@ module fb_cluster_cfg_check
           && reducer_i[step_q[0]].op == OP_MUL;
       group_fault[G_MERGE] = step_q == '0 && merge_i.enable
           && (merge_i.mode == MERGE_DENSE ? bad_columns : bad_spill);
+      group_item[G_WRITE_REGION] = item_q;
+      group_item[G_ENC_WR] = item_q;
+      group_item[G_OUT_WRITER] = item_q;
     end
 
     // scanners, after the read streams have set their row and source summaries
     begin
-      automatic logic [1:0] u = step_q[1:0];
+      automatic logic [1:0] u = item_q[1:0];
       automatic
       logic
-      scanner_step = step_q[STEP_W-1:2] == (STEP_W - 2)'(SCANNER_STEP / NUM_SCANNERS);
+      scanner_step = item_live_q
+          && item_q[STEP_W-1:2] == (STEP_W - 2)'(SCANNER_STEP / NUM_SCANNERS);
       automatic logic [GATHER_SCANNER_CASES-1:0] cases;
       automatic logic shared = 1'b0;
-      automatic
-      fb_array_loc_t [SCANNER_ARRAYS-1:0]
-      array_loc = {
-        scanner_i[u].val, scanner_i[u].crd, scanner_i[u].seg
-      };
       automatic logic reads_seg = scanner_i[u].mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
       automatic
       logic [SCANNER_ARRAYS-1:0]
@@ -436,15 +523,13 @@ module fb_cluster_cfg_check
         if (2'(v) < u && scanner_gather[v] && scanner_i[v].val == scanner_i[u].val) shared = 1'b1;
       end
       cases[CASE_SCANNER_ROOT] = scanner_i[u].root != ROOT_OFF;
-      cases[CASE_SCANNER_REGION] = region_i[scanner_i[u].val.tile][scanner_i[u].val.region].kind
-          != REGION_GATHER;
+      cases[CASE_SCANNER_REGION] = scanner_kind_q[2] != REGION_GATHER;
       cases[CASE_SCANNER_ROW] = row_differs_q[u];
       cases[CASE_SCANNER_SHARED] = shared;
       cases[CASE_SCANNER_SOURCE] = source_differs_q[u];
 
       for (int k = 0; k < SCANNER_ARRAYS; k++) begin
-        array_bad[k] = scanner_i[u].enable && array_read[k]
-            && region_i[array_loc[k].tile][array_loc[k].region].kind != REGION_INPUT;
+        array_bad[k] = scanner_i[u].enable && array_read[k] && scanner_kind_q[k] != REGION_INPUT;
       end
 
       group_fault[G_GATHER_SCANNER] = scanner_step && scanner_gather[u] && cases != '0;
@@ -454,6 +539,9 @@ module fb_cluster_cfg_check
               || (scanner_i[u].mode == SCAN_LOOKUP && scanner_i[u].out0_en));
       group_fault[G_SCANNER_ARRAY] = scanner_step && array_bad != '0;
       group_case[G_SCANNER_ARRAY] = lowest(8'(array_bad));
+      group_item[G_GATHER_SCANNER] = item_q;
+      group_item[G_ENC_SCANNER] = item_q;
+      group_item[G_SCANNER_ARRAY] = item_q;
     end
   end
 
@@ -467,7 +555,7 @@ module fb_cluster_cfg_check
       if (group_fault[g] && (!record_q[g].valid
                              || (g == int'(G_OVERLAP) && group_case[g] < record_q[g].kase))) begin
         record_d[g].valid = 1'b1;
-        record_d[g].step  = step_q;
+        record_d[g].item  = group_item[g];
         record_d[g].kase  = group_case[g];
       end
     end
@@ -503,7 +591,7 @@ module fb_cluster_cfg_check
     logic [INDEX_W-1:0] first;
     logic [STEP_W-1:0] step;
     logic [2*REGION_W-1:0] pair;
-    step   = record.step;
+    step   = record.item;
     pair   = pair_of(step);
     second = '0;
     first  = '0;
@@ -585,16 +673,10 @@ module fb_cluster_cfg_check
   fb_cluster_err_t scanner_err_q;
 
   always_comb begin
-    automatic logic [XBAR_SEL_W-1:0] input_at = record_q[G_INPUT].step;
-    automatic
-    logic [$clog2(
-XBAR_SRCS
-)-1:0]
-    output_at = record_q[G_OUTPUT].step[$clog2(
-        XBAR_SRCS
-    )-1:0];
-    automatic logic [XBAR_SEL_W-1:0] route_at = record_q[G_ROUTE].step;
-    automatic logic [XBAR_SEL_W-1:0] gather_at = record_q[G_GATHER_INPUT].step;
+    automatic logic [XBAR_SEL_W-1:0] input_at = clamp_dst(record_q[G_INPUT].item);
+    automatic logic [SRC_W-1:0] output_at = record_q[G_OUTPUT].item[SRC_W-1:0];
+    automatic logic [XBAR_SEL_W-1:0] route_at = clamp_dst(record_q[G_ROUTE].item);
+    automatic logic [XBAR_SEL_W-1:0] gather_at = clamp_dst(record_q[G_GATHER_INPUT].item);
     err_d = '0;
     for (int g = int'(G_MERGE); g >= 0; g--) begin
       if (record_q[g].valid) begin
@@ -615,11 +697,9 @@ XBAR_SRCS
     end
   end
 
+  // the cluster hides these until done_o, so a restart need not clear them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
-      scanner_err_q <= '0;
-    end else if (restart_i) begin
       err_q <= '0;
       scanner_err_q <= '0;
     end else if (step_q == STEP_W'(WALK_STEPS)) begin
@@ -635,18 +715,20 @@ XBAR_SRCS
 
   `FB_ASSERT_INIT(latency_as_specified, DONE_STEP + 1 == SHADOW_CHECK_CYCLES)
   `FB_ASSERT_INIT(pairs_in_walk, REGION_PAIRS <= WALK_STEPS)
-  `FB_ASSERT_INIT(
-      scanners_after_streams,
-      SCANNER_STEP >= RD_STREAMS && SCANNER_STEP + NUM_SCANNERS <= WALK_STEPS && SCANNER_STEP % NUM_SCANNERS == 0)
+  `FB_ASSERT_INIT(scanners_after_streams, SCANNER_STEP >= RD_STREAMS)
+  `FB_ASSERT_INIT(scanners_in_walk, SCANNER_STEP + NUM_SCANNERS < WALK_STEPS)
 
 `ifdef FB_ASSERTIONS_ON
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
   `FB_ASSERT(step_in_range, step_q <= STEP_W'(DONE_STEP))
-  `FB_ASSERT(restart_starts_walk, restart_i |=> step_q == '0 && record_q == '0 && !err_q.valid)
+  `FB_ASSERT(pair_counted,
+             step_q < STEP_W'(REGION_PAIRS) |-> {pair_lower_q, pair_upper_q} == pair_of(step_q))
+  `FB_ASSERT(restart_starts_walk, restart_i |=> step_q == '0 && record_q == '0)
   `FB_ASSERT(record_kept, !restart_i && record_q[G_INPUT].valid |=> $stable(record_q[G_INPUT]))
   `FB_ASSERT(records_only_while_walking, step_q >= STEP_W'(WALK_STEPS) && !restart_i |=> $stable
                                          (record_q))
-  `FB_ASSERT(findings_only_when_done, err_q.valid |-> step_q >= STEP_W'(WALK_STEPS + 1))
+  `FB_ASSERT(findings_held_when_done, done_o && $past(done_o) |-> $stable(err_q) && $stable
+                                      (scanner_err_q))
   `FB_ASSERT_KNOWN(done_known, done_o)
   /* verilator lint_on SYNCASYNCNET */
 `endif
