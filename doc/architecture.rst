@@ -1756,7 +1756,10 @@ The address of each write is checked as it arrives (code 1). The other
 checks of *Finback-SpTA interface*, "Configuration checks", are made by a
 walk of 40 steps that restarts in the cycle after every write or clear.
 At step k each item class below is checked on item k, where it has one,
-with a few comparators each, against the shadow copy as it stands. Each
+with a few comparators each, against the shadow copy as it stands. An item
+whose region is named by one of its own fields has that region fetched
+into a register at step k and is checked at step k + 1, so no path runs
+through two lookups in one cycle. Each
 group of findings keeps only its first failing item, in a register of
 a valid bit, the step and a case number. The step after the last one
 chooses the finding of the lowest group and registers it, so the
@@ -1783,29 +1786,29 @@ Until then the cluster reports none.
      - 8t + r
      - 2, 10, 11, 12
      -
-   * - Region pair (a, b) of all four tiles
+   * - Region pair (a, b) of all four tiles, from two counters
      - 0 to 27
      - 3
      -
-   * - Read stream s
-     - s, 0 to 15
+   * - Read stream s (region fetched a step ahead)
+     - s + 1, 1 to 16
      - 7, 8, 10, 11
      - For each scanner, whether a GATHER stream into its VAL region has
        another row or reference source
-   * - Write stream s
-     - s, 0 to 7
+   * - Write stream s (region fetched a step ahead)
+     - s + 1, 1 to 8
      - 9, 11
      -
-   * - Array a of writer w
-     - 4w + a
+   * - Array a of writer w (region fetched a step ahead)
+     - 4w + a + 1
      - 12
      -
    * - Writer w, reducer u, merge-accumulator
      - w, u, 0
      - 11, 13
      -
-   * - Scanner u and its three arrays
-     - 16 + u
+   * - Scanner u and its three arrays (regions fetched a step ahead)
+     - 17 + u
      - 10, 11, 15
      -
 
