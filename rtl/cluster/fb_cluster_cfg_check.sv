@@ -101,7 +101,7 @@ module fb_cluster_cfg_check
   typedef struct packed {
     logic              valid;
     logic [STEP_W-1:0] item;
-    logic [CASE_W-1:0] kase;
+    logic [CASE_W-1:0] detail;
   } record_t;
 
   function automatic logic [CODE_W-1:0] group_code(group_e group);
@@ -553,10 +553,10 @@ module fb_cluster_cfg_check
     record_d = record_q;
     for (int g = 0; g < GROUPS; g++) begin
       if (group_fault[g] && (!record_q[g].valid
-                             || (g == int'(G_OVERLAP) && group_case[g] < record_q[g].kase))) begin
-        record_d[g].valid = 1'b1;
-        record_d[g].item  = group_item[g];
-        record_d[g].kase  = group_case[g];
+                             || (g == int'(G_OVERLAP) && group_case[g] < record_q[g].detail))) begin
+        record_d[g].valid  = 1'b1;
+        record_d[g].item   = group_item[g];
+        record_d[g].detail = group_case[g];
       end
     end
   end
@@ -601,7 +601,7 @@ module fb_cluster_cfg_check
         first = INDEX_W'(step[REGION_W-1:0]);
       end
       G_OVERLAP: begin
-        unit   = UNIT_TILE + CFG_UNIT_W'(record.kase[TILE_SEL_W-1:0]);
+        unit   = UNIT_TILE + CFG_UNIT_W'(record.detail[TILE_SEL_W-1:0]);
         second = 8'(pair[REGION_W-1:0]);
         first  = INDEX_W'(pair[REGION_W+:REGION_W]);
       end
@@ -631,7 +631,7 @@ module fb_cluster_cfg_check
       end
       G_GATHER_STREAM: begin
         unit   = UNIT_RDSTREAM;
-        second = 8'(record.kase);
+        second = 8'(record.detail);
         first  = INDEX_W'(step);
       end
       G_WRITE_REGION, G_ENC_WR: begin
@@ -640,12 +640,12 @@ module fb_cluster_cfg_check
       end
       G_GATHER_REGION: begin
         unit   = UNIT_TILE + CFG_UNIT_W'(step[REGION_W+:TILE_SEL_W]);
-        second = 8'(record.kase);
+        second = 8'(record.detail);
         first  = INDEX_W'(step[REGION_W-1:0]);
       end
       G_GATHER_SCANNER, G_SCANNER_ARRAY: begin
         unit   = UNIT_SCANNER + CFG_UNIT_W'(step[1:0]);
-        second = 8'(record.kase);
+        second = 8'(record.detail);
       end
       G_ENC_SCANNER: unit = UNIT_SCANNER + CFG_UNIT_W'(step[1:0]);
       G_ENC_WRITER:  unit = UNIT_WRITER + CFG_UNIT_W'(step[0]);
