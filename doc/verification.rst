@@ -324,6 +324,14 @@ Corner cases
        scanner array in the SPILL region. ``gather_desc`` reaches check 10
        with each of its gather cases. The cluster unit test covers check
        15 in each scanner mode and behind check 14
+   * - A configuration walk cut by a clear, a reset or a flush, and two
+       faulty descriptors back to back on one cluster
+     - Cluster unit test: no finding before the walk ends, a second load
+       whose own fault is reported after a clear in mid-walk, a clean load
+       that passes at once after a reset and after a flush in mid-walk,
+       and a walk that a flush leaves running. Command processor unit test:
+       no start before the walk ends, and each of two back-to-back
+       descriptors reports its own unit and ``err_info``
    * - An EMPTY token on an intersect unit's coordinate input
        (SERR_RESERVED)
      - Top-level ``serr_reserved``: intersect 0 in union mode, whose
