@@ -134,9 +134,9 @@ run) unless another target is named.
 | urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.13 (Verilator) | `make test`, DMA unit test |
 | urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.43 / 1.00 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
-| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.40 | `make test`, top-level test `isolation` |
-| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3233 / 3333 | `make test`, top-level test `isolation` |
-| the same, long-fill job alone / under load | | 9158 / 9639 | `make test`, top-level test `isolation` |
+| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.41 | `make test`, top-level test `isolation` |
+| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3053 / 3433 | `make test`, top-level test `isolation` |
+| the same, long-fill job alone / under load | | 9113 / 9500 | `make test`, top-level test `isolation` |
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
@@ -202,9 +202,14 @@ Open items:
 
 - Each lane segment of the ring carries one stream for the whole job, so a job can send at most
   four streams each way across one link. No mapping of the specification needs more.
-- The ring checks compare the shadow copies of neighbouring clusters and are reported two cycles
-  after a write, one cycle later than the other configuration checks. The front end waits long
-  enough for both.
+- The configuration checks of a cluster are made by a walk of 40 steps that starts again after
+  every write or clear of its shadow copy, and its findings, the ring checks included, are final
+  42 cycles after the last one (*Finback-SpTA interface*, "Configuration checks"). The check stage
+  waits 43 cycles after a job's last entry, so every job starts about 40 cycles later than it did
+  when the checks were evaluated continuously and sampled three cycles after the last entry. The
+  urgent run times of `isolation` moved by -180 to +100 cycles with it, because the later starts
+  also change how its jobs interleave with the normal traffic. The earlier figures were 3233 /
+  3333 and 9158 / 9639 cycles, and 0.40 urgent read beats a cycle under load.
 - In sorted mode a bank gives the tree one element a cycle, so a coordinate found in k leaves
   takes about k cycles.
 - Double-buffered dense rows in the merge-accumulator are not built. Both banks hold one row, and
@@ -214,21 +219,26 @@ Open items:
   (`merge_dense_rate`).
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 68 ps by the synthesis tool's
   estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
-  ring: 1.48 million cells, 284,000 registers). The worst path in that run is the DMA reorder
+  ring: 1.48 million cells, 284,000 registers). That run predates the walk of the configuration
+  checks, and `make synth` has not been run since. The worst path in that run is the DMA reorder
   buffer's credit counter, which the gathers did not change. The run before the gathers gave 48 ps,
   in the scanner's dense range end into its task queue. This is the third round of RTL cuts on the
   clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
   reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
-  cluster shadow check registers its findings ahead of the priority tree, the scanner sums its range
-  end on the way into the task queue, and the job cycle count of the completion record comes from a
-  counter per run slot. The estimate moves from run to run by up to 200 ps on paths whose RTL did
-  not change: an earlier run of the same design before the last review fixes gave 79 ps, in the
-  merge-accumulator tree node's coordinate compare, and runs of the cuts before the merge gave 144
-  to 338 ps. In the tool's own build of each unit, every unit meets the clock, and the FP32 adder's
-  second stage is at the limit there (8 ps).
-- The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
-  cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
-  fewer registers and has not been tried.
+  cluster shadow check registered its findings ahead of its priority tree (it is now a walk), the
+  scanner sums its range end on the way into the task queue, and the job cycle count of the
+  completion record comes from a counter per run slot. The estimate moves from run to run by up
+  to 200 ps on paths whose RTL did not change: an earlier run of the same design before the last
+  review fixes gave 79 ps, in the merge-accumulator tree node's coordinate compare, and runs of
+  the cuts before the merge gave 144 to 338 ps. In the tool's own build of each unit, every unit
+  meets the clock, and the FP32 adder's second stage is at the limit there (8 ps).
+- The walk of the configuration checks keeps, for each of its 23 groups of findings, only the
+  first failing item (a valid bit, the item's index and a case number), and a few summary bits: the
+  routed eject sources for the ring checks and, for each scanner, whether a GATHER stream into its
+  VAL region has another row or reference source. Its longest paths are the region-pair compares
+  of all four tiles and the choice of the lowest group after the last step. Its cells, registers
+  and slack were read from a synthesis of the cluster's configuration unit alone, which no make
+  target runs, and the whole block has not been synthesized with it.
 - `make coverage` gates lines and branches under `rtl/` in total. The branches of
   `fb_scanner_port.sv` (14 of 16) and `fb_cmd_wdog.sv` (1 of 2) stay below 90% file by file.
 - Cover points are reported, not gated, because 50 of the 328 covergroup bins that are not excluded
@@ -298,10 +308,13 @@ Open items:
   sees only the block's ports, the crossbars and the memory model.
 - One planted fault (M27) is waived, with its reason in `dv/mutants/mutants.tsv`: it changes a bit
   that is never read while its tag is marked to discard. One more (M22) is proved equivalent by
-  eqy. Three drawn rows left the table because their lines were rewritten or removed, and a row of
-  the same unit was drawn in place of each. The merge-accumulator has six rows (M34 to M39) and the
-  ring two (M40, M41); the ring's files offered no datapath line to the draw. The gathers have
-  nine (M42 to M50) in the gather front end, the DMA's gather rows, the tile and the scanner's task
-  and fetch stages. M42, in the tile's gate on appends to a full output region, first survived
-  every unit test, and the scanner test now drains one-line output regions slowly enough to catch
-  it.
+  eqy. Five drawn rows left the table because their lines were rewritten or removed. A row of the
+  same unit was drawn in place of each of the first three, and of M16, whose region-pair compare
+  the configuration walk rewrote (M104). M41's line in the ring check is gone as well. The ring
+  check has two candidate lines left, and the draw for a replacement fell on M40's line, so no row
+  took M41's place. The merge-accumulator has six rows (M34 to M39) and the ring one (M40); the
+  ring's files offered no datapath line to the draw. The gathers have nine (M42 to M50) in the
+  gather front end, the DMA's gather rows, the tile and the scanner's task and fetch stages. M42,
+  in the tile's gate on appends to a full output region, first survived every unit test, and the
+  scanner test now drains one-line output regions slowly enough to catch it. The configuration
+  walk has five (M100 to M104), and each was killed by the cluster unit test when it was drawn.
