@@ -1761,7 +1761,7 @@ whose region is named by one of its own fields has that region fetched
 into a register at step k and is checked at step k + 1, so no path runs
 through two lookups in one cycle. Each
 group of findings keeps only its first failing item, in a register of
-a valid bit, the step and a case number. The step after the last one
+a valid bit, the item's index and a case number. The step after the last one
 chooses the finding of the lowest group and registers it, so the
 cluster's findings are final 42 cycles after the last write or clear.
 Until then the cluster reports none.
