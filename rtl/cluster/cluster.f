@@ -25,7 +25,9 @@ rtl/cluster/fb_merge_spill.sv
 rtl/cluster/fb_merge_dense.sv
 rtl/cluster/fb_merge_acc.sv
 rtl/cluster/fb_xbar.sv
+rtl/cluster/fb_cluster_cfg_check_pkg.sv
 rtl/cluster/fb_cluster_cfg_usage.sv
+rtl/cluster/fb_cluster_cfg_report.sv
 rtl/cluster/fb_cluster_cfg_check.sv
 rtl/cluster/fb_ring_check.sv
 rtl/cluster/fb_cluster_cfg.sv

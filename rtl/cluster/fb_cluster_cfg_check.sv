@@ -2,6 +2,7 @@
 
 module fb_cluster_cfg_check
   import fb_pkg::*;
+  import fb_cluster_cfg_check_pkg::*;
 (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
@@ -35,18 +36,12 @@ module fb_cluster_cfg_check
   localparam int unsigned SCANNER_ARRAYS = 3;
   localparam int unsigned WIDE_PER_LINE_LOG2 = 3;
   localparam int unsigned NARROW_PER_LINE_LOG2 = 4;
-  localparam int unsigned INDEX_W = 16;
   localparam int unsigned ROW_BYTES_W = 16;
   localparam int unsigned GATHER_LINES_W = DATA_W - WIDE_PER_LINE_LOG2 + 1;
-  localparam int unsigned CODE_W = 8;
 
   // walk schedule
-  localparam int unsigned WALK_STEPS = XBAR_DSTS;
-  localparam int unsigned DONE_STEP = WALK_STEPS + 1;
-  localparam int unsigned STEP_W = $clog2(DONE_STEP + 1);
   localparam int unsigned REGION_PAIRS = NUM_REGIONS * (NUM_REGIONS - 1) / 2;
   localparam int unsigned SCANNER_STEP = 16;
-  localparam int unsigned CASE_W = 3;
   localparam int unsigned SRC_W = $clog2(XBAR_SRCS);
 
   // gather cases
@@ -67,80 +62,6 @@ module fb_cluster_cfg_check
   localparam int unsigned CASE_SCANNER_SHARED = 3;
   localparam int unsigned CASE_SCANNER_SOURCE = 4;
   localparam int unsigned GATHER_SCANNER_CASES = 5;
-
-  // finding groups in priority order, each keeping its first failing item
-  typedef enum logic [4:0] {
-    G_PAST_TILE,
-    G_OVERLAP,
-    G_INPUT,
-    G_OUTPUT,
-    G_ROUTE,
-    G_FILL_LENGTH,
-    G_FILL_REGION,
-    G_WRITE_REGION,
-    G_GATHER_STREAM,
-    G_GATHER_INPUT,
-    G_GATHER_REGION,
-    G_GATHER_SCANNER,
-    G_ENC_SCANNER,
-    G_ENC_WRITER,
-    G_ENC_REDUCER,
-    G_ENC_REGION,
-    G_ENC_RD,
-    G_ENC_SOURCE,
-    G_ENC_WR,
-    G_OUT_REGION,
-    G_OUT_WRITER,
-    G_MERGE,
-    G_SCANNER_ARRAY,
-    G_COUNT
-  } group_e;
-
-  localparam int unsigned GROUPS = int'(G_COUNT);
-
-  typedef struct packed {
-    logic              valid;
-    logic [STEP_W-1:0] item;
-    logic [CASE_W-1:0] detail;
-  } record_t;
-
-  function automatic logic [CODE_W-1:0] group_code(group_e group);
-    unique case (group)
-      G_PAST_TILE: return 8'd2;
-      G_OVERLAP: return 8'd3;
-      G_INPUT: return 8'd4;
-      G_OUTPUT: return 8'd5;
-      G_ROUTE: return 8'd6;
-      G_FILL_LENGTH: return 8'd7;
-      G_FILL_REGION: return 8'd8;
-      G_WRITE_REGION: return 8'd9;
-      G_GATHER_STREAM, G_GATHER_INPUT, G_GATHER_REGION, G_GATHER_SCANNER: return 8'd10;
-      G_ENC_SCANNER, G_ENC_WRITER, G_ENC_REDUCER, G_ENC_REGION, G_ENC_RD, G_ENC_SOURCE, G_ENC_WR:
-      return 8'd11;
-      G_OUT_REGION, G_OUT_WRITER: return 8'd12;
-      G_MERGE: return 8'd13;
-      default: return 8'd15;
-    endcase
-  endfunction
-
-  // region pair k of a tile, in the order (0, 1), (0, 2) .. (6, 7)
-  function automatic logic [2*REGION_W-1:0] pair_of(logic [STEP_W-1:0] step);
-    logic [2*REGION_W-1:0] pair;
-    int unsigned n;
-    pair = '0;
-    n = 0;
-    for (int a = 0; a < NUM_REGIONS; a++) begin
-      for (int b = a + 1; b < NUM_REGIONS; b++) begin
-        if (step == STEP_W'(n)) pair = {REGION_W'(a), REGION_W'(b)};
-        n++;
-      end
-    end
-    return pair;
-  endfunction
-
-  function automatic logic [XBAR_SEL_W-1:0] clamp_dst(logic [STEP_W-1:0] item);
-    return item < STEP_W'(XBAR_DSTS) ? XBAR_SEL_W'(item) : '0;
-  endfunction
 
   function automatic logic [CASE_W-1:0] lowest(logic [7:0] cases);
     logic [CASE_W-1:0] first;
@@ -580,138 +501,24 @@ module fb_cluster_cfg_check
     end
   end
 
-  // unit and indices of a group's record
-  function automatic fb_cluster_err_t finding(
-      group_e group, record_t record, logic [CFG_UNIT_W-1:0] unit_of_input,
-      logic [1:0] port_of_input, logic [CFG_UNIT_W-1:0] unit_of_output, logic [1:0] port_of_output,
-      logic [XBAR_SEL_W-1:0] selected);
-    fb_cluster_err_t result;
-    logic [CFG_UNIT_W-1:0] unit;
-    logic [7:0] second;
-    logic [INDEX_W-1:0] first;
-    logic [STEP_W-1:0] step;
-    logic [2*REGION_W-1:0] pair;
-    step   = record.item;
-    pair   = pair_of(step);
-    second = '0;
-    first  = '0;
-    unique case (group)
-      G_PAST_TILE, G_ENC_REGION, G_OUT_REGION: begin
-        unit  = UNIT_TILE + CFG_UNIT_W'(step[REGION_W+:TILE_SEL_W]);
-        first = INDEX_W'(step[REGION_W-1:0]);
-      end
-      G_OVERLAP: begin
-        unit   = UNIT_TILE + CFG_UNIT_W'(record.detail[TILE_SEL_W-1:0]);
-        second = 8'(pair[REGION_W-1:0]);
-        first  = INDEX_W'(pair[REGION_W+:REGION_W]);
-      end
-      G_INPUT: begin
-        unit   = unit_of_input;
-        second = 8'(step);
-        first  = INDEX_W'(port_of_input);
-      end
-      G_OUTPUT: begin
-        unit   = unit_of_output;
-        second = 8'(step);
-        first  = INDEX_W'(port_of_output);
-      end
-      G_ROUTE, G_GATHER_INPUT: begin
-        unit   = UNIT_XBAR;
-        second = 8'(selected);
-        first  = INDEX_W'(step);
-      end
-      G_FILL_LENGTH, G_FILL_REGION, G_ENC_RD: begin
-        unit  = UNIT_RDSTREAM;
-        first = INDEX_W'(step);
-      end
-      G_ENC_SOURCE: begin
-        unit   = UNIT_RDSTREAM;
-        second = 8'd1;
-        first  = INDEX_W'(step);
-      end
-      G_GATHER_STREAM: begin
-        unit   = UNIT_RDSTREAM;
-        second = 8'(record.detail);
-        first  = INDEX_W'(step);
-      end
-      G_WRITE_REGION, G_ENC_WR: begin
-        unit  = UNIT_WRSTREAM;
-        first = INDEX_W'(step);
-      end
-      G_GATHER_REGION: begin
-        unit   = UNIT_TILE + CFG_UNIT_W'(step[REGION_W+:TILE_SEL_W]);
-        second = 8'(record.detail);
-        first  = INDEX_W'(step[REGION_W-1:0]);
-      end
-      G_GATHER_SCANNER, G_SCANNER_ARRAY: begin
-        unit   = UNIT_SCANNER + CFG_UNIT_W'(step[1:0]);
-        second = 8'(record.detail);
-      end
-      G_ENC_SCANNER: unit = UNIT_SCANNER + CFG_UNIT_W'(step[1:0]);
-      G_ENC_WRITER:  unit = UNIT_WRITER + CFG_UNIT_W'(step[0]);
-      G_ENC_REDUCER: unit = UNIT_REDUCER + CFG_UNIT_W'(step[0]);
-      G_OUT_WRITER: begin
-        unit   = UNIT_WRITER + CFG_UNIT_W'(step[2]);
-        second = 8'(step[1:0]);
-      end
-      default: begin
-        unit  = UNIT_MERGE;
-        first = INDEX_W'(merge_i.spill);
-      end
-    endcase
-    result.valid  = record.valid;
-    result.status = STATUS_DESCRIPTOR;
-    result.unit   = unit;
-    result.info   = {group_code(group), second, first};
-    return result;
-  endfunction
-
   // lowest group with a record, registered once the walk is over
-  fb_cluster_err_t err_d;
-  fb_cluster_err_t err_q;
-  fb_cluster_err_t scanner_err_d;
-  fb_cluster_err_t scanner_err_q;
-
-  always_comb begin
-    automatic logic [XBAR_SEL_W-1:0] input_at = clamp_dst(record_q[G_INPUT].item);
-    automatic logic [SRC_W-1:0] output_at = record_q[G_OUTPUT].item[SRC_W-1:0];
-    automatic logic [XBAR_SEL_W-1:0] route_at = clamp_dst(record_q[G_ROUTE].item);
-    automatic logic [XBAR_SEL_W-1:0] gather_at = clamp_dst(record_q[G_GATHER_INPUT].item);
-    err_d = '0;
-    for (int g = int'(G_MERGE); g >= 0; g--) begin
-      if (record_q[g].valid) begin
-        err_d = finding(
-          group_e'(g),
-          record_q[g],
-          input_unit[input_at],
-          input_port[input_at],
-          output_unit[output_at],
-          output_port[output_at],
-          g == int'(G_ROUTE) ? sel_i[route_at] : sel_i[gather_at]
-        );
-      end
-    end
-    scanner_err_d = '0;
-    if (record_q[G_SCANNER_ARRAY].valid) begin
-      scanner_err_d = finding(G_SCANNER_ARRAY, record_q[G_SCANNER_ARRAY], '0, '0, '0, '0, '0);
-    end
-  end
-
-  // the cluster hides these until done_o, so a restart need not clear them
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      scanner_err_q <= '0;
-    end else if (step_q == STEP_W'(WALK_STEPS)) begin
-      err_q <= err_d;
-      scanner_err_q <= scanner_err_d;
-    end
-  end
+  fb_cluster_cfg_report u_report (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (step_q == STEP_W'(WALK_STEPS)),
+      .record_i     (record_q),
+      .input_unit_i (input_unit),
+      .input_port_i (input_port),
+      .output_unit_i(output_unit),
+      .output_port_i(output_port),
+      .sel_i        (sel_i),
+      .spill_i      (merge_i.spill),
+      .err_o        (err_o),
+      .scanner_err_o(scanner_err_o)
+  );
 
   assign done_o = step_q == STEP_W'(DONE_STEP);
   assign eject_routed_o = eject_routed_q;
-  assign err_o = err_q;
-  assign scanner_err_o = scanner_err_q;
 
   `FB_ASSERT_INIT(latency_as_specified, DONE_STEP + 1 == SHADOW_CHECK_CYCLES)
   `FB_ASSERT_INIT(pairs_in_walk, REGION_PAIRS <= WALK_STEPS)
@@ -727,8 +534,6 @@ module fb_cluster_cfg_check
   `FB_ASSERT(record_kept, !restart_i && record_q[G_INPUT].valid |=> $stable(record_q[G_INPUT]))
   `FB_ASSERT(records_only_while_walking, step_q >= STEP_W'(WALK_STEPS) && !restart_i |=> $stable
                                          (record_q))
-  `FB_ASSERT(findings_held_when_done, done_o && $past(done_o) |-> $stable(err_q) && $stable
-                                      (scanner_err_q))
   `FB_ASSERT_KNOWN(done_known, done_o)
   /* verilator lint_on SYNCASYNCNET */
 `endif
