@@ -365,7 +365,7 @@ def build_case(name, rng):
         k = 4096 if name.endswith("gather") else 128
         return [measure_spmm(rng, int(round(205 / (d * k))), k, 64, d, k == 4096)
                 for d in (0.0001, 0.001, 0.01)]
-    if name.split("_")[0] in ("gspmm", "gsddmm", "gmix", "gmeasure"):
+    if name.split("_")[0] in ("gspmm", "gsddmm", "gmix", "gmeasure", "gmask"):
         import gen_gather
         return gen_gather.build_case(name, rng)
     if name == "random":

@@ -53,6 +53,19 @@ def sddmm_job(rng, vtype, i, j, k, density, empty_rows=(), zero=False):
     return GatherJob(KERNEL_GSDDMM, vtype, m, [a, bt], True)
 
 
+def sddmm_even_job(rng, vtype, i, j, k, per_row):
+    """As sddmm_job, with exactly per_row nonzeros in every mask row."""
+    indices = np.concatenate([np.sort(rng.choice(j, per_row, replace=False)) for _ in range(i)])
+    indptr = np.arange(i + 1) * per_row
+    data = draw_values(rng, i * per_row, vtype)
+    m = sp.csr_matrix((data, indices, indptr), shape=(i, j))
+    a = draw_values(rng, i * k, vtype).reshape(i, k)
+    bt = np.zeros((j, k))
+    rows_b = np.unique(m.indices)
+    bt[rows_b] = draw_values(rng, len(rows_b) * k, vtype).reshape(len(rows_b), k)
+    return GatherJob(KERNEL_GSDDMM, vtype, m, [a, bt], True)
+
+
 def build_case(name, rng):
     kind, size = name.split("_")
     size = int(size)
@@ -90,6 +103,9 @@ def build_case(name, rng):
                 spmm_job(rng, VT_BF16, 4, 4096, 512, 0.003, False, False),
                 sddmm_job(rng, VT_BF16, 48, 64, 64, 0.1),
                 sddmm_job(rng, VT_BF16, 48, 128, 32, 0.1)]
+    if kind == "gmask":
+        # SDDMM at K = 32 with 4, 5 and 8 nonzeros in every mask row, about 600 row pairs each
+        return [sddmm_even_job(rng, VT_BF16, 600 // n, 128, 32, n) for n in (4, 5, 8)]
     raise SystemExit("unknown gather case %s" % name)
 
 

@@ -229,4 +229,16 @@ class fb_gather;
     if (j.data.kernel == KERNEL_GSPMM) return longint'(j.data.arr[A_B_K_CRD].size()) * j.data.cols;
     return longint'(j.data.arr[A_B_K_CRD].size()) * j.data.inner;
   endfunction
+
+  // nonzeros in each row of the sparse operand when all rows have the same count, else 0
+  static function int unsigned even_rows(fb_job j);
+    logic [31:0] seg[$] = j.data.arr[A_B_K_SEG];
+    int unsigned n;
+    if (seg.size() < 2) return 0;
+    n = seg[1] - seg[0];
+    for (int r = 1; r + 1 < seg.size(); r++) begin
+      if (seg[r+1] - seg[r] != n) return 0;
+    end
+    return n;
+  endfunction
 endclass

@@ -110,6 +110,8 @@
       check_gather_rows();
       beats = u_mem.r_beats - beats;
       if (j.data.kernel == KERNEL_GSPMM) tag = $sformatf("gather_spmm_n%0d", j.data.cols);
+      else if (fb_gather::even_rows(j) != 0)
+        tag = $sformatf("gather_sddmm_k%0d_row%0d", j.data.inner, fb_gather::even_rows(j));
       else tag = $sformatf("gather_sddmm_k%0d", j.data.inner);
       $display("tb_top: %s: BF16, K %0d, %0d rows of B, %0d nonzeros, read latency %0d to %0d cycles, %s, region of %0d lines",
                tag, j.data.inner, j.data.rows, j.data.arr[A_B_K_CRD].size(), u_mem.lat_min, u_mem.lat_max,
