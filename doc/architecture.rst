@@ -1309,7 +1309,8 @@ branch holds its lead. Each branch holds at least a crossbar destination
 stage of two entries and a primitive input FIFO of four, so six tokens, plus
 the output register and input FIFOs of the units on it. The reference input
 of repeater 0, input b of both value units and input 0 of writer 1 hold 16
-entries, so a branch that ends there holds 18. The Held column gives that
+entries, so a branch that ends there holds 18. A branch that ends at a
+GATHER scanner holds 20 (see `Gather streams`_). The Held column gives that
 count for the short branch. The two outputs of one unit behave as
 a fork, since a unit moves on only when its outputs have
 taken the current token.
@@ -1758,24 +1759,61 @@ region holds ceil(T / R) + 1 rows or more.
      - 14
      - 28
 
-The rows in flight are also bounded by the fork that feeds the gather
-input. The front end gets a reference only when the fork delivers it to
-every branch, so each other branch must hold the references of the rows
-between the one its scanner reads and the newest one requested, ceil(T / R)
-of them, with the stops among them. The branches that hold least consume
-one token for each row once the row has been read: repeater 0's reference
-input in SpMM, and input b of value unit 1 and input 0 of writer 1 in SDDMM.
-Each of these inputs has a FIFO of 16 entries, so with its destination stage
-the branch holds 18 tokens. A GATHER scanner's own branch holds more: its
-destination stage, input FIFO, decode and multiply stages, task queue, fiber
-register, emit FIFO and the row it reads. A stream of rows of R cycles
-therefore runs about 17 rows ahead, which hides 425 cycles for R of 25 or
-more. In SDDMM each mask row also puts one S0 into those inputs, so a mask
-row of n nonzeros fills n + 1 entries with n references. Rows of 32 values
-(R = 33) need 13 references ahead, which mask rows of four or more nonzeros
-leave room for. The stream's cap of 16 tags bounds it as well, to 16 rows in
-flight when each row is one burst, which at R = 33 is 528 cycles, little
-more than the round trip.
+The lead of a stream, the rows requested ahead of the row that its scanner
+reads, must be at least ceil(T / R) for full rate, 13 at R = 33. Four
+things bound it, and the smallest of them holds. The region holds the row
+being read and the rows ahead of it. The stream's cap of 16 tags allows 16
+rows in flight while each row is one burst, which covers a round trip of
+16R cycles (528 at R = 33). The front end gets a reference only when the fork delivers it to
+every branch, so each other branch must hold the tokens from the one its
+consumer takes next to the newest reference, stops included. A GATHER
+scanner's own branch holds 20 tokens: the destination stage (2), the input
+FIFO (4), the decode and multiply registers (4), the task queue (4), the fiber
+register (1), the emit queue (4) and the row being read.
+
+The shortest branch of each mapping holds 18 tokens, a destination stage and
+a FIFO of 16. In SpMM it is repeater 0's reference input, which drops a
+reference once the row's coordinates have passed the repeater. In SDDMM it is
+input b of value unit 1 and input 0 of writer 1, which drop a mask token only
+when the pair's sum has left reducer 0 (value unit 1) or its product has left
+value unit 1 (writer 1). That happens about 20 and 28 cycles after the row's
+last value leaves the scanner, so when the scanner starts a row both inputs
+still hold the previous pair's token. Each mask row also puts an S0 into
+them. A lead of L rows therefore needs L + 2 mask values and the S0s between
+them to fit in 18 entries. In SpMM the repeater input allows 17 rows ahead,
+less the stops among them, against the 7 that rows of 64 values need.
+
+.. list-table:: Bounds on the lead in gathered SDDMM, rows of 32 BF16 values (R = 33)
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Bound
+     - Rule
+     - Rows ahead
+   * - Region of 33 lines (the default)
+     - Rows that fit, less the row being read
+     - 15
+   * - Tags of the stream
+     - 16 rows in flight, one burst each
+     - 16 in flight
+   * - Scanner 2 or 3 branch
+     - 20 tokens: the row being read, the rows ahead and the stops between
+       them
+     - 16 (8 nonzeros a mask row)
+   * - Value unit 1 b, writer 1 input 0
+     - 18 tokens: L + 2 mask values and the S0s between them
+     - 14 (8 nonzeros a mask row), 13 (5), 12 (4)
+
+With n nonzeros in every mask row, 15 consecutive mask values have up to
+ceil(14 / n) S0s between them, so at R = 33 mask rows of five or more
+nonzeros leave room for the lead of 13, and rows of four can need 19 entries.
+Rows of R = 61 or more (a lead of 7) run at full rate with any mask, because
+nine values and the eight S0s between them fit. The mask inputs never allow
+more than 16 rows ahead, so rows of fewer than 27 cycles (K = 16 among them)
+run below the full rate with any mask. At K = 32 and mask rows of five or
+more nonzeros, gathered SDDMM therefore runs at K / (K + 1) less the start
+and end of the job, and it stays below the rate at K = 64 because that
+bound is lower.
 
 Tag classes
 -----------

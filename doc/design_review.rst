@@ -13,7 +13,8 @@ changes was reviewed while their RTL was being written, and that review found
 R4-1 to R4-16, whose fixes went into the specification and the RTL. The
 specification of gather streams was reviewed before their RTL was merged,
 and that review found R5-1 to R5-11. The deeper coordinate input of the
-merge-accumulator was reviewed in the same way (R6-1 to R6-4).
+merge-accumulator was reviewed in the same way (R6-1 to R6-4), and so were
+the deeper inputs of the gather forks (R7-8 and R7-9).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -492,6 +493,33 @@ in the README, and a test that fails there is listed among the known issues.
      - low
      - 6.
      - None (document only)
+   * - R7-8
+     - Gathered SDDMM at K = 32 needs 13 rows ahead. The GATHER scanner's
+       branch was counted as a destination stage, a FIFO of four, two
+       multiply stages and the row being read, about nine references, so
+       the stream would run eight rows ahead at about 0.6 of its rate.
+     - medium
+     - None in the RTL, because the branch holds 20 tokens (four decode and
+       multiply registers, a task queue and an emit queue of four), 16 rows
+       ahead at eight nonzeros a mask row. The port monitor finds the
+       scanners' inputs full in 3% of the cycles and the mask inputs in
+       92%. The run-ahead text names every bound on the lead with its
+       value.
+     - Top-level ``gather_measure`` with ``+port_stats``,
+       ``gather_mask_rows``
+   * - R7-9
+     - Input b of value unit 1 and input 0 of writer 1 drop a mask token
+       only after the pair's sum has left the reducer, about 20 cycles after
+       its row is read. At R = 33 they hold 15 mask values, and with four
+       nonzeros a mask row up to four S0s between them, 19 tokens in 18
+       entries, against "four or more nonzeros leave room".
+     - medium
+     - The count includes the previous pair's token, and mask rows of five
+       or more nonzeros leave room at K = 32. The inputs keep 16 entries,
+       because rows of four lost nothing measurable against 32 entries and
+       the skewed mask of ``gather_measure`` under 1%.
+     - Top-level ``gather_mask_rows`` (K = 32, four, five and eight
+       nonzeros in every mask row)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -520,6 +520,9 @@ magnitudes of the products m x a_k x b_k.
        backpressure, N = 64 and N = 512, then gathered SDDMM at K = 64
        (48 x 64 mask) and K = 32 (48 x 128 mask), both at 10 % density.
        Prints the rates below
+   * - ``gather_mask_rows``
+     - As ``gather_measure``, gathered SDDMM at K = 32 with exactly four,
+       five and eight nonzeros in every mask row, 600 row pairs each
    * - ``model_gather_spmm``, ``model_gather_sddmm``
      - The model alone against SciPy on the inputs of ``gather_spmm_512``
        and ``gather_sddmm_64``
@@ -823,8 +826,10 @@ Measured targets
    * - Gathered SDDMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_sddmm_k64_mults_per_cycle``,
-       ``gather_sddmm_k32_mults_per_cycle``): nonzeros of the mask times K
-       over the cycles of the job's record, at 400 cycles of read latency
+       ``gather_sddmm_k32_mults_per_cycle``) and ``gather_mask_rows``
+       (``gather_sddmm_k32_rowN_mults_per_cycle`` for N nonzeros in every
+       mask row): nonzeros of the mask times K over the cycles of the job's
+       record, at 400 cycles of read latency
    * - MTTKRP multiply rate
      - none
      - Top-level ``mttkrp_bf16`` and the other ``mttkrp`` tests
