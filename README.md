@@ -147,7 +147,8 @@ run) unless another target is named.
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
 | gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.904 / 0.879 | `make test`, top-level test `gather_measure` |
 | DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0606 / 0.0564 | `make test`, top-level test `gather_measure` |
-| gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.888 | `make test`, top-level test `gather_measure` |
+| gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.895 | `make test`, top-level test `gather_measure` |
+| the same at K = 32, 4 / 5 / 8 nonzeros in every mask row | | 0.895 / 0.899 / 0.898 | `make test`, top-level test `gather_mask_rows` |
 | fused MTTKRP multiplies per cycle, BF16, jobs 0 to 3 of the test (against merge 0's dense-mode time of 1,348 / 7,869 / 8,892 / 6,085 cycles) | | 0.522 / 0.826 / 0.573 / 0.835 | `make test`, top-level test `mttkrp_bf16` |
 | SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1% | | 0.660 / 0.687 / 0.724 | `make test`, top-level test `spmm_measure` |
 | the same with C gathered (K 4,096, 400-cycle latency) | | 0.544 / 0.734 / 0.801 | `make test`, top-level test `spmm_measure_gather` |
@@ -175,7 +176,9 @@ mid-gather followed at once by a job on the same cluster (`gather_abort`), read 
 outside their array (`gather_err`), the gather checks (`gather_desc`), EMPTY references
 (`gather_union`) and an urgent gathered job (`gather_urgent`); every row read on AR is compared in
 order with the model's. `spmm_measure` and `spmm_measure_gather` run SpMM with B at 0.01%, 0.1%
-and 1% density, one job at a time, C in the level buffer or gathered, for the rate figures. The MTTKRP tests run fused 3-D MTTKRP on two clusters (BF16 and INT16,
+and 1% density, one job at a time, C in the level buffer or gathered, for the rate figures, and
+`gather_mask_rows` runs gathered SDDMM at K = 32 with four, five and eight nonzeros in every mask
+row. The MTTKRP tests run fused 3-D MTTKRP on two clusters (BF16 and INT16,
 densities from 0.01% to 40%, an entirely empty B) against the model and NumPy in float64, with the
 bound taken over N + R roundings (see *Finback-SpTA architecture*, "Arithmetic"). `ring_abort`
 ends a two-cluster job beside a one-cluster neighbour by a write error, a late read error or the
@@ -291,14 +294,22 @@ Open items:
   groups of which most are empty, for which the rule's 12 cycles are an upper bound. The jobs run
   two at a time at random read latency, so their times move by a few percent from run to run. The
   earlier figure of about twice the estimate was not reproduced.
-- Gathered SDDMM at K = 32 runs at 0.888 multiplies a cycle against 0.916 at K = 64 (from 0.417
+- Gathered SDDMM at K = 32 runs at 0.895 multiplies a cycle against 0.916 at K = 64 (from 0.417
   and 0.709 before the deeper inputs), for masks of the same density and jobs of about the same
   length. Each row pair ends with an S0, so K / (K + 1) bounds the rate (0.970 and 0.985), and
-  against that bound the two reach 0.915 and 0.930. The remaining difference, about 340 more
-  cycles in which value unit 0 waited for a scanner, has not been traced. At K = 32 the short
-  branches of the mask fork are full most of the time, and they, the default region of 33 lines
-  and the stream's cap of 16 tags each allow about 16 rows (528 cycles) ahead, little more than
-  the round trip with read backpressure. Shorter rows would run below the rate.
+  against that bound the two reach 0.923 and 0.930. Most of the rest is the start and end of each
+  job, about 1,500 cycles. At K = 32 the lead of the gather streams is set by the mask inputs
+  (input b of value unit 1 and writer 1's coordinate input), which the port monitor
+  (`+port_stats`) finds full in 92% of the job's cycles, while the GATHER scanners' inputs are
+  full in 3% and the gather inputs wait for room or tags in under 1%. The K = 32 mask of
+  `gather_measure` is skewed, and 26 of its 48 rows hold fewer than five nonzeros, where those
+  inputs leave fewer rows ahead than the 13 that *Finback-SpTA architecture*, "Gather streams",
+  asks for. With the mask inputs at 32 entries the job ran at 0.902 instead of 0.896 (run alone),
+  so this bound costs under 1%, and the inputs keep their 16 entries. With the same count in
+  every mask row, `gather_mask_rows` runs at 0.895, 0.899 and 0.898 for four, five and eight
+  nonzeros. Rows of four ran at 0.895 with 32-entry mask inputs too, so the entry that the count
+  finds short for them costs nothing measurable at 400 cycles of latency. With 12-entry inputs,
+  rows of four fell to 0.743.
 - A GATHER scanner with 32-bit rows beside a second reader that never stops loses about one cycle
   a row, because the row's free takes one more tile access.
 - A token with the reserved control code at a DMA gather input is reported as SERR_RESERVED of the
