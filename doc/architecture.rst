@@ -1939,12 +1939,25 @@ At step k each item class below is checked on item k, where it has one,
 with a few comparators each, against the shadow copy as it stands. An item
 whose region is named by one of its own fields has that region fetched
 into a register at step k and is checked at step k + 1, so no path runs
-through two lookups in one cycle. Each
-group of findings keeps only its first failing item, in a register of
-a valid bit, the item's index and a case number. The step after the last one
-chooses the finding of the lowest group and registers it, so the
-cluster's findings are final 42 cycles after the last write or clear.
-Until then the cluster reports none.
+through two lookups in one cycle.
+
+Findings are kept in groups, one for each ordered list of the table in
+*Finback-SpTA interface*, "Check findings". A row is one list, except that
+a row whose unit column names several units with "then" has one list for
+each (the scanners, writers and reducers of code 11 form three groups, and
+its two read stream entries two more). Groups rank by code and then by
+their place in the table. Each group keeps one failing item in a register of a valid bit, the
+item's index and a case number. Within a group the walk meets the items in
+the order of the table, so the first failing item is kept and later ones
+are dropped. The exception is the region pairs of code 3, which are walked
+for all four tiles at once. Their record keeps the lowest failing tile of
+the step and is replaced at a later step only by a lower tile, so it holds
+the lowest tile and, within it, the first pair.
+
+A write or clear in cycle W starts step 0 in cycle W + 1, and step k runs
+in cycle W + 1 + k. Step 40 chooses the finding of the lowest group with a
+record and registers it, so the finding is visible in cycle W + 42, the
+time that the interface gives. Until then the cluster reports none.
 
 .. list-table::
    :header-rows: 1
@@ -1954,7 +1967,8 @@ Until then the cluster reports none.
      - Steps
      - Codes
      - Summary kept across steps
-   * - Crossbar destination d
+   * - Crossbar destination d. Gather inputs 38 and 39 are compared with
+       the gather source of all 16 read streams
      - d, 0 to 39
      - 4, 6, 10
      -
@@ -1962,7 +1976,8 @@ Until then the cluster reports none.
      - s, 0 to 31
      - 5
      - Eject sources 24 to 31 routed, for the ring checks
-   * - Region r of tile t
+   * - Region r of tile t, compared with the destination of all 16 read
+       streams and the VAL location of all four scanners
      - 8t + r
      - 2, 10, 11, 12
      -
@@ -1970,7 +1985,8 @@ Until then the cluster reports none.
      - 0 to 27
      - 3
      -
-   * - Read stream s (region fetched a step ahead)
+   * - Read stream s (region fetched a step ahead), compared with the
+       lower read streams
      - s + 1, 1 to 16
      - 7, 8, 10, 11
      - For each scanner, whether a GATHER stream into its VAL region has
@@ -1991,6 +2007,15 @@ Until then the cluster reports none.
      - 17 + u
      - 10, 11, 15
      -
+
+The gather checks that pair two classes of items compare the copy
+directly, as the table shows. A GATHER region is filled if a GATHER read
+stream names it as its destination and read if an enabled GATHER scanner
+has its VAL array there, and a gather input is read if a GATHER read stream
+names it as its gather source. These checks therefore do not depend on the
+step at which the other item is walked. A GATHER region at step 2 that
+read stream 9 fills and scanner 2 reads passes, although both are walked
+later.
 
 The sums of region ends, lengths and rows are formed from one item a
 step, so no path runs from the whole copy into the findings. Because a

@@ -886,10 +886,10 @@ of the class on other clusters can start before it.
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
    goes on. The findings of a cluster, the ring checks (code 14) included,
-   are final 42 cycles after the last write or clear of its shadow copy
-   (see `Configuration checks`_). The check stage waits 43 cycles after
-   the last entry is written, or after the clear for a descriptor without
-   entries, and then samples every cluster of the job once. A job therefore
+   become final at the time given in `Configuration checks`_. The check
+   stage waits 43 cycles after the last entry is written, or after the
+   clear for a descriptor without entries, one cycle past that time, and
+   then samples every cluster of the job once. A job therefore
    never starts on a shadow copy whose check has not finished, and a last
    entry that fails any check rejects it.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
@@ -1393,17 +1393,17 @@ order given in `Check findings`_.
 
 A write to an address outside the configuration map (code 1) is found as
 it is written, and the first one is kept until the next clear. Every other
-check is made by a walk over the shadow copy that starts again at each
-write and at each clear of the copy, and ends 42 cycles after it starts.
-While a walk runs the cluster reports no finding, code 1 included. The
-findings of a cluster are therefore final 42 cycles after the last write or
-clear of its copy, and they hold until the next one. The ring checks use
-the lane modes of the neighbouring clusters as they stand, so a write to a
-neighbour's lanes reaches them within two cycles, without a new walk.
+check is made by a walk over the shadow copy that starts again after each
+write and each clear of the copy. For a write or clear in cycle W, the
+findings are final in cycle W + 42 and hold until the next write or clear.
+In cycles W + 1 to W + 41 the cluster reports no finding, code 1 included.
+This holds for every item, whichever step of the walk checks it. The ring
+checks use the lane modes of the neighbouring clusters as they stand, so a
+write to a neighbour's lanes reaches them within two cycles, without a new
+walk.
 
-The walk restarts in the cycle after each write or clear, and keeps nothing
-of the walk that it replaces. A clear at the start of a new load therefore
-drops all findings of the earlier one. A reset leaves the idle image with
+A new walk keeps nothing of the walk that it replaces. A clear at the start
+of a new load therefore drops all findings of the earlier one. A reset leaves the idle image with
 no walk running, and the idle image passes every check. A flush touches
 neither the shadow copy nor its walk. A load that stops part way (a fetch
 error or a logical cluster out of range) leaves its walk to finish on the

@@ -353,6 +353,15 @@ Corner cases
        and a walk that a flush leaves running. Command processor unit test:
        no start before the walk ends, and each of two back-to-back
        descriptors reports its own unit and ``err_info``
+   * - Findings whose items are walked out of the order of *Finback-SpTA
+       interface*, "Check findings", and items checked at the first and the
+       last step
+     - Cluster unit test: overlaps in tile 1 (0, 1) and tile 0 (6, 7) give
+       tile 0, a reducer and a writer with reserved values give the
+       writer, and a GATHER region at step 2 whose stream and scanner come
+       later passes, then fails alone as not filled, not read and as an
+       unread gather input. A fault at step 0 and one at step 39 each show
+       nothing in cycle W + 41 and the finding in cycle W + 42
    * - An EMPTY token on an intersect unit's coordinate input
        (SERR_RESERVED)
      - Top-level ``serr_reserved``: intersect 0 in union mode, whose
