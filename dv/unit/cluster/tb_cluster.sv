@@ -452,6 +452,28 @@ module tb_cluster;
     end
   endtask
 
+  // a write or clear in cycle W shows nothing in cycle W + 41 and the final finding in W + 42
+  localparam int unsigned FINDINGS_FINAL = 42;
+
+  task automatic expect_final_cycle(string name, int unsigned unit, int unsigned code,
+                                    int unsigned second, int unsigned first);
+    @(negedge clk);
+    while (cycle < last_change + FINDINGS_FINAL - 1) @(negedge clk);
+    if (cycle != last_change + FINDINGS_FINAL - 1 || shadow_err.valid !== 1'b0) begin
+      $error("tb_cluster: %s: shadow error %0b in cycle W + %0d, expected none in W + %0d", name,
+             shadow_err.valid, cycle - last_change, FINDINGS_FINAL - 1);
+      errors++;
+    end
+    @(negedge clk);
+    if (shadow_err.valid !== 1'b1 || shadow_err.unit != CFG_UNIT_W'(unit)
+        || shadow_err.info != {8'(code), 8'(second), 16'(first)}) begin
+      $error("tb_cluster: %s: shadow error %0b unit %0d info %h in W + %0d, expected %0d %h", name,
+             shadow_err.valid, shadow_err.unit, shadow_err.info, cycle - last_change, unit, {
+             8'(code), 8'(second), 16'(first)});
+      errors++;
+    end
+  endtask
+
   task automatic route(int unsigned dst, int unsigned src);
     cfg_write(UNIT_XBAR, dst, src);
   endtask
@@ -1178,6 +1200,67 @@ module tb_cluster;
     expect_shadow("SDDMM second stream unrouted", 1'b1, UNIT_RDSTREAM, CHECK_GATHER, 6, 11);
     pulse(cfg_clear);
     expect_shadow("clear after gather checks", 1'b0, 0, 0, 0, 0);
+
+    // items that the walk meets out of the order of the findings table
+    pulse(cfg_clear);
+    region(1, 0, 0, 8, REGION_INPUT);
+    region(1, 1, 4, 8, REGION_INPUT);
+    region(0, 6, 100, 8, REGION_INPUT);
+    region(0, 7, 104, 8, REGION_INPUT);
+    expect_shadow("overlaps in tile 1 (0, 1) and tile 0 (6, 7)", 1'b1, UNIT_TILE + 0,
+                  CHECK_REGION_OVERLAP, 7, 6);
+    region(1, 5, 200, 8, REGION_INPUT);
+    region(1, 6, 204, 8, REGION_INPUT);
+    region(0, 4, 300, 8, REGION_INPUT);
+    region(0, 5, 304, 8, REGION_INPUT);
+    expect_shadow("first pair of the lowest tile", 1'b1, UNIT_TILE + 0, CHECK_REGION_OVERLAP, 5, 4);
+    pulse(cfg_clear);
+    cfg_write(UNIT_REDUCER + 0, 0, 1 | (OP_MUL << 1));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (3 << 1));
+    route(DST_REDUCER + 0, SRC_VALUE + 1);
+    route(DST_WRITER + 2, SRC_REDUCER + 0);
+    route(DST_WRITER + 3, SRC_VALUE + 1);
+    expect_shadow("writer mode 3 ahead of a reducer multiply", 1'b1, UNIT_WRITER + 1,
+                  CHECK_ENCODING, 0, 0);
+
+    // a GATHER region at step 2, ahead of the stream that fills it and the scanner that reads it
+    pulse(cfg_clear);
+    region(0, 2, 0, GATHER_LINES, REGION_GATHER);
+    gather_stream(9, 0, 0, 2, SPMM_ROW_BYTES, SPMM_ROW_BYTES);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_VAL, loc_word(0, 2));
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_DIM, SPMM_COLUMNS);
+    route(DST_SCANNER + 2, SRC_SCANNER + 0);
+    route(DST_GATHER + 0, SRC_SCANNER + 0);
+    expect_shadow("gather region ahead of its stream and scanner", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_RDSTREAM, 8 * 9 + 3, RD_OFF | (0 << 2) | (2 << 4));
+    route(DST_GATHER + 0, XBAR_NONE);
+    expect_shadow("early gather region not filled", 1'b1, UNIT_TILE + 0, CHECK_GATHER, 0, 2);
+    cfg_write(UNIT_RDSTREAM, 8 * 9 + 3, RD_GATHER | (0 << 2) | (2 << 4));
+    route(DST_GATHER + 0, SRC_SCANNER + 0);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 0);
+    route(DST_SCANNER + 2, XBAR_NONE);
+    expect_shadow("early gather region not read", 1'b1, UNIT_TILE + 0, CHECK_GATHER, 1, 2);
+    cfg_write(UNIT_SCANNER + 2, SCAN_REG_CTRL, 1 | (SCAN_GATHER << 1));
+    route(DST_SCANNER + 2, SRC_SCANNER + 0);
+    expect_shadow("early gather region again", 1'b0, 0, 0, 0, 0);
+    route(DST_GATHER + 1, SRC_SCANNER + 1);
+    expect_shadow("gather input 39 that no stream reads", 1'b1, UNIT_XBAR, CHECK_GATHER,
+                  SRC_SCANNER + 1, DST_GATHER + 1);
+    route(DST_GATHER + 1, SRC_SCANNER + 0);
+    cfg_write(UNIT_RDSTREAM, 8 * 9 + 4, 1);
+    expect_shadow("gather input 38 that no stream reads", 1'b1, UNIT_XBAR, CHECK_GATHER,
+                  SRC_SCANNER + 0, DST_GATHER + 0);
+    route(DST_GATHER + 0, XBAR_NONE);
+    expect_shadow("early gather region on input 39", 1'b0, 0, 0, 0, 0);
+
+    // faults at the first and the last step of the walk
+    pulse(cfg_clear);
+    region(0, 0, 1020, 8, REGION_INPUT);
+    expect_final_cycle("fault at step 0", UNIT_TILE + 0, CHECK_REGION_PAST_TILE, 0, 0);
+    pulse(cfg_clear);
+    route(DST_GATHER + 1, 35);
+    expect_final_cycle("fault at step 39", UNIT_XBAR, CHECK_ROUTE, 35, DST_GATHER + 1);
 
     // two loads back to back, each with its own fault, the second also in the middle of a walk
     pulse(cfg_clear);
