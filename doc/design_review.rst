@@ -13,7 +13,9 @@ changes was reviewed while their RTL was being written, and that review found
 R4-1 to R4-16, whose fixes went into the specification and the RTL. The
 specification of gather streams was reviewed before their RTL was merged,
 and that review found R5-1 to R5-11. The deeper coordinate input of the
-merge-accumulator was reviewed in the same way (R6-1 to R6-4).
+merge-accumulator was reviewed in the same way (R6-1 to R6-4), and so was
+the configuration check when it became a walk over the shadow copy (R7-1 to
+R7-3).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -492,6 +494,43 @@ in the README, and a test that fails there is listed among the known issues.
      - low
      - 6.
      - None (document only)
+   * - R7-1
+     - If the walk kept only the first failing step, overlaps in tile 1
+       (0, 1) and tile 0 (6, 7) would give tile 1, since all four tiles
+       take pair k at step k, and reducer 0 with op MUL (step 0) would win
+       over writer 1 in mode 3 (step 1). The interface orders tile 0 and
+       the writer first.
+     - medium
+     - The architecture keeps one group per ordered list of the findings
+       table, so writers and reducers are separate groups with writers
+       first, and the overlap record is replaced only by a lower tile. The
+       RTL already did both.
+     - Cluster unit test (both overlaps, then a lower pair of tile 0, and
+       both code 11 faults)
+   * - R7-2
+     - A GATHER region is walked at step 8t + r, before the read stream that
+       fills it and the scanner that reads it, and gather inputs 38 and 39
+       before the streams. Built from the listed summaries, the check
+       rejects a legal gathered SpMM with its region in tile 0 region 2,
+       stream 9 and scanner 2.
+     - medium
+     - None needed in the RTL, which compares each region with all 16 read
+       streams and four scanners, and each gather input with all 16
+       streams. The architecture's table and text now say so.
+     - Cluster unit test (that layout passes, then not filled, not read,
+       and an unread input 38 and 39, each alone). Top-level
+       ``gather_desc``
+   * - R7-3
+     - The interface had the walk start in the cycle after a write and
+       end 42 cycles after it starts (W + 43), while both documents gave
+       the findings as final at W + 42.
+     - low
+     - The interface gives the timing once, from a write or clear in cycle
+       W: nothing in W + 1 to W + 41, final in W + 42. The architecture
+       gives step k in W + 1 + k and the choice at step 40. The RTL
+       already met W + 42.
+     - Cluster unit test (a fault at step 0 and at step 39, none in
+       W + 41 and final in W + 42)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
