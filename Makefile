@@ -46,10 +46,9 @@ COV_RUNS := $(UNIT_TESTS:%=vlt-unit-%) $(TOP_TESTS:%=vlt-top-%)
 VLT_CXX_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # one Verilator model of the top-level testbench, with coverage counters, serves every top-level test
-# and the coverage target; its files are compiled one by one to spread them over the build jobs, and
-# dv/tests/vlt_top.mk takes the testbench's main initial block down to -O0
+# and the coverage target; its files are compiled one by one to spread them over the build jobs
 VLT_TOP := $(BUILD)/test/vlt-top
-VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT) -MAKEFLAGS --makefile=$(abspath dv/tests/vlt_top.mk)
+VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT)
 
 .PHONY: all lint test test-unit test-top test-vlt-top test-summary elab synth mutants coverage clean
 

@@ -259,11 +259,17 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
   u_mem.clear_ranges();
 endtask
 
-task automatic test_rand();
-  int unsigned epochs = 12;
-  int unsigned slot = 0;
-  void'($value$plusargs("rand_epochs=%d", epochs));
-  for (int e = 0; e < epochs; e++) rand_epoch_run(e, slot);
-  $display("MEASURE rand_jobs_completed=%0d", rand_jobs_run);
-  $display("MEASURE rand_mid_traffic_resets=%0d", rand_resets);
-endtask
+class rand_test extends top_test;
+  function new();
+    uses_case = 0;
+  endfunction
+
+  virtual task run();
+    int unsigned epochs = 12;
+    int unsigned slot = 0;
+    void'($value$plusargs("rand_epochs=%d", epochs));
+    for (int e = 0; e < epochs; e++) rand_epoch_run(e, slot);
+    $display("MEASURE rand_jobs_completed=%0d", rand_jobs_run);
+    $display("MEASURE rand_mid_traffic_resets=%0d", rand_resets);
+  endtask
+endclass

@@ -130,108 +130,110 @@
     iso_urgent_last = 0;
   endtask
 
-  task automatic test_isolation();
-    int slot = 0;
-    int load_jobs = 6;
-    fb_job small_alone;
-    fb_job big_alone;
-    fb_job normal[$];
-    fb_job u[$];
-    fb_job big;
-    string rate_alone;
-    string rate_loaded;
-    longint unsigned mark;
+  class isolation_test extends top_test;
+    virtual task run();
+      int slot = 0;
+      int load_jobs = 6;
+      fb_job small_alone;
+      fb_job big_alone;
+      fb_job normal[$];
+      fb_job u[$];
+      fb_job big;
+      string rate_alone;
+      string rate_loaded;
+      longint unsigned mark;
 
-    setup(.nq(5), .uq(3), .wdog(WDOG_LIMIT_RESET));
+      setup(.nq(5), .uq(3), .wdog(WDOG_LIMIT_RESET));
 
-    // urgent jobs alone
-    iso_rate_start(slot);
-    big_alone = iso_job("u_big_alone", slot++, load_jobs + 1, CLASS_URGENT);
-    iso_submit(big_alone);
-    iso_wait(big_alone);
-    rate_alone  = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
-    small_alone = iso_job("u_small_alone", slot++, load_jobs, CLASS_URGENT);
-    iso_submit(small_alone);
-    iso_wait(small_alone);
+      // urgent jobs alone
+      iso_rate_start(slot);
+      big_alone = iso_job("u_big_alone", slot++, load_jobs + 1, CLASS_URGENT);
+      iso_submit(big_alone);
+      iso_wait(big_alone);
+      rate_alone  = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
+      small_alone = iso_job("u_small_alone", slot++, load_jobs, CLASS_URGENT);
+      iso_submit(small_alone);
+      iso_wait(small_alone);
 
-    // normal jobs on every normal cluster, more of them queued
-    for (int i = 0; i < 2 * load_jobs; i++) begin
-      normal.push_back(iso_job($sformatf("n_load%0d", i), slot++, i % load_jobs, CLASS_NORMAL));
-      submit(normal[$]);
-    end
+      // normal jobs on every normal cluster, more of them queued
+      for (int i = 0; i < 2 * load_jobs; i++) begin
+        normal.push_back(iso_job($sformatf("n_load%0d", i), slot++, i % load_jobs, CLASS_NORMAL));
+        submit(normal[$]);
+      end
 
-    // a single doorbell
-    iso_wait_saturated("a single doorbell");
-    u.push_back(iso_job("u_single", slot++, load_jobs, CLASS_URGENT));
-    iso_submit(u[$]);
-    iso_wait(u[$]);
-
-    // back-to-back doorbells
-    iso_wait_saturated("back-to-back doorbells");
-    u.push_back(iso_job("u_pair0", slot++, load_jobs, CLASS_URGENT));
-    u.push_back(iso_job("u_pair1", slot++, load_jobs, CLASS_URGENT));
-    iso_submit(u[$-1]);
-    iso_submit(u[$]);
-    iso_wait(u[$-1]);
-    iso_wait(u[$]);
-
-    // a doorbell while the previous urgent descriptor loads
-    iso_wait_saturated("a doorbell during a load");
-    u.push_back(iso_job("u_loading", slot++, load_jobs, CLASS_URGENT));
-    u.push_back(iso_job("u_during_load", slot++, load_jobs, CLASS_URGENT));
-    iso_submit(u[$-1]);
-    for (int k = 0; k < 5000 && !u_dut.cfg_wr[3].valid; k++) wait_cycles(1);
-    if (!u_dut.cfg_wr[3].valid) $error("tb_top: isolation: urgent descriptor load not seen");
-    iso_submit(u[$]);
-    iso_wait(u[$-1]);
-    iso_wait(u[$]);
-
-    // a doorbell while urgent fills hold every tag they may take
-    iso_wait_saturated("the long urgent job");
-    iso_rate_start(slot);
-    big = iso_job("u_big_loaded", slot++, load_jobs + 1, CLASS_URGENT);
-    iso_submit(big);
-    mark = cycle;
-    while (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS &&
-           cycle - mark < 40000) begin
-      wait_cycles(1);
-    end
-    if (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS) begin
-      $error("tb_top: isolation: urgent fills held at most %0d tags",
-             u_dut.u_dma.u_rd_req.urgent_other_q);
-    end
-    $display("tb_top: %0d urgent fills hold %0d tags, normal reads %0d", cycle,
-             u_dut.u_dma.u_rd_req.urgent_other_q, u_dut.u_dma.u_rd_req.normal_used_q);
-    // four doorbells 10 cycles apart, each with its own kept tag
-    for (int k = 0; k < ENTRY_TAGS; k++) begin
-      u.push_back(iso_job($sformatf("u_beside_full_%0d", k), slot++, load_jobs, CLASS_URGENT));
+      // a single doorbell
+      iso_wait_saturated("a single doorbell");
+      u.push_back(iso_job("u_single", slot++, load_jobs, CLASS_URGENT));
       iso_submit(u[$]);
-      wait_cycles(10);
-    end
-    iso_wait(big);
-    rate_loaded = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
-    for (int k = ENTRY_TAGS; k > 0; k--) iso_wait(u[u.size()-k]);
+      iso_wait(u[$]);
 
-    collect();
+      // back-to-back doorbells
+      iso_wait_saturated("back-to-back doorbells");
+      u.push_back(iso_job("u_pair0", slot++, load_jobs, CLASS_URGENT));
+      u.push_back(iso_job("u_pair1", slot++, load_jobs, CLASS_URGENT));
+      iso_submit(u[$-1]);
+      iso_submit(u[$]);
+      iso_wait(u[$-1]);
+      iso_wait(u[$]);
 
-    test_isolation_owner(slot, load_jobs);
+      // a doorbell while the previous urgent descriptor loads
+      iso_wait_saturated("a doorbell during a load");
+      u.push_back(iso_job("u_loading", slot++, load_jobs, CLASS_URGENT));
+      u.push_back(iso_job("u_during_load", slot++, load_jobs, CLASS_URGENT));
+      iso_submit(u[$-1]);
+      for (int k = 0; k < 5000 && !u_dut.cfg_wr[3].valid; k++) wait_cycles(1);
+      if (!u_dut.cfg_wr[3].valid) $error("tb_top: isolation: urgent descriptor load not seen");
+      iso_submit(u[$]);
+      iso_wait(u[$-1]);
+      iso_wait(u[$]);
 
-    $display("MEASURE isolation_doorbell_to_ar_max=%0d", iso_worst_ar);
-    $display("MEASURE isolation_doorbells=%0d", iso_doorbells);
-    if (iso_worst_ar > 40) begin
-      $error("tb_top: isolation: urgent doorbell to first AR took %0d cycles (%s), target 40",
-             iso_worst_ar, iso_worst_name);
-    end
-    if (iso_watch.size() != 0) begin
-      $error("tb_top: isolation: %0d urgent entry reads not seen", iso_watch.size());
-    end
-    $display("MEASURE isolation_urgent_small_run_alone=%0d", iso_run(small_alone));
-    foreach (u[i]) $display("MEASURE isolation_urgent_run_%s=%0d", u[i].name, iso_run(u[i]));
-    $display("MEASURE isolation_urgent_big_run_alone=%0d", iso_run(big_alone));
-    $display("MEASURE isolation_urgent_big_run_loaded=%0d", iso_run(big));
-    $display("MEASURE isolation_urgent_beats_per_cycle_alone=%s", rate_alone);
-    $display("MEASURE isolation_urgent_beats_per_cycle_loaded=%s", rate_loaded);
-  endtask
+      // a doorbell while urgent fills hold every tag they may take
+      iso_wait_saturated("the long urgent job");
+      iso_rate_start(slot);
+      big = iso_job("u_big_loaded", slot++, load_jobs + 1, CLASS_URGENT);
+      iso_submit(big);
+      mark = cycle;
+      while (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS &&
+             cycle - mark < 40000) begin
+        wait_cycles(1);
+      end
+      if (u_dut.u_dma.u_rd_req.urgent_other_q != CLASS_TAG_CAP - ENTRY_TAGS) begin
+        $error("tb_top: isolation: urgent fills held at most %0d tags",
+               u_dut.u_dma.u_rd_req.urgent_other_q);
+      end
+      $display("tb_top: %0d urgent fills hold %0d tags, normal reads %0d", cycle,
+               u_dut.u_dma.u_rd_req.urgent_other_q, u_dut.u_dma.u_rd_req.normal_used_q);
+      // four doorbells 10 cycles apart, each with its own kept tag
+      for (int k = 0; k < ENTRY_TAGS; k++) begin
+        u.push_back(iso_job($sformatf("u_beside_full_%0d", k), slot++, load_jobs, CLASS_URGENT));
+        iso_submit(u[$]);
+        wait_cycles(10);
+      end
+      iso_wait(big);
+      rate_loaded = iso_rate(iso_urgent_beats, iso_urgent_last - iso_urgent_first + 1);
+      for (int k = ENTRY_TAGS; k > 0; k--) iso_wait(u[u.size()-k]);
+
+      collect();
+
+      test_isolation_owner(slot, load_jobs);
+
+      $display("MEASURE isolation_doorbell_to_ar_max=%0d", iso_worst_ar);
+      $display("MEASURE isolation_doorbells=%0d", iso_doorbells);
+      if (iso_worst_ar > 40) begin
+        $error("tb_top: isolation: urgent doorbell to first AR took %0d cycles (%s), target 40",
+               iso_worst_ar, iso_worst_name);
+      end
+      if (iso_watch.size() != 0) begin
+        $error("tb_top: isolation: %0d urgent entry reads not seen", iso_watch.size());
+      end
+      $display("MEASURE isolation_urgent_small_run_alone=%0d", iso_run(small_alone));
+      foreach (u[i]) $display("MEASURE isolation_urgent_run_%s=%0d", u[i].name, iso_run(u[i]));
+      $display("MEASURE isolation_urgent_big_run_alone=%0d", iso_run(big_alone));
+      $display("MEASURE isolation_urgent_big_run_loaded=%0d", iso_run(big));
+      $display("MEASURE isolation_urgent_beats_per_cycle_alone=%s", rate_alone);
+      $display("MEASURE isolation_urgent_beats_per_cycle_loaded=%s", rate_loaded);
+    endtask
+  endclass
 
   // URGENT_CLUSTERS written while jobs of both classes run and wait
   task automatic test_isolation_owner(int slot, int load_jobs);

@@ -37,45 +37,49 @@ function automatic string shape(fb_job j);
 endfunction
 
 // normal jobs on clusters 0 and 1, urgent ones on 2 and 3, so two jobs use lanes 0 to 2 at once
-task automatic test_mttkrp();
-  fb_job jobs[$];
-  drv.wr(REG_URGENT_CLUSTERS, 32'hC);
-  for (int i = 0; i < num_case_jobs(); i++) begin
-    fb_job j = case_any_job($sformatf("%s%0d", test_name, i), i, i);
-    if (i % 2 == 1) j.cls = CLASS_URGENT;
-    build_any(j, 2);
-    jobs.push_back(j);
-    submit(j);
-    if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
-                                                        j.model == null ? "" : j.model.res.why));
-  end
-  collect();
-  foreach (jobs[i]) begin
-    fb_job j = jobs[i];
-    if (j.record == null) continue;
-    $display("MEASURE %s_job%0d_cycles=%0d (%s)", test_name, i, j.record.cycles, shape(j));
-    u_ring_cov.mttkrp_cg.sample(j.data.vtype, j.cls == CLASS_URGENT, b_nonzeros(j), j.record.status);
-  end
-  $display("tb_top: %s: %0d tokens left the ring", test_name, fb_tb_pkg::ring_tokens);
-  if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
-  check_lanes();
-endtask
+class mttkrp_test extends top_test;
+  virtual task run();
+    fb_job jobs[$];
+    drv.wr(REG_URGENT_CLUSTERS, 32'hC);
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_job j = case_any_job($sformatf("%s%0d", test_name, i), i, i);
+      if (i % 2 == 1) j.cls = CLASS_URGENT;
+      build_any(j, 2);
+      jobs.push_back(j);
+      submit(j);
+      if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
+                                                          j.model == null ? "" : j.model.res.why));
+    end
+    collect();
+    foreach (jobs[i]) begin
+      fb_job j = jobs[i];
+      if (j.record == null) continue;
+      $display("MEASURE %s_job%0d_cycles=%0d (%s)", test_name, i, j.record.cycles, shape(j));
+      u_ring_cov.mttkrp_cg.sample(j.data.vtype, j.cls == CLASS_URGENT, b_nonzeros(j), j.record.status);
+    end
+    $display("tb_top: %s: %0d tokens left the ring", test_name, fb_tb_pkg::ring_tokens);
+    if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
+    check_lanes();
+  endtask
+endclass
 
 // the model alone against NumPy
-task automatic test_mttkrp_model();
-  for (int i = 0; i < num_case_jobs(); i++) begin
-    fb_mttkrp_job j = fb_mttkrp_job::from_case($sformatf("model%0d", i), i, case_dir, i, meta);
-    fb_sparse_mem m = new();
-    j.build();
-    j.store(m);
-    j.predict(m);
-    if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
-                                                        j.multi == null ? "" : j.multi.res.why));
-    sb.check_scipy(j);
-    $display("tb_top: model job %0d: %0d x %0d x %0d x %0d, %0d nonzeros of B, %0d values of A", i,
-             j.dim_i, j.dim_k, j.dim_l, j.dim_j, j.arr[M_B_VAL].size(), j.data.ref_count);
-  end
-endtask
+class mttkrp_model_test extends top_test;
+  virtual task run();
+    for (int i = 0; i < num_case_jobs(); i++) begin
+      fb_mttkrp_job j = fb_mttkrp_job::from_case($sformatf("model%0d", i), i, case_dir, i, meta);
+      fb_sparse_mem m = new();
+      j.build();
+      j.store(m);
+      j.predict(m);
+      if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
+                                                          j.multi == null ? "" : j.multi.res.why));
+      sb.check_scipy(j);
+      $display("tb_top: model job %0d: %0d x %0d x %0d x %0d, %0d nonzeros of B, %0d values of A", i,
+               j.dim_i, j.dim_k, j.dim_l, j.dim_j, j.arr[M_B_VAL].size(), j.data.ref_count);
+    end
+  endtask
+endclass
 
 // cluster 0's job number over time, until it changes once
 task automatic watch_restart(output int first_job, output int next_job, output int gap,
@@ -111,82 +115,86 @@ endtask
 
 // a two-cluster job beside a one-cluster job, aborted in mid-run, and the next two-cluster job
 // started on the same clusters at once
-task automatic test_ring_abort();
-  fb_status_e kinds[3] = '{STATUS_WRITE, STATUS_READ, STATUS_TIMEOUT};
-  foreach (kinds[r]) begin
-    fb_mttkrp_job victim;
-    fb_mttkrp_job next;
-    fb_job neighbour;
-    int first = 3 * (r % 2);
-    int first_job;
-    int next_job;
-    int gap;
-    int max_busy;
-    bit beside;
-    setup(.wdog((kinds[r] == STATUS_TIMEOUT) ? 4000 : 20000));
-    victim = fb_mttkrp_job::from_case($sformatf("abort%0d_victim", r), 3 * r, case_dir, first, meta);
-    next = fb_mttkrp_job::from_case($sformatf("abort%0d_next", r), 3 * r + 1, case_dir, first + 1, meta);
-    neighbour = new_job($sformatf("abort%0d_neighbour", r), 3 * r + 2, case_job(first + 2));
-    victim.build();
-    next.build();
-    neighbour.build();
+class ring_abort_test extends top_test;
+  virtual task run();
+    fb_status_e kinds[3] = '{STATUS_WRITE, STATUS_READ, STATUS_TIMEOUT};
+    foreach (kinds[r]) begin
+      fb_mttkrp_job victim;
+      fb_mttkrp_job next;
+      fb_job neighbour;
+      int first = 3 * (r % 2);
+      int first_job;
+      int next_job;
+      int gap;
+      int max_busy;
+      bit beside;
+      setup(.wdog((kinds[r] == STATUS_TIMEOUT) ? 4000 : 20000));
+      victim = fb_mttkrp_job::from_case($sformatf("abort%0d_victim", r), 3 * r, case_dir, first, meta);
+      next = fb_mttkrp_job::from_case($sformatf("abort%0d_next", r), 3 * r + 1, case_dir, first + 1, meta);
+      neighbour = new_job($sformatf("abort%0d_neighbour", r), 3 * r + 2, case_job(first + 2));
+      victim.build();
+      next.build();
+      neighbour.build();
 
-    // the victim's end: an error on its first burst of A's values, an error on C's fill that
-    // arrives late, or C's fill held past the watchdog limit while cluster 0 fills the lanes
-    case (kinds[r])
-      STATUS_WRITE: u_mem.add_err_range(victim.addr[A_X_VAL], victim.addr[A_X_VAL] + 31, AXI_SLVERR, 0, 1);
-      STATUS_READ: begin
-        u_mem.add_err_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, AXI_DECERR, 1, 0);
-        u_mem.add_slow_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, 2500);
+      // the victim's end: an error on its first burst of A's values, an error on C's fill that
+      // arrives late, or C's fill held past the watchdog limit while cluster 0 fills the lanes
+      case (kinds[r])
+        STATUS_WRITE: u_mem.add_err_range(victim.addr[A_X_VAL], victim.addr[A_X_VAL] + 31, AXI_SLVERR, 0, 1);
+        STATUS_READ: begin
+          u_mem.add_err_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, AXI_DECERR, 1, 0);
+          u_mem.add_slow_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, 2500);
+        end
+        default: u_mem.add_slow_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, 15000);
+      endcase
+      submit(victim);
+      victim.exp_status = kinds[r];
+      victim.check_outputs = 0;
+      submit(next);
+      submit(neighbour);
+      watch_restart(first_job, next_job, gap, max_busy, beside);
+      collect();
+      u_mem.clear_ranges();
+
+      $display("MEASURE ring_abort%0d_restart_cycles=%0d", r, gap);
+      $display("MEASURE ring_abort%0d_busy_clusters=%0d", r, max_busy);
+      if (victim.record == null || next.record == null || neighbour.record == null) continue;
+      if (int'(victim.record.job) != first_job || int'(next.record.job) != next_job) begin
+        $error("ring_abort: cluster 0 ran jobs %0d then %0d, records give %0d then %0d", first_job, next_job,
+               victim.record.job, next.record.job);
+      end else if (gap > 32) begin
+        $error("ring_abort: the next job started %0d cycles after the aborted job was last seen", gap);
       end
-      default: u_mem.add_slow_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, 15000);
-    endcase
-    submit(victim);
-    victim.exp_status = kinds[r];
-    victim.check_outputs = 0;
-    submit(next);
-    submit(neighbour);
-    watch_restart(first_job, next_job, gap, max_busy, beside);
-    collect();
-    u_mem.clear_ranges();
-
-    $display("MEASURE ring_abort%0d_restart_cycles=%0d", r, gap);
-    $display("MEASURE ring_abort%0d_busy_clusters=%0d", r, max_busy);
-    if (victim.record == null || next.record == null || neighbour.record == null) continue;
-    if (int'(victim.record.job) != first_job || int'(next.record.job) != next_job) begin
-      $error("ring_abort: cluster 0 ran jobs %0d then %0d, records give %0d then %0d", first_job, next_job,
-             victim.record.job, next.record.job);
-    end else if (gap > 32) begin
-      $error("ring_abort: the next job started %0d cycles after the aborted job was last seen", gap);
+      if (!beside) $error("ring_abort: the one-cluster job never ran on cluster 2 beside the two-cluster job");
+      if (int'(victim.record.job) == first_job && int'(next.record.job) == next_job && beside) begin
+        u_ring_cov.ring_abort_cg.sample(victim.record.status, victim.desc.clusters, next.record.status);
+      end
     end
-    if (!beside) $error("ring_abort: the one-cluster job never ran on cluster 2 beside the two-cluster job");
-    if (int'(victim.record.job) == first_job && int'(next.record.job) == next_job && beside) begin
-      u_ring_cov.ring_abort_cg.sample(victim.record.status, victim.desc.clusters, next.record.status);
-    end
-  end
-endtask
+  endtask
+endclass
 
 // lane 2 carries B's i coordinates to writer 0 in the other cluster, while scanner 0's other
 // output feeds the rest of the graph in its own cluster; writes are held, so writer 0's region
 // of eight lines fills and the lane stalls
-task automatic test_ring_fork_stall();
-  fb_mttkrp_job j;
-  setup(.wdog(60000));
-  j = fb_mttkrp_job::from_case("ring_stall", 0, case_dir, 0, meta);
-  j.crd_lines = MIN_OUT_LINES;
-  j.val_lines = 256;
-  j.build();
-  fb_tb_pkg::ring_wait_max = 0;
-  fb_tb_pkg::ring_wait_moved = 0;
-  submit(j);
-  u_mem.stall_writes(16000);
-  collect();
-  $display("MEASURE ring_fork_stall_job_cycles=%0d", j.done_cycle - j.submit_cycle);
-  $display("MEASURE ring_fork_stall_wait_cycles=%0d", fb_tb_pkg::ring_wait_max);
-  $display("MEASURE ring_fork_stall_other_tokens=%0d", fb_tb_pkg::ring_wait_moved);
-  if (fb_tb_pkg::ring_wait_max < 4000) begin
-    $error("ring_fork_stall: longest ring branch stall %0d cycles, expected thousands", fb_tb_pkg::ring_wait_max);
-  end
-  if (fb_tb_pkg::ring_wait_moved == 0) $error("ring_fork_stall: nothing moved in the cluster while the lane stalled");
-  check_lanes();
-endtask
+class ring_fork_stall_test extends top_test;
+  virtual task run();
+    fb_mttkrp_job j;
+    setup(.wdog(60000));
+    j = fb_mttkrp_job::from_case("ring_stall", 0, case_dir, 0, meta);
+    j.crd_lines = MIN_OUT_LINES;
+    j.val_lines = 256;
+    j.build();
+    fb_tb_pkg::ring_wait_max = 0;
+    fb_tb_pkg::ring_wait_moved = 0;
+    submit(j);
+    u_mem.stall_writes(16000);
+    collect();
+    $display("MEASURE ring_fork_stall_job_cycles=%0d", j.done_cycle - j.submit_cycle);
+    $display("MEASURE ring_fork_stall_wait_cycles=%0d", fb_tb_pkg::ring_wait_max);
+    $display("MEASURE ring_fork_stall_other_tokens=%0d", fb_tb_pkg::ring_wait_moved);
+    if (fb_tb_pkg::ring_wait_max < 4000) begin
+      $error("ring_fork_stall: longest ring branch stall %0d cycles, expected thousands", fb_tb_pkg::ring_wait_max);
+    end
+    if (fb_tb_pkg::ring_wait_moved == 0) $error("ring_fork_stall: nothing moved in the cluster while the lane stalled");
+    check_lanes();
+  endtask
+endclass

@@ -214,9 +214,11 @@ module tb_top;
       if (axil.awaddr == REG_UQ_TAIL) uq_doorbell_cycle <= cycle;
       if (axil.awaddr == REG_NQ_TAIL) nq_doorbell_cycle <= cycle;
     end
+    // blocking writes, because the urgent test arms the watch with one and Verilator refuses both
+    // kinds on one variable
     if (rst_n && arvalid && watch_armed && araddr <= watch_addr && watch_addr < araddr + 32 * (arlen + 1)) begin
-      watch_ar_cycle <= cycle;
-      watch_armed <= 1'b0;
+      watch_ar_cycle = cycle;
+      watch_armed = 1'b0;
     end
   end
 
@@ -431,54 +433,85 @@ module tb_top;
 
   // tests
 
-  task automatic test_model();
-    for (int i = 0; i < num_case_jobs(); i++) begin
-      fb_job j = new_job($sformatf("model%0d", i), i, case_job(i));
-      fb_sparse_mem m = new();
-      j.build();
-      j.store(m);
-      j.predict(m);
-      if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
-                                                          j.model.res.why));
-      sb.check_scipy(j);
-      $display("tb_top: model job %0d: %0d x %0d x %0d, %0d outputs, %0d tokens", i, j.data.rows,
-               j.data.inner, j.data.cols, j.data.ref_count, j.model.tokens);
-    end
-  endtask
+  // A test is a class that extends top_test and overrides run, which starts after reset and
+  // setup(). It is added to the registry under its +test= name in register_tests(), and a test
+  // that needs no generated case, no setup() or no block at all clears the flag in its new().
+  virtual class top_test;
+    bit uses_case = 1;
+    bit uses_setup = 1;
+    bit uses_block = 1;
 
-  task automatic test_regs();
-    logic [31:0] v;
-    logic [1:0] resp;
-    drv.rd(REG_ID, v);
-    if (v != ID_VALUE) $error("ID %h", v);
-    drv.rd(REG_CAPABILITY, v);
-    if (v[3:0] != NUM_CLUSTERS || v[7:4] != NUM_TILES || v[15:8] != NUM_TAGS || v[31:16] != 0) begin
-      $error("CAPABILITY %h", v);
-    end
-    drv.rd(REG_URGENT_CLUSTERS, v);
-    if (v != 32'(URGENT_CLUSTERS_RESET)) $error("URGENT_CLUSTERS reset %h", v);
-    drv.rd(REG_WDOG_LIMIT, v);
-    if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT reset %0d", v);
-    drv.rd(REG_STATUS, v);
-    if (v != 0) $error("STATUS after reset %h", v);
-    drv.rd(REG_INT_STATUS, v);
-    if (v != 0) $error("INT_STATUS after reset %h", v);
-    drv.read(16'h0FF0, v, resp);
-    if (resp != AXI_SLVERR) $error("unmapped read resp %0d", resp);
-    drv.write(16'h0FF0, 32'h1234, resp);
-    if (resp != AXI_SLVERR) $error("unmapped write resp %0d", resp);
-    drv.wr(REG_NQ_BASE_LO, 32'h1234_5660);
-    drv.rd(REG_NQ_BASE_LO, v);
-    if (v != 32'h1234_5660) $error("NQ_BASE_LO %h", v);
-    drv.rd(REG_CYCLES, v);
-    begin
-      logic [31:0] w;
-      wait_cycles(50);
-      drv.rd(REG_CYCLES, w);
-      if (w - v < 50) $error("CYCLES does not count: %0d then %0d", v, w);
-    end
-    if (axil.irq !== 1'b0) $error("irq_o high with nothing pending");
-  endtask
+    pure virtual task run();
+  endclass
+
+  top_test tests[string];
+
+  // the model runs before the first clock edge and needs no block
+  class model_test extends top_test;
+    function new();
+      uses_block = 0;
+    endfunction
+
+    virtual task run();
+      for (int i = 0; i < num_case_jobs(); i++) begin
+        fb_job j = new_job($sformatf("model%0d", i), i, case_job(i));
+        fb_sparse_mem m = new();
+        j.build();
+        j.store(m);
+        j.predict(m);
+        if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model status %s: %s", j.exp_status.name(),
+                                                            j.model.res.why));
+        sb.check_scipy(j);
+        $display("tb_top: model job %0d: %0d x %0d x %0d, %0d outputs, %0d tokens", i, j.data.rows,
+                 j.data.inner, j.data.cols, j.data.ref_count, j.model.tokens);
+      end
+      if (sb.errors != 0) $fatal(1, "FAIL tb_top model: %0d errors", sb.errors);
+      $display("tb_top: model: %0d elements against SciPy, worst error/bound %0.3f", sb.checked_elems,
+               sb.worst_ratio);
+      $display("PASS tb_top model");
+    endtask
+  endclass
+
+  class regs_test extends top_test;
+    function new();
+      uses_case  = 0;
+      uses_setup = 0;
+    endfunction
+
+    virtual task run();
+      logic [31:0] v;
+      logic [1:0] resp;
+      drv.rd(REG_ID, v);
+      if (v != ID_VALUE) $error("ID %h", v);
+      drv.rd(REG_CAPABILITY, v);
+      if (v[3:0] != NUM_CLUSTERS || v[7:4] != NUM_TILES || v[15:8] != NUM_TAGS || v[31:16] != 0) begin
+        $error("CAPABILITY %h", v);
+      end
+      drv.rd(REG_URGENT_CLUSTERS, v);
+      if (v != 32'(URGENT_CLUSTERS_RESET)) $error("URGENT_CLUSTERS reset %h", v);
+      drv.rd(REG_WDOG_LIMIT, v);
+      if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT reset %0d", v);
+      drv.rd(REG_STATUS, v);
+      if (v != 0) $error("STATUS after reset %h", v);
+      drv.rd(REG_INT_STATUS, v);
+      if (v != 0) $error("INT_STATUS after reset %h", v);
+      drv.read(16'h0FF0, v, resp);
+      if (resp != AXI_SLVERR) $error("unmapped read resp %0d", resp);
+      drv.write(16'h0FF0, 32'h1234, resp);
+      if (resp != AXI_SLVERR) $error("unmapped write resp %0d", resp);
+      drv.wr(REG_NQ_BASE_LO, 32'h1234_5660);
+      drv.rd(REG_NQ_BASE_LO, v);
+      if (v != 32'h1234_5660) $error("NQ_BASE_LO %h", v);
+      drv.rd(REG_CYCLES, v);
+      begin
+        logic [31:0] w;
+        wait_cycles(50);
+        drv.rd(REG_CYCLES, w);
+        if (w - v < 50) $error("CYCLES does not count: %0d then %0d", v, w);
+      end
+      if (axil.irq !== 1'b0) $error("irq_o high with nothing pending");
+    endtask
+  endclass
 
   `include "tb_top_regs.svh"
 
@@ -493,28 +526,45 @@ module tb_top;
     collect();
   endtask
 
-  task automatic test_multi();
-    int max_busy = 0;
-    for (int i = 0; i < num_case_jobs(); i++) begin
-      fb_job j = new_job($sformatf("multi%0d", i), i, case_job(i));
-      j.place.shuffle = (i % 2 == 1);
-      j.build();
-      submit(j);
-    end
-    for (int k = 0; k < 200 && pending.size() > 0; k++) begin
-      int busy = 0;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        logic [31:0] v;
-        drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
-        busy += v[0];
+  // every job of the generated case, placed as the test name asks
+  class case_test extends top_test;
+    bit exact;
+    bit shuffle;
+
+    function new(bit exact = 0, bit shuffle = 0);
+      this.exact   = exact;
+      this.shuffle = shuffle;
+    endfunction
+
+    virtual task run();
+      run_case(0, exact, shuffle);
+    endtask
+  endclass
+
+  class multi_test extends top_test;
+    virtual task run();
+      int max_busy = 0;
+      for (int i = 0; i < num_case_jobs(); i++) begin
+        fb_job j = new_job($sformatf("multi%0d", i), i, case_job(i));
+        j.place.shuffle = (i % 2 == 1);
+        j.build();
+        submit(j);
       end
-      if (busy > max_busy) max_busy = busy;
-      wait_cycles(50);
-    end
-    $display("MEASURE multi_max_busy_clusters=%0d", max_busy);
-    if (max_busy < 2) $error("no two normal jobs ran at once (max busy clusters %0d)", max_busy);
-    collect();
-  endtask
+      for (int k = 0; k < 200 && pending.size() > 0; k++) begin
+        int busy = 0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          logic [31:0] v;
+          drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
+          busy += v[0];
+        end
+        if (busy > max_busy) max_busy = busy;
+        wait_cycles(50);
+      end
+      $display("MEASURE multi_max_busy_clusters=%0d", max_busy);
+      if (max_busy < 2) $error("no two normal jobs ran at once (max busy clusters %0d)", max_busy);
+      collect();
+    endtask
+  endclass
 
   // error fields of a rejected job are diagnostic only, so they are shown and not checked
   function automatic void show_desc_fields(fb_job j, string kind);
@@ -527,263 +577,271 @@ module tb_top;
 
   // two-cluster jobs whose values cross the ring and come back, beside one-cluster jobs; the
   // urgent class owns clusters 2 and 3, so its two-cluster jobs run beside the normal ones
-  task automatic test_ring();
-    int max_busy = 0;
-    drv.wr(REG_URGENT_CLUSTERS, 32'hC);
-    for (int i = 0; i < num_case_jobs(); i++) begin
-      fb_job j = new_job($sformatf("ring%0d", i), i, case_job(i));
-      j.ring_detour = (i % 2 == 0) && j.data.kernel == KERNEL_INNER;
-      if (i % 4 == 0) j.cls = CLASS_URGENT;
-      j.build();
-      submit(j);
-    end
-    for (int k = 0; k < 200 && pending.size() > 0; k++) begin
-      int busy = 0;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        logic [31:0] v;
-        drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
-        busy += v[0];
+  class ring_test extends top_test;
+    virtual task run();
+      int max_busy = 0;
+      drv.wr(REG_URGENT_CLUSTERS, 32'hC);
+      for (int i = 0; i < num_case_jobs(); i++) begin
+        fb_job j = new_job($sformatf("ring%0d", i), i, case_job(i));
+        j.ring_detour = (i % 2 == 0) && j.data.kernel == KERNEL_INNER;
+        if (i % 4 == 0) j.cls = CLASS_URGENT;
+        j.build();
+        submit(j);
       end
-      if (busy > max_busy) max_busy = busy;
-      wait_cycles(50);
-    end
-    collect();
-
-    // lane 0 leaves logical cluster 0 toward a stop that does not receive it
-    begin
-      fb_job j = new_job("ring_break", num_case_jobs(), case_job(0));
-      j.ring_detour = 1;
-      j.ring_break = 1;
-      j.build();
-      submit(j);
-      if (j.exp_status != STATUS_DESCRIPTOR) $error("the model accepts a broken lane");
-      collect();
-    end
-    $display("MEASURE ring_busy_clusters=%0d", max_busy);
-    $display("tb_top: ring: %0d tokens left the ring", fb_tb_pkg::ring_tokens);
-    if (max_busy < 3) $error("no two-cluster job ran beside another job (max busy clusters %0d)", max_busy);
-    if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
-  endtask
-
-  task automatic test_desc_err();
-    int slot = 0;
-    string kinds[] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
-                       "logical", "entries", "ring", "gather_region", "gather_route", "lookup_out0",
-                       "out_size0", "val_in_input", "small_out", "merge_columns0",
-                       "merge_columns_big", "merge_spill_input", "merge_spill_size0",
-                       "scanner_spill"};
-    foreach (kinds[k]) begin
-      fb_job j = new_job($sformatf("desc_%s", kinds[k]), slot++, case_job(0));
-      j.build();
-      case (kinds[k])
-        "magic": j.desc.magic = 16'hFB5B;
-        "length": j.desc.len_override = j.desc.bytes() + 8;
-        "clusters0": j.desc.clusters = 0;
-        "clusters4": j.desc.clusters = 4;
-        "address": j.desc.add(0, 30, 0, 1);
-        "unrouted": j.route(DST_REPEAT + 1, XBAR_NONE);
-        "logical": j.desc.add(1, UNIT_REPEAT, 0, 1);
-        "entries": j.desc.entries_override = j.desc.entries() + 1;
-        // a lane that leaves a one-cluster job, as the last entry; only the ring check sees it
-        "ring": j.desc.add(0, UNIT_RING, 0, 32'(LANE_PASS));
-        "gather_region": begin
-          j.desc.add(0, UNIT_CLUSTER, 0, 32'h7);
-          j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1), 32'd1020);
-          j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1) + 1, (32'(REGION_GATHER) << 16) | 32'd4);
+      for (int k = 0; k < 200 && pending.size() > 0; k++) begin
+        int busy = 0;
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          logic [31:0] v;
+          drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
+          busy += v[0];
         end
-        "gather_route": j.route(DST_GATHER, SRC_SCANNER + 0);
-        "lookup_out0": j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_LOOKUP << 1) |
-                                  (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
-        "out_size0": j.desc.add(0, UNIT_TILE + j.place.tile[A_X_I_SEG], 2 * j.place.region[A_X_I_SEG] + 1,
-                                32'(REGION_OUTPUT) << 16);
-        "val_in_input": j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL, 32'(j.loc(A_B_VAL)));
-        "small_out": j.desc.add(0, UNIT_TILE + j.place.tile[A_X_J_CRD], 2 * j.place.region[A_X_J_CRD] + 1,
-                                (32'(REGION_OUTPUT) << 16) | 32'(MIN_OUT_LINES - 1));
-        "merge_columns0", "merge_columns_big", "merge_spill_input", "merge_spill_size0",
-            "scanner_spill":
-        fb_rowwise::bad_merge(j, kinds[k]);
-        default: ;
-      endcase
-      submit(j);
-      if (j.exp_status != STATUS_DESCRIPTOR) sb.fail(j, $sformatf("model predicts %s", j.exp_status.name()));
-      j.exp_status = STATUS_DESCRIPTOR;
-      j.check_outputs = 0;
-      collect();
-      if (j.record != null) show_desc_fields(j, kinds[k]);
-    end
-
-    // output regions under 8 lines that hold their arrays' capacity, and the 8-line minimum
-    begin
-      fb_job j = new_job("desc_small_ok", slot++, case_job(0));
-      j.place.out_lines = 2;
-      j.build();
-      for (int a = A_X_I_SEG; a < NUM_IP_ARRAYS; a++) begin
-        $display("tb_top: desc_small_ok: %s region of %0d lines, capacity %0d bytes", array_name(a),
-                 j.place.size[a], j.place.need_bytes[a]);
+        if (busy > max_busy) max_busy = busy;
+        wait_cycles(50);
       end
-      submit(j);
       collect();
-    end
-    begin
-      fb_job j = new_job("desc_good", slot++, case_job(0));
-      j.build();
-      submit(j);
-      collect();
-    end
-  endtask
 
-  task automatic test_axi_err();
-    int slot = 0;
-    string kinds[5] = '{"entry", "descriptor", "fill", "writeback", "summary"};
-    foreach (kinds[k]) begin
-      fb_job j = new_job($sformatf("axi_%s", kinds[k]), slot++, case_job(0));
-      logic [47:0] lo;
-      j.build();
-      case (kinds[k])
-        "entry": begin
-          lo = next_entry_addr(CLASS_NORMAL);
-          u_mem.add_err_range(lo, lo + 31, AXI_SLVERR, 1, 0);
-        end
-        "descriptor": u_mem.add_err_range(j.desc_addr + 32, j.desc_addr + 63, AXI_DECERR, 1, 0);
-        "fill": u_mem.add_err_range(j.addr[A_C_K_CRD], j.addr[A_C_K_CRD] + 31, AXI_SLVERR, 1, 0);
-        "writeback": u_mem.add_err_range(j.addr[A_X_J_CRD], j.addr[A_X_J_CRD] + 31, AXI_SLVERR, 0, 1);
-        "summary": u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, AXI_DECERR, 0, 1);
-        default: ;
-      endcase
-      submit(j);
-      j.check_outputs = 0;
-      case (kinds[k])
-        "entry": begin
-          j.exp_status = STATUS_FETCH;
-          j.exp_any_error = 1;
-        end
-        "descriptor": j.exp_status = STATUS_FETCH;
-        "fill": j.exp_status = STATUS_READ;
-        "writeback": j.exp_status = STATUS_WRITE;
-        "summary": j.exp_status = STATUS_WRITE;
-        default: ;
-      endcase
-      collect();
-      u_mem.clear_ranges();
-      if (j.record != null && kinds[k] inside {"fill", "writeback"} && j.record.status != STATUS_OK) begin
-        logic [47:0] a = (kinds[k] == "fill") ? j.addr[A_C_K_CRD] : j.addr[A_X_J_CRD];
-        if (j.record.err_addr < (a & ~48'hFF) || j.record.err_addr > a + 255) begin
-          sb.fail(j, $sformatf("error address %h, expected near %h", j.record.err_addr, a));
-        end
-      end
-    end
-    begin
-      fb_job j = new_job("axi_good", slot++, case_job(0));
-      j.build();
-      submit(j);
-      collect();
-    end
-  endtask
-
-  task automatic test_reset();
-    logic [31:0] v;
-    logic [1:0] resp;
-    fb_job j = new_job("reset_victim", 0, case_job(0));
-    j.build();
-    submit(j);
-    pending.delete();
-    wait_cycles(1500 + $urandom_range(500));
-
-    // asynchronous assertion away from the clock edge
-    #(CLK_PERIOD / 4);
-    drv.idle();
-    rst_n = 1'b0;
-    wait_cycles(15);
-    @(negedge clk);
-    rst_n = 1'b1;
-
-    // a read and a write offered in the first cycle after release
-    axil.araddr = REG_ID;
-    axil.arvalid = 1;
-    axil.rready = 1;
-    axil.awaddr = REG_INT_ENABLE;
-    axil.awvalid = 1;
-    axil.wdata = 32'h5;
-    axil.wstrb = 4'hF;
-    axil.wvalid = 1;
-    axil.bready = 1;
-    fork
+      // lane 0 leaves logical cluster 0 toward a stop that does not receive it
       begin
-        int n = 0;
-        bit aw_done = 0;
-        bit w_done = 0;
-        while (!(aw_done && w_done)) begin
-          #1;
-          if (axil.awvalid && axil.awready) begin
-            $display("MEASURE reset_release_to_awready=%0d", n);
-            if (n != 2) $error("first awready %0d cycles after release, expected 2", n);
-            aw_done = 1;
+        fb_job j = new_job("ring_break", num_case_jobs(), case_job(0));
+        j.ring_detour = 1;
+        j.ring_break = 1;
+        j.build();
+        submit(j);
+        if (j.exp_status != STATUS_DESCRIPTOR) $error("the model accepts a broken lane");
+        collect();
+      end
+      $display("MEASURE ring_busy_clusters=%0d", max_busy);
+      $display("tb_top: ring: %0d tokens left the ring", fb_tb_pkg::ring_tokens);
+      if (max_busy < 3) $error("no two-cluster job ran beside another job (max busy clusters %0d)", max_busy);
+      if (fb_tb_pkg::ring_tokens == 0) $error("no token crossed the ring");
+    endtask
+  endclass
+
+  class desc_err_test extends top_test;
+    virtual task run();
+      int slot = 0;
+      string kinds[] = '{"magic", "length", "clusters0", "clusters4", "address", "unrouted",
+                         "logical", "entries", "ring", "gather_region", "gather_route", "lookup_out0",
+                         "out_size0", "val_in_input", "small_out", "merge_columns0",
+                         "merge_columns_big", "merge_spill_input", "merge_spill_size0",
+                         "scanner_spill"};
+      foreach (kinds[k]) begin
+        fb_job j = new_job($sformatf("desc_%s", kinds[k]), slot++, case_job(0));
+        j.build();
+        case (kinds[k])
+          "magic": j.desc.magic = 16'hFB5B;
+          "length": j.desc.len_override = j.desc.bytes() + 8;
+          "clusters0": j.desc.clusters = 0;
+          "clusters4": j.desc.clusters = 4;
+          "address": j.desc.add(0, 30, 0, 1);
+          "unrouted": j.route(DST_REPEAT + 1, XBAR_NONE);
+          "logical": j.desc.add(1, UNIT_REPEAT, 0, 1);
+          "entries": j.desc.entries_override = j.desc.entries() + 1;
+          // a lane that leaves a one-cluster job, as the last entry; only the ring check sees it
+          "ring": j.desc.add(0, UNIT_RING, 0, 32'(LANE_PASS));
+          "gather_region": begin
+            j.desc.add(0, UNIT_CLUSTER, 0, 32'h7);
+            j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1), 32'd1020);
+            j.desc.add(0, UNIT_TILE + 3, 2 * (NUM_REGIONS - 1) + 1, (32'(REGION_GATHER) << 16) | 32'd4);
           end
-          if (axil.wvalid && axil.wready) begin
-            if (n != 2) $error("first wready %0d cycles after release, expected 2", n);
-            w_done = 1;
-          end
-          @(negedge clk);
-          if (aw_done) axil.awvalid = 0;
-          if (w_done) axil.wvalid = 0;
-          if (++n > 100) $fatal(1, "tb_top: no write handshake after reset");
+          "gather_route": j.route(DST_GATHER, SRC_SCANNER + 0);
+          "lookup_out0": j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_LOOKUP << 1) |
+                                    (ROOT_ONCE << 4) | (1 << 6) | (1 << 7));
+          "out_size0": j.desc.add(0, UNIT_TILE + j.place.tile[A_X_I_SEG], 2 * j.place.region[A_X_I_SEG] + 1,
+                                  32'(REGION_OUTPUT) << 16);
+          "val_in_input": j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL, 32'(j.loc(A_B_VAL)));
+          "small_out": j.desc.add(0, UNIT_TILE + j.place.tile[A_X_J_CRD], 2 * j.place.region[A_X_J_CRD] + 1,
+                                  (32'(REGION_OUTPUT) << 16) | 32'(MIN_OUT_LINES - 1));
+          "merge_columns0", "merge_columns_big", "merge_spill_input", "merge_spill_size0",
+              "scanner_spill":
+          fb_rowwise::bad_merge(j, kinds[k]);
+          default: ;
+        endcase
+        submit(j);
+        if (j.exp_status != STATUS_DESCRIPTOR) sb.fail(j, $sformatf("model predicts %s", j.exp_status.name()));
+        j.exp_status = STATUS_DESCRIPTOR;
+        j.check_outputs = 0;
+        collect();
+        if (j.record != null) show_desc_fields(j, kinds[k]);
+      end
+
+      // output regions under 8 lines that hold their arrays' capacity, and the 8-line minimum
+      begin
+        fb_job j = new_job("desc_small_ok", slot++, case_job(0));
+        j.place.out_lines = 2;
+        j.build();
+        for (int a = A_X_I_SEG; a < NUM_IP_ARRAYS; a++) begin
+          $display("tb_top: desc_small_ok: %s region of %0d lines, capacity %0d bytes", array_name(a),
+                   j.place.size[a], j.place.need_bytes[a]);
         end
-        while (1) begin
-          #1;
-          if (axil.bvalid) begin
-            if (axil.bresp != AXI_OKAY) $error("first write after reset: resp %0d", axil.bresp);
-            @(negedge clk);
-            axil.bready = 0;
-            break;
+        submit(j);
+        collect();
+      end
+      begin
+        fb_job j = new_job("desc_good", slot++, case_job(0));
+        j.build();
+        submit(j);
+        collect();
+      end
+    endtask
+  endclass
+
+  class axi_err_test extends top_test;
+    virtual task run();
+      int slot = 0;
+      string kinds[5] = '{"entry", "descriptor", "fill", "writeback", "summary"};
+      foreach (kinds[k]) begin
+        fb_job j = new_job($sformatf("axi_%s", kinds[k]), slot++, case_job(0));
+        logic [47:0] lo;
+        j.build();
+        case (kinds[k])
+          "entry": begin
+            lo = next_entry_addr(CLASS_NORMAL);
+            u_mem.add_err_range(lo, lo + 31, AXI_SLVERR, 1, 0);
           end
-          @(negedge clk);
-          if (++n > 200) $fatal(1, "tb_top: no write response after reset");
+          "descriptor": u_mem.add_err_range(j.desc_addr + 32, j.desc_addr + 63, AXI_DECERR, 1, 0);
+          "fill": u_mem.add_err_range(j.addr[A_C_K_CRD], j.addr[A_C_K_CRD] + 31, AXI_SLVERR, 1, 0);
+          "writeback": u_mem.add_err_range(j.addr[A_X_J_CRD], j.addr[A_X_J_CRD] + 31, AXI_SLVERR, 0, 1);
+          "summary": u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, AXI_DECERR, 0, 1);
+          default: ;
+        endcase
+        submit(j);
+        j.check_outputs = 0;
+        case (kinds[k])
+          "entry": begin
+            j.exp_status = STATUS_FETCH;
+            j.exp_any_error = 1;
+          end
+          "descriptor": j.exp_status = STATUS_FETCH;
+          "fill": j.exp_status = STATUS_READ;
+          "writeback": j.exp_status = STATUS_WRITE;
+          "summary": j.exp_status = STATUS_WRITE;
+          default: ;
+        endcase
+        collect();
+        u_mem.clear_ranges();
+        if (j.record != null && kinds[k] inside {"fill", "writeback"} && j.record.status != STATUS_OK) begin
+          logic [47:0] a = (kinds[k] == "fill") ? j.addr[A_C_K_CRD] : j.addr[A_X_J_CRD];
+          if (j.record.err_addr < (a & ~48'hFF) || j.record.err_addr > a + 255) begin
+            sb.fail(j, $sformatf("error address %h, expected near %h", j.record.err_addr, a));
+          end
         end
       end
       begin
-        int n = 0;
-        while (1) begin
-          #1;
-          if (axil.arready) begin
-            $display("MEASURE reset_release_to_arready=%0d", n);
-            if (n != 2) $error("first arready %0d cycles after release, expected in the cycle after the second edge", n);
-            @(negedge clk);
-            axil.arvalid = 0;
-            break;
-          end
-          @(negedge clk);
-          n++;
-        end
-        while (1) begin
-          #1;
-          if (axil.rvalid) begin
-            if (axil.rdata != ID_VALUE || axil.rresp != AXI_OKAY) begin
-              $error("first read after reset: %h resp %0d", axil.rdata, axil.rresp);
+        fb_job j = new_job("axi_good", slot++, case_job(0));
+        j.build();
+        submit(j);
+        collect();
+      end
+    endtask
+  endclass
+
+  class reset_test extends top_test;
+    virtual task run();
+      logic [31:0] v;
+      logic [1:0] resp;
+      fb_job j = new_job("reset_victim", 0, case_job(0));
+      j.build();
+      submit(j);
+      pending.delete();
+      wait_cycles(1500 + $urandom_range(500));
+
+      // asynchronous assertion away from the clock edge
+      #(CLK_PERIOD / 4);
+      drv.idle();
+      rst_n = 1'b0;
+      wait_cycles(15);
+      @(negedge clk);
+      rst_n = 1'b1;
+
+      // a read and a write offered in the first cycle after release
+      axil.araddr = REG_ID;
+      axil.arvalid = 1;
+      axil.rready = 1;
+      axil.awaddr = REG_INT_ENABLE;
+      axil.awvalid = 1;
+      axil.wdata = 32'h5;
+      axil.wstrb = 4'hF;
+      axil.wvalid = 1;
+      axil.bready = 1;
+      fork
+        begin
+          int n = 0;
+          bit aw_done = 0;
+          bit w_done = 0;
+          while (!(aw_done && w_done)) begin
+            #1;
+            if (axil.awvalid && axil.awready) begin
+              $display("MEASURE reset_release_to_awready=%0d", n);
+              if (n != 2) $error("first awready %0d cycles after release, expected 2", n);
+              aw_done = 1;
+            end
+            if (axil.wvalid && axil.wready) begin
+              if (n != 2) $error("first wready %0d cycles after release, expected 2", n);
+              w_done = 1;
             end
             @(negedge clk);
-            axil.rready = 0;
-            break;
+            if (aw_done) axil.awvalid = 0;
+            if (w_done) axil.wvalid = 0;
+            if (++n > 100) $fatal(1, "tb_top: no write handshake after reset");
           end
-          @(negedge clk);
+          while (1) begin
+            #1;
+            if (axil.bvalid) begin
+              if (axil.bresp != AXI_OKAY) $error("first write after reset: resp %0d", axil.bresp);
+              @(negedge clk);
+              axil.bready = 0;
+              break;
+            end
+            @(negedge clk);
+            if (++n > 200) $fatal(1, "tb_top: no write response after reset");
+          end
         end
-      end
-    join
-    drv.rd(REG_INT_ENABLE, v);
-    if (v != 32'h5) $error("INT_ENABLE %h after the first write after reset, expected 5", v);
-    drv.rd(REG_WDOG_LIMIT, v);
-    if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT after reset %0d", v);
-    drv.rd(REG_NQ_HEAD, v);
-    if (v != 0) $error("NQ_HEAD after reset %0d", v);
+        begin
+          int n = 0;
+          while (1) begin
+            #1;
+            if (axil.arready) begin
+              $display("MEASURE reset_release_to_arready=%0d", n);
+              if (n != 2) $error("first arready %0d cycles after release, expected in the cycle after the second edge", n);
+              @(negedge clk);
+              axil.arvalid = 0;
+              break;
+            end
+            @(negedge clk);
+            n++;
+          end
+          while (1) begin
+            #1;
+            if (axil.rvalid) begin
+              if (axil.rdata != ID_VALUE || axil.rresp != AXI_OKAY) begin
+                $error("first read after reset: %h resp %0d", axil.rdata, axil.rresp);
+              end
+              @(negedge clk);
+              axil.rready = 0;
+              break;
+            end
+            @(negedge clk);
+          end
+        end
+      join
+      drv.rd(REG_INT_ENABLE, v);
+      if (v != 32'h5) $error("INT_ENABLE %h after the first write after reset, expected 5", v);
+      drv.rd(REG_WDOG_LIMIT, v);
+      if (v != WDOG_LIMIT_RESET) $error("WDOG_LIMIT after reset %0d", v);
+      drv.rd(REG_NQ_HEAD, v);
+      if (v != 0) $error("NQ_HEAD after reset %0d", v);
 
-    // the block runs a job from scratch
-    setup();
-    begin
-      fb_job k = new_job("after_reset", 1, case_job(0));
-      k.build();
-      submit(k);
-      collect();
-    end
-  endtask
+      // the block runs a job from scratch
+      setup();
+      begin
+        fb_job k = new_job("after_reset", 1, case_job(0));
+        k.build();
+        submit(k);
+        collect();
+      end
+    endtask
+  endclass
 
   // a writer whose value input comes from a value unit fed only by itself
   function automatic fb_job hang_job(string name, int slot, fb_job_data d);
@@ -799,120 +857,130 @@ module tb_top;
     return j;
   endfunction
 
-  task automatic test_wdog();
-    fb_job a;
-    fb_job b;
-    setup(.wdog(3000), .urgent(4'b1110));
-    a = hang_job("hang", 0, case_job(0));
-    b = new_job("after_abort", 1, case_job(0));
-    b.build();
-    submit(a);
-    if (a.exp_status != STATUS_TIMEOUT) $error("model does not predict a hang: %s", a.exp_status.name());
-    submit(b);
-    collect();
-  endtask
+  class wdog_test extends top_test;
+    virtual task run();
+      fb_job a;
+      fb_job b;
+      setup(.wdog(3000), .urgent(4'b1110));
+      a = hang_job("hang", 0, case_job(0));
+      b = new_job("after_abort", 1, case_job(0));
+      b.build();
+      submit(a);
+      if (a.exp_status != STATUS_TIMEOUT) $error("model does not predict a hang: %s", a.exp_status.name());
+      submit(b);
+      collect();
+    endtask
+  endclass
 
-  task automatic test_cq_full();
-    logic [31:0] v;
-    setup(.cq(1), .wdog(2000));
-    for (int i = 0; i < 3; i++) begin
-      fb_job j = new_job($sformatf("held%0d", i), i, case_job(i % num_case_jobs()));
-      j.build();
-      submit(j);
-    end
-    wait_cycles(30000);
-    drv.rd(REG_CQ_TAIL, v);
-    if (v != 1) $error("CQ_TAIL %0d with a ring of two entries and none consumed", v);
-    collect();
-  endtask
-
-  task automatic test_fork_stall();
-    fb_job a;
-    fb_job b;
-    setup(.wdog(40000));
-
-    // write-back held for 8000 cycles: writer 1 fills its 8-line regions and stalls one fork branch
-    a = new_job("out_stall", 0, case_job(0));
-    a.place.out_lines = MIN_OUT_LINES;
-    a.build();
-    if (a.cap[A_X_J_CRD] * 4 <= 3 * MIN_OUT_LINES * 32) begin
-      $error("fork_stall: the j level (%0d elements) cannot fill its region", a.cap[A_X_J_CRD]);
-    end
-    fork_wait_max = 0;
-    fork_wait_drained = 0;
-    submit(a);
-    wait_cycles(200);
-    u_mem.stall_writes(8000);
-    collect();
-    $display("MEASURE fork_stall_job_cycles=%0d", a.done_cycle - a.submit_cycle);
-    $display("MEASURE fork_stall_wait_cycles=%0d", fork_wait_max);
-    $display("MEASURE fork_stall_other_branch_tokens=%0d", fork_wait_drained);
-    if (fork_wait_max < 4000) $error("fork_stall: longest fork wait %0d cycles, expected thousands", fork_wait_max);
-    if (fork_wait_drained == 0) $error("fork_stall: no other branch moved a token while a branch stalled");
-    b = new_job("in_stall", 1, case_job(0));
-    b.build();
-    u_mem.add_slow_range(b.addr[A_C_VAL], b.addr[A_C_VAL] + 31, 6000);
-    submit(b);
-    collect();
-    u_mem.clear_ranges();
-  endtask
-
-  task automatic test_fill_in_flight();
-    fb_job a;
-    fb_job b;
-    int t;
-    int r;
-    logic [47:0] junk = JOB_AREA + JOB_SLOT * 15;
-    setup(.urgent(4'b1110));
-    b = new_job("after_fill", 1, case_job(0));
-    b.place.region_start[3] = 3;
-    b.build();
-    a = new_job("slow_fill", 0, case_job(0));
-    a.build();
-    t = 3;
-    r = a.place.used_regions[t];
-    if (r != b.place.region[A_C_K_SEG] || b.place.tile[A_C_K_SEG] != t) begin
-      $error("fill_in_flight: regions do not line up (%0d vs %0d)", r, b.place.region[A_C_K_SEG]);
-    end
-    a.desc.add(0, UNIT_TILE + t, 2 * r, 32'(a.place.used_lines[t]));
-    a.desc.add(0, UNIT_TILE + t, 2 * r + 1, (32'(REGION_INPUT) << 16) | 32'd64);
-    a.add_fill(15, junk, 2048, fb_array_loc_t'({3'(r), 2'(t)}));
-    store.fill(junk, 2048, 8'h5C);
-    u_mem.add_slow_range(junk, junk + 2047, 5000);
-    submit(a);
-    submit(b);
-    collect();
-    u_mem.clear_ranges();
-  endtask
-
-  task automatic test_urgent();
-    fb_job u;
-    int n = num_case_jobs();
-    for (int i = 0; i < n - 1; i++) begin
-      fb_job j = new_job($sformatf("load%0d", i), i, case_job(i));
-      j.build();
-      submit(j);
-    end
-    u = new_job("urgent", n - 1, case_job(n - 1));
-    u.cls = CLASS_URGENT;
-    u.build();
-    for (int k = 0; k < 2000 && u_mem.rd_outstanding < 40; k++) wait_cycles(5);
-    $display("MEASURE urgent_background_rd_outstanding=%0d", u_mem.rd_outstanding);
-    watch_addr = next_entry_addr(CLASS_URGENT);
-    watch_armed = 1;
-    submit(u);
-    for (int k = 0; k < 4000 && watch_armed; k++) wait_cycles(1);
-    if (watch_armed) begin
-      $display("MEASURE urgent_doorbell_to_ar=none");
-      $error("no AXI read of the urgent ring entry within 4000 cycles of the doorbell");
-    end else begin
-      $display("MEASURE urgent_doorbell_to_ar=%0d", watch_ar_cycle - uq_doorbell_cycle);
-      if (watch_ar_cycle - uq_doorbell_cycle > 40) begin
-        $error("urgent doorbell to first AR took %0d cycles, target 40", watch_ar_cycle - uq_doorbell_cycle);
+  class cq_full_test extends top_test;
+    virtual task run();
+      logic [31:0] v;
+      setup(.cq(1), .wdog(2000));
+      for (int i = 0; i < 3; i++) begin
+        fb_job j = new_job($sformatf("held%0d", i), i, case_job(i % num_case_jobs()));
+        j.build();
+        submit(j);
       end
-    end
-    collect();
-  endtask
+      wait_cycles(30000);
+      drv.rd(REG_CQ_TAIL, v);
+      if (v != 1) $error("CQ_TAIL %0d with a ring of two entries and none consumed", v);
+      collect();
+    endtask
+  endclass
+
+  class fork_stall_test extends top_test;
+    virtual task run();
+      fb_job a;
+      fb_job b;
+      setup(.wdog(40000));
+
+      // write-back held for 8000 cycles: writer 1 fills its 8-line regions and stalls one fork branch
+      a = new_job("out_stall", 0, case_job(0));
+      a.place.out_lines = MIN_OUT_LINES;
+      a.build();
+      if (a.cap[A_X_J_CRD] * 4 <= 3 * MIN_OUT_LINES * 32) begin
+        $error("fork_stall: the j level (%0d elements) cannot fill its region", a.cap[A_X_J_CRD]);
+      end
+      fork_wait_max = 0;
+      fork_wait_drained = 0;
+      submit(a);
+      wait_cycles(200);
+      u_mem.stall_writes(8000);
+      collect();
+      $display("MEASURE fork_stall_job_cycles=%0d", a.done_cycle - a.submit_cycle);
+      $display("MEASURE fork_stall_wait_cycles=%0d", fork_wait_max);
+      $display("MEASURE fork_stall_other_branch_tokens=%0d", fork_wait_drained);
+      if (fork_wait_max < 4000) $error("fork_stall: longest fork wait %0d cycles, expected thousands", fork_wait_max);
+      if (fork_wait_drained == 0) $error("fork_stall: no other branch moved a token while a branch stalled");
+      b = new_job("in_stall", 1, case_job(0));
+      b.build();
+      u_mem.add_slow_range(b.addr[A_C_VAL], b.addr[A_C_VAL] + 31, 6000);
+      submit(b);
+      collect();
+      u_mem.clear_ranges();
+    endtask
+  endclass
+
+  class fill_in_flight_test extends top_test;
+    virtual task run();
+      fb_job a;
+      fb_job b;
+      int t;
+      int r;
+      logic [47:0] junk = JOB_AREA + JOB_SLOT * 15;
+      setup(.urgent(4'b1110));
+      b = new_job("after_fill", 1, case_job(0));
+      b.place.region_start[3] = 3;
+      b.build();
+      a = new_job("slow_fill", 0, case_job(0));
+      a.build();
+      t = 3;
+      r = a.place.used_regions[t];
+      if (r != b.place.region[A_C_K_SEG] || b.place.tile[A_C_K_SEG] != t) begin
+        $error("fill_in_flight: regions do not line up (%0d vs %0d)", r, b.place.region[A_C_K_SEG]);
+      end
+      a.desc.add(0, UNIT_TILE + t, 2 * r, 32'(a.place.used_lines[t]));
+      a.desc.add(0, UNIT_TILE + t, 2 * r + 1, (32'(REGION_INPUT) << 16) | 32'd64);
+      a.add_fill(15, junk, 2048, fb_array_loc_t'({3'(r), 2'(t)}));
+      store.fill(junk, 2048, 8'h5C);
+      u_mem.add_slow_range(junk, junk + 2047, 5000);
+      submit(a);
+      submit(b);
+      collect();
+      u_mem.clear_ranges();
+    endtask
+  endclass
+
+  class urgent_test extends top_test;
+    virtual task run();
+      fb_job u;
+      int n = num_case_jobs();
+      for (int i = 0; i < n - 1; i++) begin
+        fb_job j = new_job($sformatf("load%0d", i), i, case_job(i));
+        j.build();
+        submit(j);
+      end
+      u = new_job("urgent", n - 1, case_job(n - 1));
+      u.cls = CLASS_URGENT;
+      u.build();
+      for (int k = 0; k < 2000 && u_mem.rd_outstanding < 40; k++) wait_cycles(5);
+      $display("MEASURE urgent_background_rd_outstanding=%0d", u_mem.rd_outstanding);
+      watch_addr = next_entry_addr(CLASS_URGENT);
+      watch_armed = 1;
+      submit(u);
+      for (int k = 0; k < 4000 && watch_armed; k++) wait_cycles(1);
+      if (watch_armed) begin
+        $display("MEASURE urgent_doorbell_to_ar=none");
+        $error("no AXI read of the urgent ring entry within 4000 cycles of the doorbell");
+      end else begin
+        $display("MEASURE urgent_doorbell_to_ar=%0d", watch_ar_cycle - uq_doorbell_cycle);
+        if (watch_ar_cycle - uq_doorbell_cycle > 40) begin
+          $error("urgent doorbell to first AR took %0d cycles, target 40", watch_ar_cycle - uq_doorbell_cycle);
+        end
+      end
+      collect();
+    endtask
+  endclass
 
   `include "tb_isolation.svh"
   `include "tb_gather.svh"
@@ -925,13 +993,105 @@ module tb_top;
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
 
+  function automatic void register_tests();
+    case_test             exact_case = new(1, 0);
+    case_test             shuffled_case = new(0, 1);
+    model_test            model = new();
+    regs_test             regs = new();
+    multi_test            multi = new();
+    ring_test             ring = new();
+    desc_err_test         desc_err = new();
+    axi_err_test          axi_err = new();
+    reset_test            reset = new();
+    wdog_test             wdog = new();
+    cq_full_test          cq_full = new();
+    fork_stall_test       fork_stall = new();
+    fill_in_flight_test   fill_in_flight = new();
+    urgent_test           urgent = new();
+    isolation_test        isolation = new();
+    reg_map_test          reg_map = new();
+    reg_timing_test       reg_timing = new();
+    reg_size_field_test   reg_size_field = new();
+    reg_read_latency_test reg_read_latency = new();
+    reg_irq_test          reg_irq = new();
+    reg_reset_test        reg_reset = new();
+    rand_test             random_jobs = new();
+    mttkrp_test           mttkrp = new();
+    mttkrp_model_test     mttkrp_model = new();
+    ring_abort_test       ring_abort = new();
+    ring_fork_stall_test  ring_fork_stall = new();
+    gather_test           gather = new();
+    gather_measure_test   gather_measure = new();
+    gather_stall_test     gather_stall = new();
+    gather_abort_test     gather_abort = new();
+    gather_err_test       gather_err = new();
+    gather_desc_test      gather_desc = new();
+    gather_union_test     gather_union = new();
+    gather_urgent_test    gather_urgent = new();
+    union_empty_level_test union_empty_level = new();
+    abort_kinds_test      abort_kinds = new();
+    fork_three_test       fork_three = new();
+    reads_64_test         reads_64 = new();
+    serr_reserved_test    serr_reserved = new();
+    string                plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
+                                            "elementwise", "rowwise", "subnormal"};
+
+    foreach (plain_cases[i]) begin
+      case_test t = new();
+      tests[plain_cases[i]] = t;
+    end
+    tests["region_edge"] = exact_case;
+    tests["shuffle"] = shuffled_case;
+    tests["model"] = model;
+    tests["regs"] = regs;
+    tests["multi"] = multi;
+    tests["ring"] = ring;
+    tests["desc_err"] = desc_err;
+    tests["axi_err"] = axi_err;
+    tests["reset"] = reset;
+    tests["wdog"] = wdog;
+    tests["cq_full"] = cq_full;
+    tests["fork_stall"] = fork_stall;
+    tests["fill_in_flight"] = fill_in_flight;
+    tests["urgent"] = urgent;
+    tests["isolation"] = isolation;
+    tests["reg_map"] = reg_map;
+    tests["reg_timing"] = reg_timing;
+    tests["reg_size_field"] = reg_size_field;
+    tests["reg_read_latency"] = reg_read_latency;
+    tests["reg_irq"] = reg_irq;
+    tests["reg_reset"] = reg_reset;
+    tests["rand"] = random_jobs;
+    tests["mttkrp"] = mttkrp;
+    tests["mttkrp_model"] = mttkrp_model;
+    tests["ring_abort"] = ring_abort;
+    tests["ring_fork_stall"] = ring_fork_stall;
+    tests["gather"] = gather;
+    tests["gather_measure"] = gather_measure;
+    tests["gather_stall"] = gather_stall;
+    tests["gather_abort"] = gather_abort;
+    tests["gather_err"] = gather_err;
+    tests["gather_desc"] = gather_desc;
+    tests["gather_union"] = gather_union;
+    tests["gather_urgent"] = gather_urgent;
+    tests["union_empty_level"] = union_empty_level;
+    tests["abort_kinds"] = abort_kinds;
+    tests["fork_three"] = fork_three;
+    tests["reads_64"] = reads_64;
+    tests["serr_reserved"] = serr_reserved;
+  endfunction
+
   initial begin
     automatic int unsigned seed = 1;
+    top_test test;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = "build/verif/case";
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    register_tests();
+    if (!tests.exists(test_name)) $fatal(1, "tb_top: unknown test %s", test_name);
+    test = tests[test_name];
     drv = new(axil);
     irq_mon = new(axil);
     sb = new();
@@ -939,61 +1099,15 @@ module tb_top;
     fork
       irq_mon.run();
     join_none
-    if (test_name != "regs" && test_name != "rand" && !regs_test_without_case(test_name)) load_meta();
-
-    // the model test runs before the first clock edge and needs no block
-    if (test_name == "model") begin
-      test_model();
-      if (sb.errors != 0) $fatal(1, "FAIL tb_top model: %0d errors", sb.errors);
-      $display("tb_top: model: %0d elements against SciPy, worst error/bound %0.3f", sb.checked_elems,
-               sb.worst_ratio);
-      $display("PASS tb_top model");
+    if (test.uses_case) load_meta();
+    if (!test.uses_block) begin
+      test.run();
       $finish;
     end
     do_reset();
     wait_cycles(5);
-    if (test_name == "regs") begin
-      test_regs();
-      finish();
-    end
-    if (regs_test_without_case(test_name)) begin
-      regs_run_test(test_name);
-      finish();
-    end
-    setup();
-    case (test_name)
-      "smoke", "random", "zero", "empty_fibers", "max_coord", "elementwise", "rowwise", "subnormal":
-        run_case();
-      "region_edge": run_case(0, 1, 0);
-      "shuffle": run_case(0, 0, 1);
-      "multi": test_multi();
-      "ring": test_ring();
-      "desc_err": test_desc_err();
-      "axi_err": test_axi_err();
-      "reset": test_reset();
-      "wdog": test_wdog();
-      "cq_full": test_cq_full();
-      "fork_stall": test_fork_stall();
-      "fill_in_flight": test_fill_in_flight();
-      "urgent": test_urgent();
-      "isolation": test_isolation();
-      "reg_irq": test_reg_irq();
-      "reg_reset": test_reg_reset();
-      "rand": test_rand();
-      "mttkrp": test_mttkrp();
-      "mttkrp_model": test_mttkrp_model();
-      "ring_abort": test_ring_abort();
-      "ring_fork_stall": test_ring_fork_stall();
-      "gather": test_gather();
-      "gather_measure": test_gather_measure();
-      "gather_stall": test_gather_stall();
-      "gather_abort": test_gather_abort();
-      "gather_err": test_gather_err();
-      "gather_desc": test_gather_desc();
-      "gather_union": test_gather_union();
-      "gather_urgent": test_gather_urgent();
-      default: cover_run_test(test_name);
-    endcase
+    if (test.uses_setup) setup();
+    test.run();
     finish();
   end
 
