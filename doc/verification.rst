@@ -29,6 +29,14 @@ The top-level testbench is class-based SystemVerilog and runs in Verilator
 * randomized classes with constraints for the random regression, and cover
   collectors (see `Random regression`_ and `Cover points`_)
 
+Each top-level test is a class derived from ``top_test`` in ``tb_top`` with
+its own ``run`` task, and ``+test=`` picks it by name from a registry that
+``register_tests()`` fills. The class says whether the test needs a
+generated case, the ring setup and the block out of reset before ``run``
+starts. Because Verilator compiles a class's task as its own function, the
+tests are compiled one by one and at the optimization of the rest of the
+model, rather than inlined into one initial block.
+
 A Python generator draws random tensors with SciPy sparse matrices and
 ml_dtypes bfloat16 across densities from 0.01 % to 40 %, including skewed
 row lengths and entirely zero operands, and writes the inputs and SciPy's
