@@ -10,6 +10,8 @@ module fb_cov;
     option.per_instance = 1;
     kernel_cp: coverpoint kernel {
       bins inner_product = {KERNEL_INNER}; bins elementwise_add = {KERNEL_ADD}; bins elementwise_mul = {KERNEL_MUL};
+      bins row_wise = {KERNEL_ROW}; bins spmm = {KERNEL_SPMM}; bins gathered_spmm = {KERNEL_GSPMM};
+      bins gathered_sddmm = {KERNEL_GSDDMM}; bins mttkrp = {KERNEL_MTTKRP};
     }
     class_cp: coverpoint urgent {bins normal = {0}; bins urgent = {1};}
     vtype_cp: coverpoint vtype {bins bf16 = {VT_BF16}; bins int16 = {VT_INT16};}
@@ -38,6 +40,7 @@ module fb_cov;
       bins fill_read = {INJECT_FILL};
       bins data_write = {INJECT_WRITEBACK};
       bins summary_write = {INJECT_SUMMARY};
+      bins gather_row_read = {INJECT_GATHER_ROW};
     }
     resp_cp: coverpoint decerr {bins slverr = {0}; bins decerr = {1};}
     kind_x_resp: cross kind_cp, resp_cp;
@@ -50,6 +53,7 @@ module fb_cov;
       bins coordinate_order = {INJECT_ORDER};
       bins writer_overflow = {INJECT_OVERFLOW};
       bins hang = {INJECT_HANG};
+      bins stalled_fill = {INJECT_STALL};
     }
     check_cp: coverpoint check iff (kind == INJECT_DESC_CHECK) {
       bins magic = {CHECK_MAGIC};
@@ -68,6 +72,7 @@ module fb_cov;
     option.per_instance = 1;
     abort_cp: coverpoint kind {
       bins watchdog = {INJECT_HANG};
+      bins stalled_fill = {INJECT_STALL};
       bins read_error = {INJECT_FILL};
       bins write_error = {INJECT_WRITEBACK};
     }

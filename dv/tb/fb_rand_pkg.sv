@@ -21,7 +21,9 @@ package fb_rand_pkg;
     INJECT_DESC_CHECK,
     INJECT_ORDER,
     INJECT_OVERFLOW,
-    INJECT_HANG
+    INJECT_HANG,
+    INJECT_STALL,
+    INJECT_GATHER_ROW
   } fb_inject_e;
 
   typedef enum int {
@@ -40,12 +42,36 @@ package fb_rand_pkg;
   localparam int unsigned MAX_COLS = 32;
   localparam int unsigned MAX_EW_COLS = 256;
 
+  // 16-bit values in one region, the level buffer's limit on a dense operand
+  localparam int unsigned REGION_VALUES = 16384;
+
+  // bytes a read stream can span, from its 32-bit length
+  localparam longint unsigned STREAM_SPAN = 64'hFFFF_FFFF;
+
+  // entries of one sparse input array on small and large draws, and steps of a job's busiest unit,
+  // which bound the simulation time of a job
+  localparam int unsigned SMALL_ARRAY = 2048;
+  localparam int unsigned LARGE_ARRAY = 4000;
+  localparam real WORK_LIMIT = 60000.0;
+
+  // gathered SpMM draws whose rows span more than one slot of the gather area take slots from here on,
+  // 64 apart, so that no other job's rows fall inside their span
+  localparam int unsigned WIDE_SLOT = 1024;
+
   function automatic real bf16_real(logic [15:0] bits);
     return fb_dpi_fp32_to_double({bits, 16'h0000});
   endfunction
 
   function automatic real abs_real(real x);
     return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic bit simple_kernel(fb_kernel_e k);
+    return k inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL};
+  endfunction
+
+  function automatic bit dense_kernel(fb_kernel_e k);
+    return k inside {KERNEL_SPMM, KERNEL_GSPMM, KERNEL_MTTKRP};
   endfunction
 
   // compressed rows of a sparse matrix, columns ascending within a row
@@ -64,18 +90,27 @@ package fb_rand_pkg;
       for (int unsigned p = ptr[r]; p < ptr[r+1]; p++) if (idx[p] == c) return p;
       return -1;
     endfunction
+
+    function int unsigned row_nnz(int unsigned r);
+      return ptr[r+1] - ptr[r];
+    endfunction
   endclass
 
-  // one job's tensors: shape, density and value ranges are drawn, then the arrays are built
+  // one job's tensors: kernel, shape, density and value ranges are drawn, then the arrays are built
   class fb_rand_tensor;
     rand fb_kernel_e         kernel;
+    rand int unsigned        kernel_pick;
     rand fb_vtype_e          vtype;
+    rand bit                 largest;
     rand int unsigned        rows;
     rand int unsigned        inner;
     rand int unsigned        cols;
+    rand int unsigned        depth;
+    rand int unsigned        dense_cols;
     rand int unsigned        density_ppm;
     rand bit                 skew;
     rand bit                 keep;
+    rand bit                 keep_mid;
     rand fb_operand_e        zero_operand;
     rand bit                 top_coords;
     rand bit                 edge_fit;
@@ -83,26 +118,84 @@ package fb_rand_pkg;
     rand bit                 wide_int;
     rand int                 scale;
 
+    // set before randomize: whether a two-cluster kernel can be placed, and simple kernels only
+    bit                      multi_ok = 1;
+    bit                      simple_only = 0;
+    // kernels that jobs already running in the epoch use
+    int                      avoid[2] = '{-1, -1};
+
     fb_job_data              data;
     fb_rand_matrix           b;
     fb_rand_matrix           c;
     logic             [31:0] map_row      [];
     logic             [31:0] map_col      [];
     logic             [31:0] map_inner    [];
+    logic             [15:0] dense        [2][$];
+    logic             [31:0] mt_arr       [NUM_MT_ARRAYS][$];
 
+    // weights of the kernels, as ranges of kernel_pick
     constraint c_kernel {
-      kernel dist {
-        KERNEL_INNER := 2,
-        KERNEL_ADD   := 1,
-        KERNEL_MUL   := 1
-      };
+      kernel_pick inside {[0 : 16]};
+      (kernel_pick inside {[0 : 2]}) -> kernel == KERNEL_INNER;
+      (kernel_pick == 3) -> kernel == KERNEL_ADD;
+      (kernel_pick == 4) -> kernel == KERNEL_MUL;
+      (kernel_pick inside {[5 : 6]}) -> kernel == KERNEL_ROW;
+      (kernel_pick inside {[7 : 8]}) -> kernel == KERNEL_SPMM;
+      (kernel_pick inside {[9 : 10]}) -> kernel == KERNEL_GSPMM;
+      (kernel_pick inside {[11 : 12]}) -> kernel == KERNEL_GSDDMM;
+      (kernel_pick inside {[13 : 16]}) -> kernel == KERNEL_MTTKRP;
+      !multi_ok -> kernel != KERNEL_MTTKRP;
+      simple_only -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL};
+      int'(kernel) != avoid[0];
+      int'(kernel) != avoid[1];
     }
     constraint c_vtype {vtype inside {VT_BF16, VT_INT16};}
+    constraint c_large {
+      largest dist {
+        0 := 5,
+        1 := 1
+      };
+    }
+
+    // shapes: rows, inner and cols are I, K and J of the kernel, and depth is MTTKRP's L
     constraint c_shape {
-      rows inside {[1 : MAX_ROWS]};
-      cols inside {[1 : MAX_COLS]};
-      (kernel == KERNEL_INNER) -> inner inside {[1 : MAX_INNER]};
-      (kernel != KERNEL_INNER) -> inner inside {[1 : MAX_EW_COLS]};
+      dense_cols inside {64, 128, 512};
+      (kernel inside {KERNEL_SPMM, KERNEL_GSPMM}) -> cols == dense_cols;
+      (kernel != KERNEL_MTTKRP) -> depth == 1;
+      (!largest && kernel == KERNEL_INNER) -> rows inside {[1 : MAX_ROWS]} && inner inside {[1 : MAX_INNER]} &&
+          cols inside {[1 : MAX_COLS]};
+      (!largest && kernel inside {KERNEL_ADD, KERNEL_MUL}) -> rows inside {[1 : MAX_ROWS]} &&
+          inner inside {[1 : MAX_EW_COLS]} && cols inside {[1 : MAX_COLS]};
+      (!largest && kernel == KERNEL_ROW) -> rows inside {[1 : 32]} && inner inside {[1 : 128]} &&
+          cols inside {[1 : 64]};
+      (!largest && kernel == KERNEL_SPMM) -> rows inside {[1 : 16]} && inner inside {[1 : 32]};
+      (!largest && kernel == KERNEL_GSPMM) -> rows inside {[1 : 16]} && inner inside {[1 : 4096]};
+      (!largest && kernel == KERNEL_GSDDMM) -> rows inside {[1 : 24]} && cols inside {[1 : 40]} &&
+          inner inside {[1 : 512]};
+      (!largest && kernel == KERNEL_MTTKRP) -> rows inside {[1 : 12]} && inner inside {[1 : 12]} &&
+          depth inside {[1 : 24]} && cols inside {[1 : 64]};
+
+      // the largest shapes: arrays near a region, C of SpMM filling one, rows of a gathered SpMM
+      // reaching the stream's 4 GB, and D of MTTKRP filling one region
+      (largest && kernel == KERNEL_INNER) -> rows inside {[1 : 4]} && inner inside {[1024 : 65536]} &&
+          cols inside {[1 : 4]};
+      (largest && kernel inside {KERNEL_ADD, KERNEL_MUL}) -> rows inside {[1 : 64]} &&
+          inner inside {[1024 : 16384]} && cols inside {[1 : MAX_COLS]};
+      (largest && kernel == KERNEL_ROW) -> rows inside {[8 : 64]} && inner inside {[256 : 1024]} &&
+          cols inside {[256 : 1024]};
+      (largest && kernel == KERNEL_SPMM) -> rows inside {[1 : 32]} && ((dense_cols == 64) -> inner == 256) &&
+          ((dense_cols == 128) -> inner == 128) && ((dense_cols == 512) -> inner == 32);
+      (largest && kernel == KERNEL_GSPMM) -> rows inside {[1 : 8]} &&
+          ((dense_cols == 64) -> inner inside {[4096 : 33554431]}) &&
+          ((dense_cols == 128) -> inner inside {[4096 : 16777215]}) &&
+          ((dense_cols == 512) -> inner inside {[4096 : 4194303]});
+      (largest && kernel == KERNEL_GSDDMM) -> rows inside {[1 : 64]} && cols inside {[1 : 64]} &&
+          inner inside {[513 : 1024]};
+      (largest && kernel == KERNEL_MTTKRP) -> rows inside {[1 : 2]} && cols inside {128, 256, 512, 1024} &&
+          ((cols == 128) -> inner inside {[1 : 128]} && depth == 128) &&
+          ((cols == 256) -> inner inside {[1 : 64]} && depth == 64) &&
+          ((cols == 512) -> inner inside {[1 : 32]} && depth == 32) &&
+          ((cols == 1024) -> inner inside {[1 : 16]} && depth == 16);
     }
     constraint c_density {
       density_ppm dist {
@@ -136,11 +229,73 @@ package fb_rand_pkg;
       scale inside {[-6 : 6]};
     }
 
+    // limits on the draw that no dist pins: coordinates that are references keep their value
+    constraint c_kernel_flags {
+      (top_coords || subnormal) -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL};
+      (zero_operand == OPERAND_C) -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL, KERNEL_ROW};
+    }
+
     function void post_randomize();
       build();
     endfunction
 
+    // densities scaled down so that arrays fit their regions and the job's work stays bounded; work
+    // is given at density one, in steps of the busiest unit
+    function void bound_density();
+      real cells = real'(rows) * real'(inner);
+      real work;
+      real array_limit = largest ? LARGE_ARRAY : SMALL_ARRAY;
+      real work_limit = WORK_LIMIT;
+      real d;
+      case (kernel)
+        KERNEL_INNER: begin
+          cells = real'((rows > cols) ? rows : cols) * real'(inner);
+          work = 2.0 * real'(rows) * real'(cols) * real'(inner);
+        end
+        KERNEL_ADD, KERNEL_MUL: work = 2.0 * cells;
+        KERNEL_ROW: work = cells * real'(cols);
+        KERNEL_SPMM, KERNEL_GSPMM: work = cells * real'(cols);
+        KERNEL_GSDDMM: begin
+          cells = real'(rows) * real'(cols);
+          work = cells * real'(inner);
+        end
+        default: begin
+          cells = real'(rows) * real'(inner) * real'(depth);
+          work = cells * real'(cols);
+        end
+      endcase
+      d = real'(density_ppm) / 1.0e6;
+      if (cells * d > array_limit) d = array_limit / cells;
+      if (work * d > work_limit) d = work_limit / work;
+
+      // row-wise products grow with both densities, C's at least 5%
+      while (kernel == KERNEL_ROW && work * d * ((d > 0.05) ? d : 0.05) > work_limit) d = d * 0.75;
+      density_ppm = int'(d * 1.0e6);
+      if (density_ppm == 0) density_ppm = 1;
+    endfunction
+
     function void build();
+      bound_density();
+      data = new();
+      data.vtype = vtype;
+      data.kernel = kernel;
+      data.rows = rows;
+      data.inner = inner;
+      data.cols = (kernel inside {KERNEL_ADD, KERNEL_MUL}) ? inner : cols;
+      data.ref_words.delete();
+      foreach (data.arr[a]) data.arr[a].delete();
+      case (kernel)
+        KERNEL_ROW, KERNEL_SPMM: build_rowwise();
+        KERNEL_GSPMM: build_gather_spmm();
+        KERNEL_GSDDMM: build_gather_sddmm();
+        KERNEL_MTTKRP: build_mttkrp();
+        default: build_simple();
+      endcase
+      data.ref_count = data.ref_words.size() / 5;
+    endfunction
+
+    // inner-product SpMSpM and element-wise jobs
+    function void build_simple();
       int unsigned b_rows = rows;
       int unsigned b_cols = inner;
       int unsigned c_rows = (kernel == KERNEL_INNER) ? cols : rows;
@@ -149,19 +304,11 @@ package fb_rand_pkg;
       coord_map(map_row, rows);
       coord_map(map_col, cols);
       coord_map(map_inner, inner);
-      data = new();
-      data.vtype = vtype;
-      data.kernel = kernel;
-      data.rows = rows;
-      data.inner = inner;
-      data.cols = (kernel == KERNEL_INNER) ? cols : inner;
-      store_levels(b, map_row, 0);
-      if (kernel == KERNEL_INNER) store_levels(c, map_col, 5);
-      else store_levels(c, map_row, 5);
-      data.ref_words.delete();
+      store_levels(b, 0, 1, map_row);
+      if (kernel == KERNEL_INNER) store_levels(c, 5, 1, map_col);
+      else store_levels(c, 5, 1, map_row);
       if (kernel == KERNEL_INNER) reference_inner();
       else reference_elementwise();
-      data.ref_count = data.ref_words.size() / 5;
     endfunction
 
     // identity, or strictly increasing gaps ending at 0xFFFFFFFF
@@ -175,10 +322,10 @@ package fb_rand_pkg;
       for (int x = int'(n) - 2; x >= 0; x--) m[x] = m[x+1] - 32'($urandom_range((1 << 20) - 1, 1));
     endfunction
 
-    function int unsigned target_count(int unsigned total, int unsigned ppm);
-      longint unsigned t = (longint'(total) * ppm + 500000) / 1000000;
+    function int unsigned target_count(longint unsigned total, int unsigned ppm);
+      longint unsigned t = (total * ppm + 500000) / 1000000;
       if (ppm == 0) return 0;
-      if (t == 0 && longint'(total) * ppm >= 300000) t = 1;
+      if (t == 0 && total * ppm >= 300000) t = 1;
       if (edge_fit && total >= 16) begin
         t = ((t + 15) / 16) * 16;
         if (t > total) t = (total / 16) * 16;
@@ -186,32 +333,44 @@ package fb_rand_pkg;
       return int'(t);
     endfunction
 
+    function longint unsigned random_below(longint unsigned n);
+      return {$urandom, $urandom} % n;
+    endfunction
+
     function fb_rand_matrix draw_matrix(int unsigned nr, int unsigned nc, int unsigned ppm, bit second);
-      fb_rand_matrix m = new();
-      bit            hit                             [int unsigned];
-      int unsigned   total = nr * nc;
-      int unsigned   need = target_count(total, ppm);
+      fb_rand_matrix   m = new();
+      bit              hit                             [longint unsigned];
+      longint unsigned total = longint'(nr) * nc;
+      int unsigned     need = target_count(total, ppm);
       m.rows = nr;
       m.cols = nc;
 
-      // uniform: selection sampling gives exactly the count; skewed: rows weighted toward the top
-      if (!skew) begin
-        for (int unsigned p = 0; p < total && need > 0; p++) begin
-          if ($urandom_range(total - p - 1) < need) begin
+      // uniform: selection sampling gives exactly the count, or random positions where the count is a
+      // small share of a large matrix; skewed: rows weighted toward the top
+      if (!skew && (total <= 65536 || longint'(need) * 4 > total)) begin
+        for (longint unsigned p = 0; p < total && need > 0; p++) begin
+          if (random_below(total - p) < need) begin
             hit[p] = 1;
             need--;
           end
         end
+      end else if (!skew) begin
+        while (need > 0) begin
+          longint unsigned p = random_below(total);
+          if (hit.exists(p)) continue;
+          hit[p] = 1;
+          need--;
+        end
       end else begin
         while (need > 0) begin
-          int unsigned r = 0;
-          int unsigned p;
+          longint unsigned r = 0;
+          longint unsigned p;
           int tries = 0;
           do begin
             real x = real'($urandom_range(999)) / 1000.0;
-            r = int'($floor(x * x * x * real'(nr)));
+            r = longint'($floor(x * x * x * real'(nr)));
             if (r >= nr) r = nr - 1;
-            p = r * nc + $urandom_range(nc - 1);
+            p = r * nc + random_below(nc);
             tries++;
           end while (hit.exists(
               p
@@ -225,7 +384,7 @@ package fb_rand_pkg;
       m.ptr = new[nr + 1];
       foreach (m.ptr[r]) m.ptr[r] = 0;
       foreach (hit[p]) begin
-        m.idx.push_back(p % nc);
+        m.idx.push_back(int'(p % nc));
         m.val.push_back(draw_value(second));
         m.ptr[p/nc+1]++;
       end
@@ -256,17 +415,18 @@ package fb_rand_pkg;
       return {1'($urandom_range(1)), 8'(127 + scale + int'($urandom_range(4)) - 2), 7'($urandom_range(127))};
     endfunction
 
-    // two compressed levels: root segment, outer coordinates, inner segment, inner coordinates, values
-    function void store_levels(fb_rand_matrix m, logic [31:0] outer_map[], int first);
+    // two compressed levels: root segment, outer coordinates, inner segment, inner coordinates,
+    // values; mapped levels take their coordinates from the maps, the others are references
+    function void store_levels(fb_rand_matrix m, int first, bit mapped, logic [31:0] outer_map[]);
       int unsigned kept = 0;
       for (int a = first; a < first + 5; a++) data.arr[a].delete();
       data.arr[first+2].push_back(0);
       for (int unsigned r = 0; r < m.rows; r++) begin
         if (!keep && m.ptr[r+1] == m.ptr[r]) continue;
         kept++;
-        data.arr[first+1].push_back(outer_map[r]);
+        data.arr[first+1].push_back(mapped ? outer_map[r] : 32'(r));
         for (int unsigned p = m.ptr[r]; p < m.ptr[r+1]; p++) begin
-          data.arr[first+3].push_back(map_inner[m.idx[p]]);
+          data.arr[first+3].push_back(mapped ? map_inner[m.idx[p]] : 32'(m.idx[p]));
           data.arr[first+4].push_back(32'(m.val[p]));
         end
         data.arr[first+2].push_back(m.ptr[r+1]);
@@ -278,6 +438,10 @@ package fb_rand_pkg;
     function real to_real(logic [15:0] v);
       if (vtype == VT_INT16) return real'(int'(signed'(v)));
       return bf16_real(v);
+    endfunction
+
+    function longint to_int(logic [15:0] v);
+      return longint'(signed'(v));
     endfunction
 
     function void push_ref(logic [31:0] i, logic [31:0] j, real v, longint sum_int, real mag, int n);
@@ -305,7 +469,7 @@ package fb_rand_pkg;
               real prod = to_real(b.val[p]) * to_real(c.val[q]);
               sum += prod;
               mag += abs_real(prod);
-              sum_int += longint'(signed'(b.val[p])) * longint'(signed'(c.val[q]));
+              sum_int += to_int(b.val[p]) * to_int(c.val[q]);
               n++;
               p++;
               q++;
@@ -319,20 +483,231 @@ package fb_rand_pkg;
     function void reference_elementwise();
       bit add = (kernel == KERNEL_ADD);
       for (int unsigned i = 0; i < rows; i++) begin
-        for (int unsigned j = 0; j < inner; j++) begin
-          int pb = b.find(i, j);
-          int pc = c.find(i, j);
-          real vb = (pb >= 0) ? to_real(b.val[pb]) : 0.0;
-          real vc = (pc >= 0) ? to_real(c.val[pc]) : 0.0;
-          longint ib = (pb >= 0) ? longint'(signed'(b.val[pb])) : 0;
-          longint ic = (pc >= 0) ? longint'(signed'(c.val[pc])) : 0;
-          if (add && (pb >= 0 || pc >= 0)) begin
-            push_ref(map_row[i], map_inner[j], vb + vc, ib + ic, abs_real(vb) + abs_real(vc),
-                     int'(pb >= 0) + int'(pc >= 0));
-          end else if (!add && pb >= 0 && pc >= 0) begin
+        int unsigned pb = b.ptr[i];
+        int unsigned pc = c.ptr[i];
+        while (pb < b.ptr[i+1] || pc < c.ptr[i+1]) begin
+          int unsigned jb = (pb < b.ptr[i+1]) ? b.idx[pb] : inner;
+          int unsigned jc = (pc < c.ptr[i+1]) ? c.idx[pc] : inner;
+          int unsigned j = (jb < jc) ? jb : jc;
+          bit hb = (jb == j);
+          bit hc = (jc == j);
+          real vb = hb ? to_real(b.val[pb]) : 0.0;
+          real vc = hc ? to_real(c.val[pc]) : 0.0;
+          longint ib = hb ? to_int(b.val[pb]) : 0;
+          longint ic = hc ? to_int(c.val[pc]) : 0;
+          if (add) begin
+            push_ref(map_row[i], map_inner[j], vb + vc, ib + ic, abs_real(vb) + abs_real(vc), int'(hb) + int'(hc));
+          end else if (hb && hc) begin
             push_ref(map_row[i], map_inner[j], vb * vc, ib * ic, abs_real(vb * vc), 1);
           end
+          if (hb) pb++;
+          if (hc) pc++;
         end
+      end
+    endfunction
+
+    // row-wise SpMSpM (C by rows) and SpMM with C dense in the level buffer; C sits in the c_j slots
+    function void build_rowwise();
+      b = draw_matrix(rows, inner, (zero_operand == OPERAND_B) ? 0 : density_ppm, 0);
+      store_levels(b, 0, 0, map_row);
+      if (kernel == KERNEL_SPMM) begin
+        dense[0].delete();
+        repeat (inner * cols) dense[0].push_back(draw_value(1));
+        foreach (dense[0][e]) data.arr[A_C_VAL].push_back(32'(dense[0][e]));
+      end else begin
+        int unsigned c_ppm = (density_ppm < 50000) ? 50000 : density_ppm;
+        if (longint'(inner) * cols * c_ppm > longint'(largest ? LARGE_ARRAY : SMALL_ARRAY) * 1000000) begin
+          c_ppm = int'(longint'(largest ? LARGE_ARRAY : SMALL_ARRAY) * 1000000 / (longint'(inner) * cols));
+          if (c_ppm == 0) c_ppm = 1;
+        end
+        c = draw_matrix(inner, cols, (zero_operand == OPERAND_C) ? 0 : c_ppm, 1);
+        foreach (c.ptr[k]) data.arr[A_C_J_SEG].push_back(c.ptr[k]);
+        foreach (c.idx[p]) data.arr[A_C_J_CRD].push_back(c.idx[p]);
+        foreach (c.val[p]) data.arr[A_C_VAL].push_back(32'(c.val[p]));
+      end
+      reference_rowwise();
+    endfunction
+
+    // every stored row of B: the columns its products reach, or all N columns of SpMM
+    function void reference_rowwise();
+      for (int unsigned i = 0; i < rows; i++) begin
+        real    sum     [int unsigned];
+        real    mag     [int unsigned];
+        longint sum_int [int unsigned];
+        int     n       [int unsigned];
+        if (!keep && b.row_nnz(i) == 0) continue;
+        if (kernel == KERNEL_SPMM) begin
+          for (int unsigned j = 0; j < cols; j++) begin
+            sum[j] = 0.0;
+            mag[j] = 0.0;
+            sum_int[j] = 0;
+            n[j] = b.row_nnz(i);
+          end
+        end
+        for (int unsigned p = b.ptr[i]; p < b.ptr[i+1]; p++) begin
+          int unsigned k = b.idx[p];
+          if (kernel == KERNEL_SPMM) begin
+            for (int unsigned j = 0; j < cols; j++) begin
+              logic [15:0] cv = dense[0][k*cols+j];
+              real prod = to_real(b.val[p]) * to_real(cv);
+              sum[j] += prod;
+              mag[j] += abs_real(prod);
+              sum_int[j] += to_int(b.val[p]) * to_int(cv);
+            end
+          end else begin
+            for (int unsigned q = c.ptr[k]; q < c.ptr[k+1]; q++) begin
+              int unsigned j = c.idx[q];
+              real prod = to_real(b.val[p]) * to_real(c.val[q]);
+              if (!n.exists(j)) begin
+                sum[j] = 0.0;
+                mag[j] = 0.0;
+                sum_int[j] = 0;
+                n[j] = 0;
+              end
+              sum[j] += prod;
+              mag[j] += abs_real(prod);
+              sum_int[j] += to_int(b.val[p]) * to_int(c.val[q]);
+              n[j]++;
+            end
+          end
+        end
+        foreach (n[j]) push_ref(32'(i), 32'(j), sum[j], sum_int[j], mag[j], n[j]);
+      end
+    endfunction
+
+    // gathered SpMM: B sparse over K rows of C, of which only the referenced rows are drawn
+    function void build_gather_spmm();
+      fb_gather_data g = new();
+      int            at[int unsigned];
+      b = draw_matrix(rows, inner, (zero_operand == OPERAND_B) ? 0 : density_ppm, 0);
+      store_levels(b, 0, 0, map_row);
+      g.operands = 1;
+      g.row_vals[0] = cols;
+      g.total_rows[0] = inner;
+      foreach (b.idx[p]) at[b.idx[p]] = 0;
+      foreach (at[k]) begin
+        at[k] = g.used[0].size();
+        g.used[0].push_back(k);
+        repeat (cols) g.vals[0].push_back(draw_value(1));
+      end
+      data.gather = g;
+      for (int unsigned i = 0; i < rows; i++) begin
+        if (!keep && b.row_nnz(i) == 0) continue;
+        for (int unsigned j = 0; j < cols; j++) begin
+          real    sum = 0.0;
+          real    mag = 0.0;
+          longint sum_int = 0;
+          for (int unsigned p = b.ptr[i]; p < b.ptr[i+1]; p++) begin
+            logic [15:0] cv = g.vals[0][at[b.idx[p]]*cols+j];
+            real prod = to_real(b.val[p]) * to_real(cv);
+            sum += prod;
+            mag += abs_real(prod);
+            sum_int += to_int(b.val[p]) * to_int(cv);
+          end
+          push_ref(32'(i), 32'(j), sum, sum_int, mag, b.row_nnz(i));
+        end
+      end
+    endfunction
+
+    // gathered SDDMM: the mask in B's slots, rows of A by i and rows of B by j, K values each
+    function void build_gather_sddmm();
+      fb_gather_data g = new();
+      int            at      [2][int unsigned];
+      b = draw_matrix(rows, cols, (zero_operand == OPERAND_B) ? 0 : density_ppm, 0);
+      store_levels(b, 0, 0, map_row);
+      g.operands = 2;
+      g.row_vals = '{inner, inner};
+      g.total_rows = '{rows, cols};
+      for (int unsigned i = 0; i < rows; i++) if (b.row_nnz(i) > 0) at[0][i] = 0;
+      foreach (b.idx[p]) at[1][b.idx[p]] = 0;
+      for (int o = 0; o < 2; o++) begin
+        foreach (at[o][r]) begin
+          at[o][r] = g.used[o].size();
+          g.used[o].push_back(r);
+          repeat (inner) g.vals[o].push_back(draw_value(o == 1));
+        end
+      end
+      data.gather = g;
+      for (int unsigned i = 0; i < rows; i++) begin
+        for (int unsigned p = b.ptr[i]; p < b.ptr[i+1]; p++) begin
+          int unsigned j = b.idx[p];
+          real    dot = 0.0;
+          real    mag = 0.0;
+          longint dot_int = 0;
+          for (int unsigned k = 0; k < inner; k++) begin
+            logic [15:0] av = g.vals[0][at[0][i]*inner+k];
+            logic [15:0] bv = g.vals[1][at[1][j]*inner+k];
+            dot += to_real(av) * to_real(bv);
+            mag += abs_real(to_real(av) * to_real(bv));
+            dot_int += to_int(av) * to_int(bv);
+          end
+          push_ref(32'(i), 32'(j), to_real(b.val[p]) * dot, to_int(b.val[p]) * dot_int,
+                   abs_real(to_real(b.val[p])) * mag, int'(inner) + 1);
+        end
+      end
+    endfunction
+
+    // fused MTTKRP: B as (I x K) rows of L, C (K x J) and D (L x J) dense; keep and keep_mid store
+    // empty i and k fibers
+    function void build_mttkrp();
+      int unsigned fiber_total;
+      b = draw_matrix(rows * inner, depth, (zero_operand == OPERAND_B) ? 0 : density_ppm, 0);
+      foreach (mt_arr[a]) mt_arr[a].delete();
+      dense[0].delete();
+      dense[1].delete();
+      repeat (inner * cols) dense[0].push_back(draw_value(1));
+      repeat (depth * cols) dense[1].push_back(draw_value(1));
+      mt_arr[M_B_K_SEG].push_back(0);
+      mt_arr[M_B_L_SEG].push_back(0);
+      for (int unsigned i = 0; i < rows; i++) begin
+        int unsigned row_nnz = b.ptr[(i+1)*inner] - b.ptr[i*inner];
+        if (!keep && row_nnz == 0) continue;
+        mt_arr[M_B_I_CRD].push_back(i);
+        for (int unsigned k = 0; k < inner; k++) begin
+          int unsigned r = i * inner + k;
+          if (!keep_mid && b.row_nnz(r) == 0) continue;
+          mt_arr[M_B_K_CRD].push_back(k);
+          for (int unsigned p = b.ptr[r]; p < b.ptr[r+1]; p++) begin
+            mt_arr[M_B_L_CRD].push_back(b.idx[p]);
+            mt_arr[M_B_VAL].push_back(32'(b.val[p]));
+          end
+          mt_arr[M_B_L_SEG].push_back(mt_arr[M_B_L_CRD].size());
+        end
+        mt_arr[M_B_K_SEG].push_back(mt_arr[M_B_K_CRD].size());
+      end
+      mt_arr[M_B_I_SEG].push_back(0);
+      mt_arr[M_B_I_SEG].push_back(mt_arr[M_B_I_CRD].size());
+      foreach (dense[0][e]) mt_arr[M_C_VAL].push_back(32'(dense[0][e]));
+      foreach (dense[1][e]) mt_arr[M_D_VAL].push_back(32'(dense[1][e]));
+
+      // each non-empty (i, k) row of cluster 0 is rounded once more in its product with C
+      foreach (mt_arr[M_B_I_CRD][q]) begin
+        int unsigned i = mt_arr[M_B_I_CRD][q];
+        int unsigned count = 0;
+        real    sum     [] = new[cols];
+        real    mag     [] = new[cols];
+        longint sum_int [] = new[cols];
+        foreach (sum[j]) begin
+          sum[j] = 0.0;
+          mag[j] = 0.0;
+          sum_int[j] = 0;
+        end
+        for (int unsigned k = 0; k < inner; k++) begin
+          int unsigned r = i * inner + k;
+          if (b.row_nnz(r) > 0) count += b.row_nnz(r) + 1;
+          for (int unsigned p = b.ptr[r]; p < b.ptr[r+1]; p++) begin
+            int unsigned l = b.idx[p];
+            for (int unsigned j = 0; j < cols; j++) begin
+              logic [15:0] cv = dense[0][k*cols+j];
+              logic [15:0] dv = dense[1][l*cols+j];
+              real prod = to_real(b.val[p]) * to_real(cv) * to_real(dv);
+              sum[j] += prod;
+              mag[j] += abs_real(prod);
+              sum_int[j] += to_int(b.val[p]) * to_int(cv) * to_int(dv);
+            end
+          end
+        end
+        for (int unsigned j = 0; j < cols; j++) push_ref(32'(i), 32'(j), sum[j], sum_int[j], mag[j], count);
       end
     endfunction
   endclass
@@ -370,8 +745,9 @@ package fb_rand_pkg;
     }
   endclass
 
-  // a fault planted in one job; hangs and out-of-order coordinates are drawn only by inline constraints
-  // with c_kind off, in abort chains and in their own test
+  // a fault planted in one job; hangs, stalls and out-of-order coordinates are drawn only by inline
+  // constraints with c_kind off, in abort chains and in their own test, and a row error drawn for a
+  // job without gathers becomes a fill error
   class fb_rand_inject;
     rand fb_inject_e     kind;
     rand fb_desc_check_e check;
@@ -386,7 +762,8 @@ package fb_rand_pkg;
         INJECT_WRITEBACK  := 2,
         INJECT_SUMMARY    := 2,
         INJECT_DESC_CHECK := 3,
-        INJECT_OVERFLOW   := 2
+        INJECT_OVERFLOW   := 2,
+        INJECT_GATHER_ROW := 2
       };
     }
   endclass
@@ -411,7 +788,8 @@ package fb_rand_pkg;
     }
   endclass
 
-  // one stretch of the run: registers, jobs, and whether it ends in a reset or an abort chain
+  // one stretch of the run: registers, jobs, and whether it ends in a reset or an abort chain, or
+  // runs jobs of different kernels at once; a wide chain aborts a two-cluster job beside a gathered one
   class fb_rand_epoch;
     rand int unsigned       jobs;
     rand logic        [3:0] urgent_clusters;
@@ -420,12 +798,18 @@ package fb_rand_pkg;
     rand bit                usual_classes;
     rand bit                abort_chain;
     rand bit                mid_reset;
+    rand bit                wide_chain;
+    rand bit                mix;
     rand int unsigned       reset_delay;
     rand int unsigned       reset_cycles;
     rand int unsigned       reset_phase_ps;
     rand int unsigned       cq_log2;
 
-    constraint c_jobs {jobs inside {[1 : 6]};}
+    constraint c_jobs {
+      jobs inside {[1 : 6]};
+      wide_chain -> jobs >= 2;
+      mix -> jobs == 4;
+    }
     // a draw of dist is solved as a hard choice of bucket by one of the simulators, so no dist
     // names a variable that another constraint or an inline constraint pins
     constraint c_classes {
@@ -435,13 +819,17 @@ package fb_rand_pkg;
         1 := 1,
         0 := 1
       };
-      !abort_chain && usual_classes -> urgent_clusters == 4'b1000;
-      abort_chain -> urgent_clusters == 4'b1110;
+      !abort_chain && !mix && usual_classes -> urgent_clusters == 4'b1000;
+      abort_chain && !wide_chain -> urgent_clusters == 4'b1110;
+      wide_chain || mix -> urgent_clusters == 4'b1000;
       urgent_percent inside {[0 : 50]};
     }
     constraint c_abort {
       abort_chain -> !mid_reset;
-      abort_chain -> wdog_limit inside {[2500 : 6000]};
+      wide_chain -> abort_chain;
+      mix -> !abort_chain && !mid_reset;
+      abort_chain && !wide_chain -> wdog_limit inside {[2500 : 6000]};
+      wide_chain -> wdog_limit inside {[5000 : 8000]};
       !abort_chain -> wdog_limit inside {[30000 : 60000]};
     }
     constraint c_reset {
@@ -449,7 +837,10 @@ package fb_rand_pkg;
       reset_cycles inside {[1 : 40]};
       reset_phase_ps inside {[100 : 1900]};
     }
-    constraint c_cq {cq_log2 inside {[2 : 5]};}
+    constraint c_cq {
+      cq_log2 inside {[2 : 5]};
+      mix || wide_chain -> cq_log2 >= 3;
+    }
   endclass
 
   // per job: class, cluster count and placement in the tiles
@@ -462,9 +853,12 @@ package fb_rand_pkg;
     rand bit          shuffle;
     rand int unsigned out_lines;
     rand int unsigned region_start  [NUM_TILES];
+    rand bit          detour;
     int unsigned      urgent_percent             = 20;
     int unsigned      normal_run                 = 3;
     int unsigned      urgent_run                 = 1;
+    // the kernel needs two clusters of its class
+    bit               multi_only                 = 0;
 
     constraint c_class {
       class_draw inside {[0 : 99]};
@@ -491,7 +885,12 @@ package fb_rand_pkg;
         0 := 3,
         1 := 1
       };
-      !several -> clusters == 1;
+      !several && !multi_only -> clusters == 1;
+      multi_only -> clusters >= 2;
+      detour dist {
+        0 := 1,
+        1 := 1
+      };
       urgent -> clusters inside {[1 : urgent_run]};
       !urgent -> clusters inside {[1 : normal_run]};
     }
@@ -503,6 +902,9 @@ package fb_rand_pkg;
     fb_rand_tensor tensor;
     fb_rand_inject inject;
     int unsigned   clusters;
+    // the row whose read is given an error, and the cycles a stalled fill is held
+    logic   [47:0] bad_row;
+    int unsigned   stall_cycles;
   endclass
 
   // longest run of consecutive clusters whose ownership bit matches the class

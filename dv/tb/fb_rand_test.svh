@@ -4,6 +4,11 @@ import fb_rand_pkg::*;
 
 int unsigned rand_jobs_run;
 int unsigned rand_resets;
+int unsigned rand_kernel_jobs[int];
+int unsigned rand_large_jobs;
+int unsigned rand_wide_slots;
+int unsigned rand_kernels_at_once;
+int unsigned rand_mix_epochs;
 
 // coordinates out of order in memory are drawn only in their own test, kept apart from the regression
 bit rand_order_only = $test$plusargs("rand_order");
@@ -26,28 +31,100 @@ function automatic bit rand_break_order(fb_job_data d);
   return 0;
 endfunction
 
-function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch epoch, int index);
+// address of the first burst of B's root segment, which every kernel reads first
+function automatic logic [47:0] rand_first_fill(fb_job j);
+  fb_mttkrp_job m;
+  if ($cast(m, j)) return m.in_addr[M_B_I_SEG];
+  return j.addr[A_B_I_SEG];
+endfunction
+
+// the job of a drawn tensor: MTTKRP jobs carry their own arrays, gathered SpMM jobs whose rows
+// span more than a slot of the gather area take a slot of their own
+function automatic fb_job rand_new_job(string name, int unsigned slot, fb_rand_tensor tensor);
+  fb_mttkrp_job m;
+  int unsigned  at = slot;
+  if (tensor.kernel == KERNEL_MTTKRP) begin
+    m = new(name, slot, tensor.data);
+    m.dim_i = tensor.rows;
+    m.dim_k = tensor.inner;
+    m.dim_l = tensor.depth;
+    m.dim_j = tensor.cols;
+    foreach (m.arr[a]) m.arr[a] = tensor.mt_arr[a];
+    return m;
+  end
+  if (tensor.kernel == KERNEL_GSPMM &&
+      longint'(tensor.inner) * longint'(2 * tensor.cols) > longint'(GATHER_OPERAND)) begin
+    at = WIDE_SLOT + 64 * rand_wide_slots++;
+  end
+  return new_job(name, at, tensor.data);
+endfunction
+
+function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch epoch, int index,
+                                               ref fb_rand_entry drawn[$]);
   fb_rand_entry  e = new();
   fb_rand_tensor tensor = new();
   fb_rand_inject inject = new();
   fb_rand_job    rj = new();
   fb_job         j;
-  bit            chain = epoch.abort_chain && index < 2;
+  int unsigned   chain_jobs = epoch.wide_chain ? 3 : 2;
+  bit            chain = epoch.abort_chain && index < chain_jobs;
+  bit            victim = chain && index == 0;
+  bit            neighbour = chain && epoch.wide_chain && index == 2;
+  bit            quiet = chain && !victim || epoch.mix;
+  int unsigned   urgent_percent = (chain || epoch.mix) ? 0 : epoch.urgent_percent;
+  int unsigned   normal_run = class_run(epoch.urgent_clusters, 0);
+  int unsigned   urgent_run = class_run(epoch.urgent_clusters, 1);
+  int unsigned   runs;
 
+  // the kernel first, so that a two-cluster kernel is drawn only where its class has the clusters
   e.tensor = tensor;
   e.inject = inject;
-  if (!tensor.randomize()) $fatal(1, "tb_top: tensor randomize failed");
-  rj.urgent_percent = chain ? 0 : epoch.urgent_percent;
-  rj.normal_run = class_run(epoch.urgent_clusters, 0);
-  rj.urgent_run = class_run(epoch.urgent_clusters, 1);
-  if (!rj.randomize()) $fatal(1, "tb_top: job randomize failed");
+  tensor.multi_ok = !epoch.mix && ((normal_run >= 2) || (urgent_percent > 0 && urgent_run >= 2));
+  tensor.simple_only = rand_order_only;
+  if (epoch.mix && index > 0) tensor.avoid = '{int'(KERNEL_INNER), int'(drawn[index-1].tensor.kernel)};
+  if (neighbour) begin
+    if (!tensor.randomize() with {kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM};}) begin
+      $fatal(1, "tb_top: tensor randomize failed");
+    end
+  end else if (!tensor.randomize()) begin
+    $fatal(1, "tb_top: tensor randomize failed");
+  end
+
+  // a mix starts with a long inner-product job on cluster 0; the next job waits in its shadow
+  // configuration, so the one after it is allocated to cluster 1 and runs beside it
+  if (epoch.mix && index == 0) begin
+    tensor.kernel = KERNEL_INNER;
+    tensor.largest = 0;
+    tensor.rows = $urandom_range(20, 12);
+    tensor.inner = $urandom_range(96, 48);
+    tensor.cols = $urandom_range(20, 12);
+    tensor.density_ppm = $urandom_range(200000, 100000);
+    tensor.zero_operand = OPERAND_NONE;
+    tensor.build();
+  end
+
+  rj.urgent_percent = urgent_percent;
+  rj.normal_run = normal_run;
+  rj.urgent_run = urgent_run;
+  rj.multi_only = tensor.kernel == KERNEL_MTTKRP;
+  if (chain && epoch.wide_chain && index < 2) begin
+    if (!rj.randomize() with {clusters == 2;}) $fatal(1, "tb_top: job randomize failed");
+  end else if (neighbour || epoch.mix) begin
+    if (!rj.randomize() with {clusters == 1;}) $fatal(1, "tb_top: job randomize failed");
+  end else if (!rj.randomize()) begin
+    $fatal(1, "tb_top: job randomize failed");
+  end
+  runs = rj.urgent ? urgent_run : normal_run;
+
   // the inline draws below replace the weighted kind
-  if (chain || rand_order_only) inject.c_kind.constraint_mode(0);
-  if (chain && index == 0) begin
-    if (!inject.randomize() with {kind inside {INJECT_HANG, INJECT_FILL, INJECT_WRITEBACK};}) begin
+  if (chain || quiet || rand_order_only) inject.c_kind.constraint_mode(0);
+  if (victim && epoch.wide_chain) begin
+    if (!inject.randomize() with {kind inside {INJECT_HANG, INJECT_STALL};}) $fatal(1, "tb_top: inject randomize failed");
+  end else if (victim) begin
+    if (!inject.randomize() with {kind inside {INJECT_HANG, INJECT_STALL, INJECT_FILL, INJECT_WRITEBACK};}) begin
       $fatal(1, "tb_top: inject randomize failed");
     end
-  end else if (chain) begin
+  end else if (chain || quiet) begin
     if (!inject.randomize() with {kind == INJECT_NONE;}) $fatal(1, "tb_top: inject randomize failed");
   end else if (rand_order_only) begin
     if (!inject.randomize() with {kind == INJECT_ORDER;}) $fatal(1, "tb_top: inject randomize failed");
@@ -55,29 +132,46 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
     if (!inject.randomize()) $fatal(1, "tb_top: inject randomize failed");
   end
   if (e.inject.kind == INJECT_ORDER && !rand_break_order(e.tensor.data)) e.inject.kind = INJECT_NONE;
+  if (e.inject.kind == INJECT_HANG && !simple_kernel(tensor.kernel)) e.inject.kind = INJECT_STALL;
+  if (e.inject.kind == INJECT_GATHER_ROW && !(tensor.kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM})) begin
+    e.inject.kind = INJECT_FILL;
+  end
+  e.stall_cycles = epoch.wdog_limit + 4000;
 
   if (e.inject.kind == INJECT_HANG) begin
     j = hang_job($sformatf("rand%0d", slot), slot, e.tensor.data);
   end else begin
-    j = new_job($sformatf("rand%0d", slot), slot, e.tensor.data);
+    j = rand_new_job($sformatf("rand%0d", slot), slot, tensor);
     j.place.exact = rj.exact || e.tensor.edge_fit;
     j.place.shuffle = rj.shuffle;
     j.place.out_lines = rj.out_lines;
     foreach (j.place.region_start[t]) j.place.region_start[t] = rj.region_start[t];
+
+    // a dense operand that fills its region exactly gets a tile of its own
+    if (tensor.largest && tensor.kernel inside {KERNEL_SPMM, KERNEL_MTTKRP}) j.place.exact = 1;
+    if (tensor.largest && tensor.kernel == KERNEL_SPMM) j.place.alone = A_C_VAL;
+    if (simple_kernel(tensor.kernel) && rj.clusters >= 2 && rj.detour) j.ring_detour = 1;
+    if (tensor.kernel == KERNEL_MTTKRP) begin
+      fb_mttkrp_job m;
+      void'($cast(m, j));
+      m.class_run = runs;
+    end
     j.build();
   end
   j.cls = rj.urgent ? CLASS_URGENT : CLASS_NORMAL;
   j.desc.clusters = rj.clusters;
   e.clusters = rj.clusters;
+  if (tensor.largest) rand_large_jobs++;
 
-  // a writer capacity one element short of the model's count
+  // a writer capacity one element short of the model's count; writers of dense rows count values
   if (e.inject.kind == INJECT_OVERFLOW) begin
     fb_sparse_mem scratch = new();
+    bit           dense = dense_kernel(tensor.kernel);
     int unsigned  n;
     j.store(scratch);
     j.predict(scratch);
-    n = (j.model != null) ? j.model.count(1, ARRAY_CRD) : 0;
-    if (n > 0) j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_CRD_CAP, n - 1);
+    n = (j.model != null) ? j.model.count(1, dense ? ARRAY_VAL : ARRAY_CRD) : 0;
+    if (n > 0) j.desc.add(j.out_cluster, UNIT_WRITER + 1, dense ? WRITER_REG_VAL_CAP : WRITER_REG_CRD_CAP, n - 1);
     else e.inject.kind = INJECT_NONE;
   end
 
@@ -87,7 +181,7 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
       CHECK_LENGTH: j.desc.len_override = j.desc.bytes() + 8;
       CHECK_ENTRIES: j.desc.entries_override = j.desc.entries() + 1;
       CHECK_CLUSTERS_ZERO: j.desc.clusters = 0;
-      CHECK_CLUSTERS_LONG: j.desc.clusters = rj.urgent ? rj.urgent_run + 1 : rj.normal_run + 1;
+      CHECK_CLUSTERS_LONG: j.desc.clusters = runs + 1;
       CHECK_LOGICAL: j.desc.add(j.desc.clusters, UNIT_REPEAT, 0, 1);
       CHECK_UNROUTED: j.desc.add(0, UNIT_REDUCER + 1, 0, 32'h1 | (32'(OP_ADD) << 1));
       // lane 0 passing through logical cluster 0, which has no stop below it in the run
@@ -103,15 +197,36 @@ task automatic rand_post(fb_rand_entry e);
   fb_job        j = e.job;
   logic  [47:0] at = next_entry_addr(j.cls);
   logic  [ 1:0] resp = rand_resp(e.inject);
+  logic  [47:0] first = rand_first_fill(j);
 
   j.store(store);
   j.predict(store);
+  if (fb_gather::is_gather(j)) begin
+    fb_gather_data d = j.data.gather;
+    watch_gather(j);
+
+    // the row watch covers the rows' whole span
+    foreach (gather_watches[k]) begin
+      if (gather_watches[k].job == j) begin
+        int g = gather_watches[k].operand;
+        gather_watches[k].hi = d.addr[g] + 48'(d.total_rows[g]) * 48'(d.stride[g]);
+      end
+    end
+    if (e.inject.kind == INJECT_GATHER_ROW) begin
+      logic [47:0] rows[$];
+      fb_gather::expected_rows(j, (d.operands == 2) ? $urandom_range(1) : 0, rows);
+      if (rows.size() == 0 || j.exp_status != STATUS_OK) e.inject.kind = INJECT_NONE;
+      else e.bad_row = rows[rows.size()/2];
+    end
+  end
   case (e.inject.kind)
     INJECT_ENTRY: u_mem.add_err_range(at, at + 31, resp, 1, 0);
     INJECT_DESC_READ: u_mem.add_err_range(j.desc_addr + 32, j.desc_addr + 63, resp, 1, 0);
-    INJECT_FILL: u_mem.add_err_range(j.addr[A_B_I_SEG], j.addr[A_B_I_SEG] + 31, resp, 1, 0);
+    INJECT_FILL: u_mem.add_err_range(first, first + 31, resp, 1, 0);
     INJECT_WRITEBACK: u_mem.add_err_range(j.addr[A_X_I_SEG], j.addr[A_X_I_SEG] + 31, resp, 0, 1);
     INJECT_SUMMARY: u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, resp, 0, 1);
+    INJECT_STALL: u_mem.add_slow_range(first, first + 31, e.stall_cycles);
+    INJECT_GATHER_ROW: u_mem.add_err_range(e.bad_row, e.bad_row + 31, resp, 1, 0);
     default: ;
   endcase
   case (e.inject.kind)
@@ -120,14 +235,16 @@ task automatic rand_post(fb_rand_entry e);
       j.exp_any_error = 1;
     end
     INJECT_DESC_READ: j.exp_status = STATUS_FETCH;
-    INJECT_FILL: j.exp_status = STATUS_READ;
+    INJECT_FILL, INJECT_GATHER_ROW: j.exp_status = STATUS_READ;
     INJECT_WRITEBACK, INJECT_SUMMARY: j.exp_status = STATUS_WRITE;
     INJECT_DESC_CHECK: j.exp_status = STATUS_DESCRIPTOR;
+    INJECT_STALL: j.exp_status = STATUS_TIMEOUT;
     default: ;
   endcase
   if (e.inject.kind inside {INJECT_ENTRY, INJECT_DESC_READ, INJECT_FILL, INJECT_WRITEBACK, INJECT_SUMMARY,
-                            INJECT_DESC_CHECK}) begin
+                            INJECT_DESC_CHECK, INJECT_STALL, INJECT_GATHER_ROW}) begin
     j.check_outputs = 0;
+    j.check_scipy = 0;
   end
 
   store.wr32(at + 0, j.desc_addr[31:0]);
@@ -147,18 +264,22 @@ function automatic void rand_close(fb_rand_entry e);
   fb_job j = e.job;
   if (j.record == null) return;
   if (j.record.status == STATUS_OK) begin
-    for (int c = 1; c < e.clusters; c++) begin
+    for (int c = 0; c < e.clusters; c++) begin
+      if (c == j.out_cluster) continue;
       for (int w = 0; w < 8; w++) begin
         logic [31:0] v = store.rd32(j.summary_addr + 32 * c + 4 * w);
         if (v !== 0) sb.fail(j, $sformatf("summary of logical cluster %0d word %0d: %h, expected 0", c, w, v));
       end
     end
   end
+  if (e.inject.kind == INJECT_GATHER_ROW) check_err_addr(j, e.bad_row);
+  if (j.record.status == STATUS_OK) rand_kernel_jobs[int'(e.tensor.kernel)]++;
 
   u_cov.job_cg.sample(e.tensor.kernel, j.cls == CLASS_URGENT, e.tensor.vtype, e.clusters, j.record.status);
   u_cov.tensor_cg.sample(e.tensor.density_ppm, e.tensor.skew, e.tensor.keep, e.tensor.zero_operand, e.tensor.top_coords,
                          e.tensor.subnormal);
-  if (e.inject.kind inside {INJECT_ENTRY, INJECT_DESC_READ, INJECT_FILL, INJECT_WRITEBACK, INJECT_SUMMARY}) begin
+  if (e.inject.kind inside {INJECT_ENTRY, INJECT_DESC_READ, INJECT_FILL, INJECT_WRITEBACK, INJECT_SUMMARY,
+                            INJECT_GATHER_ROW}) begin
     u_cov.inject_cg.sample(e.inject.kind, e.inject.decerr);
   end else if (e.inject.kind != INJECT_NONE) begin
     u_cov.fault_cg.sample(e.inject.kind, e.inject.check);
@@ -193,15 +314,70 @@ task automatic rand_reset(fb_rand_epoch epoch);
            epoch.reset_delay);
 endtask
 
+// job numbers running at once, from the cluster status registers, until the jobs' records are out
+task automatic rand_watch_clusters(int unsigned jobs, ref logic [3:0] seen[$][$]);
+  for (int k = 0; k < 2000; k++) begin
+    logic [ 3:0] running[$];
+    logic [31:0] tail;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      logic [31:0] v;
+      drv.rd(REG_CLUSTER_STATUS + 16'(4 * c), v);
+      if (v[0]) running.push_back(v[7:4]);
+    end
+    seen.push_back(running);
+    drv.rd(REG_CQ_TAIL, tail);
+    if ((tail - cq_head) % (1 << cq_log2) == jobs) break;
+    wait_cycles(20);
+  end
+endtask
+
+// kernels of the jobs seen running at once; the first job of a mix runs until the others have
+// started, so no two of them share a job number
+function automatic int unsigned rand_kernels_seen(fb_rand_entry entries[$], logic [3:0] seen[$][$]);
+  fb_kernel_e  kernel_of[int unsigned];
+  int unsigned most = 0;
+  foreach (entries[k]) begin
+    if (entries[k].job.record != null) kernel_of[entries[k].job.record.job] = entries[k].tensor.kernel;
+  end
+  foreach (seen[s]) begin
+    bit kinds[int];
+    foreach (seen[s][c]) if (kernel_of.exists(seen[s][c])) kinds[int'(kernel_of[seen[s][c]])] = 1;
+    if (kinds.num() > most) most = kinds.num();
+  end
+  return most;
+endfunction
+
+// the aborted two-cluster job of a wide chain and the gathered job were seen running at once
+function automatic void rand_check_beside(fb_rand_entry victim, fb_rand_entry neighbour, logic [3:0] seen[$][$]);
+  bit together = 0;
+  if (victim.job.record == null || neighbour.job.record == null) return;
+  if (victim.job.record.status != STATUS_TIMEOUT) return;
+  foreach (seen[s]) begin
+    bit has_victim = 0;
+    bit has_neighbour = 0;
+    foreach (seen[s][c]) begin
+      if (seen[s][c] == victim.job.record.job) has_victim = 1;
+      if (seen[s][c] == neighbour.job.record.job) has_neighbour = 1;
+    end
+    if (has_victim && has_neighbour) together = 1;
+  end
+  $display("tb_top: job %s %s beside the aborted job %s", neighbour.job.name, together ? "ran" : "never ran",
+           victim.job.name);
+  if (!together) sb.fail(neighbour.job, "the gathered job never ran beside the aborted two-cluster job");
+endfunction
+
 task automatic rand_epoch_run(int index, ref int unsigned slot);
   fb_rand_epoch       epoch = new();
   fb_rand_mem_profile profile = new();
   fb_rand_entry       entries         [$];
+  logic         [3:0] seen            [$][$];
   int                 next = 0;
 
-  // every run of five epochs or more holds an abort chain and a reset
+  // every run of five epochs holds a mix of kernels at once, both abort chains and a reset
   if (!epoch.randomize() with {
-        abort_chain == (index % 5 == 2);
+        abort_chain == (index % 5 inside {2, 3});
+        wide_chain == (index % 5 == 3);
+        mix == (index % 5 == 1);
         mid_reset == (index % 5 == 4);
       }) begin
     $fatal(1, "tb_top: epoch randomize failed");
@@ -214,26 +390,30 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
   u_cov.profile_cg.sample(profile.lat_min, profile.lat_max, profile.backpressure);
   setup(.nq(4), .uq(3), .cq(epoch.cq_log2), .wdog(epoch.wdog_limit), .urgent(epoch.urgent_clusters));
   $display(
-      "tb_top: %0d epoch %0d: %0d jobs, URGENT_CLUSTERS %b, watchdog %0d, latency %0d to %0d, backpressure %0d%%/%0d%%%s%s",
+      "tb_top: %0d epoch %0d: %0d jobs, URGENT_CLUSTERS %b, watchdog %0d, latency %0d to %0d, backpressure %0d%%/%0d%%%s%s%s",
       cycle, index, epoch.jobs, epoch.urgent_clusters, epoch.wdog_limit, profile.lat_min, profile.lat_max,
       profile.backpressure ? profile.bp_percent : 0, profile.backpressure ? profile.gap_percent : 0,
-      epoch.abort_chain ? ", abort chain" : "", epoch.mid_reset ? ", reset" : "");
+      epoch.abort_chain ? (epoch.wide_chain ? ", wide abort chain" : ", abort chain") : "",
+      epoch.mix ? ", kernels at once" : "", epoch.mid_reset ? ", reset" : "");
 
   for (int k = 0; k < epoch.jobs + (epoch.abort_chain ? 1 : 0); k++) begin
-    fb_rand_entry e = rand_make_job(slot++, epoch, k);
-    $display("tb_top: job %s: kernel %s %s %s, %0dx%0dx%0d, %0d ppm, %0d cluster(s), inject %s%s", e.job.name,
+    fb_rand_entry e = rand_make_job(slot++, epoch, k, entries);
+    $display("tb_top: job %s: kernel %s %s %s, %0dx%0dx%0d%s, %0d ppm, %0d cluster(s)%s, inject %s%s", e.job.name,
              e.tensor.kernel.name(), e.tensor.vtype.name(), e.job.cls.name(), e.tensor.rows, e.tensor.inner,
-             e.tensor.cols, e.tensor.density_ppm, e.clusters, e.inject.kind.name(),
+             e.tensor.cols, (e.tensor.kernel == KERNEL_MTTKRP) ? $sformatf("x%0d", e.tensor.depth) : "",
+             e.tensor.density_ppm, e.clusters, e.tensor.largest ? ", large" : "", e.inject.kind.name(),
              (e.inject.kind == INJECT_DESC_CHECK) ? $sformatf(" (%s)", e.inject.check.name()) : "");
     entries.push_back(e);
   end
 
-  // batches of ring entries, one doorbell per class and batch
+  // batches of ring entries, one doorbell per class and batch; an abort chain starts in one batch,
+  // and a wide chain or a mix is one batch
   while (next < entries.size()) begin
     fb_rand_submit sub = new();
     bit rang[2] = '{0, 0};
     if (!sub.randomize()) $fatal(1, "tb_top: submit randomize failed");
     if (epoch.abort_chain && next == 0 && sub.batch < 2) sub.batch = 2;
+    if (epoch.wide_chain || epoch.mix) sub.batch = entries.size();
     u_cov.submit_cg.sample(sub.batch, sub.gap);
     for (int b = 0; b < sub.batch && next < entries.size(); b++) begin
       rand_post(entries[next]);
@@ -242,17 +422,26 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
     end
     if (rang[CLASS_URGENT]) drv.wr(REG_UQ_TAIL, uq_tail);
     if (rang[CLASS_NORMAL]) drv.wr(REG_NQ_TAIL, nq_tail);
-    wait_cycles(sub.gap);
+    if (!epoch.mix && !epoch.wide_chain) wait_cycles(sub.gap);
   end
 
   if (epoch.mid_reset) begin
     rand_reset(epoch);
     wait_cycles(5);
   end else begin
+    if (epoch.mix || epoch.wide_chain) rand_watch_clusters(entries.size(), seen);
     collect();
+    check_gather_rows();
     foreach (entries[k]) rand_close(entries[k]);
     if (epoch.abort_chain && entries[0].job.record != null && entries[1].job.record != null) begin
       u_cov.abort_cg.sample(entries[0].inject.kind, entries[1].job.record.status);
+    end
+    if (epoch.wide_chain) rand_check_beside(entries[0], entries[2], seen);
+    if (epoch.mix) begin
+      int unsigned at_once = rand_kernels_seen(entries, seen);
+      $display("tb_top: epoch %0d: at most %0d kernels running at once", index, at_once);
+      if (at_once > rand_kernels_at_once) rand_kernels_at_once = at_once;
+      rand_mix_epochs++;
     end
     rand_jobs_run += entries.size();
   end
@@ -271,5 +460,16 @@ class rand_test extends top_test;
     for (int e = 0; e < epochs; e++) rand_epoch_run(e, slot);
     $display("MEASURE rand_jobs_completed=%0d", rand_jobs_run);
     $display("MEASURE rand_mid_traffic_resets=%0d", rand_resets);
+    $display("MEASURE rand_large_jobs=%0d", rand_large_jobs);
+    $display("MEASURE rand_kernels_at_once=%0d", rand_kernels_at_once);
+    foreach (rand_kernel_jobs[k]) begin
+      fb_kernel_e kernel = fb_kernel_e'(k);
+      $display("MEASURE rand_ok_jobs_%s=%0d", kernel.name(), rand_kernel_jobs[k]);
+    end
+
+    // the epochs that submit different kernels together must see two of them running at once
+    if (rand_mix_epochs > 0 && rand_kernels_at_once < 2) begin
+      $error("rand: jobs of different kernels never ran at once in %0d epochs", rand_mix_epochs);
+    end
   endtask
 endclass

@@ -331,6 +331,8 @@ package fb_tb_pkg;
     int unsigned out_lines = 16;
     bit          exact = 0;
     bit          shuffle = 0;
+    // an array given the last tile to itself, for a dense operand that fills a region
+    int          alone = -1;
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;
@@ -366,7 +368,9 @@ package fb_tb_pkg;
           end
         end
         t = shuffle ? $urandom_range(NUM_TILES - 1) : default_tile[a];
-        while (used_lines[t] + lines > 1024 || used_regions[t] == NUM_REGIONS) begin
+        if (alone >= 0) t = (a == alone) ? NUM_TILES - 1 : t % (NUM_TILES - 1);
+        while (used_lines[t] + lines > 1024 || used_regions[t] == NUM_REGIONS ||
+               (alone >= 0 && (a == alone) != (t == NUM_TILES - 1))) begin
           t = (t + 1) % NUM_TILES;
           if (++tries > NUM_TILES) $fatal(1, "placement: arrays do not fit the tiles");
         end
