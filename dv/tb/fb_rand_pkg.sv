@@ -99,7 +99,7 @@ package fb_rand_pkg;
   // one job's tensors: kernel, shape, density and value ranges are drawn, then the arrays are built
   class fb_rand_tensor;
     rand fb_kernel_e         kernel;
-    rand int unsigned        kernel_pick;
+    int unsigned             kernel_pick;
     rand fb_vtype_e          vtype;
     rand bit                 largest;
     rand int unsigned        rows;
@@ -118,10 +118,11 @@ package fb_rand_pkg;
     rand bit                 wide_int;
     rand int                 scale;
 
-    // set before randomize: whether a two-cluster kernel can be placed, and simple kernels only
+    // set before randomize: whether a two-cluster kernel can be placed, simple or gathered kernels
+    // only, and kernels that other jobs of the epoch use
     bit                      multi_ok = 1;
     bit                      simple_only = 0;
-    // kernels that jobs already running in the epoch use
+    bit                      gathered_only = 0;
     int                      avoid[2] = '{-1, -1};
 
     fb_job_data              data;
@@ -133,9 +134,9 @@ package fb_rand_pkg;
     logic             [15:0] dense        [2][$];
     logic             [31:0] mt_arr       [NUM_MT_ARRAYS][$];
 
-    // weights of the kernels, as ranges of kernel_pick
+    // weights of the kernels, as ranges of kernel_pick, which pre_randomize() draws; a solver left to
+    // pick it gave some kernels no draws at all
     constraint c_kernel {
-      kernel_pick inside {[0 : 16]};
       (kernel_pick inside {[0 : 2]}) -> kernel == KERNEL_INNER;
       (kernel_pick == 3) -> kernel == KERNEL_ADD;
       (kernel_pick == 4) -> kernel == KERNEL_MUL;
@@ -144,10 +145,6 @@ package fb_rand_pkg;
       (kernel_pick inside {[9 : 10]}) -> kernel == KERNEL_GSPMM;
       (kernel_pick inside {[11 : 12]}) -> kernel == KERNEL_GSDDMM;
       (kernel_pick inside {[13 : 16]}) -> kernel == KERNEL_MTTKRP;
-      !multi_ok -> kernel != KERNEL_MTTKRP;
-      simple_only -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL};
-      int'(kernel) != avoid[0];
-      int'(kernel) != avoid[1];
     }
     constraint c_vtype {vtype inside {VT_BF16, VT_INT16};}
     constraint c_large {
@@ -229,13 +226,38 @@ package fb_rand_pkg;
       scale inside {[-6 : 6]};
     }
 
-    // limits on the draw that no dist pins: coordinates that are references keep their value
-    constraint c_kernel_flags {
-      (top_coords || subnormal) -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL};
-      (zero_operand == OPERAND_C) -> kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL, KERNEL_ROW};
-    }
+    function fb_kernel_e picked(int unsigned pick);
+      if (pick <= 2) return KERNEL_INNER;
+      if (pick == 3) return KERNEL_ADD;
+      if (pick == 4) return KERNEL_MUL;
+      if (pick <= 6) return KERNEL_ROW;
+      if (pick <= 8) return KERNEL_SPMM;
+      if (pick <= 10) return KERNEL_GSPMM;
+      if (pick <= 12) return KERNEL_GSDDMM;
+      return KERNEL_MTTKRP;
+    endfunction
 
+    function bit allowed(fb_kernel_e k);
+      if (!multi_ok && k == KERNEL_MTTKRP) return 0;
+      if (simple_only && !simple_kernel(k)) return 0;
+      if (gathered_only && !(k inside {KERNEL_GSPMM, KERNEL_GSDDMM})) return 0;
+      return int'(k) != avoid[0] && int'(k) != avoid[1];
+    endfunction
+
+    function void pre_randomize();
+      do kernel_pick = $urandom_range(16); while (!allowed(picked(kernel_pick)));
+    endfunction
+
+    // coordinates that are references keep their value, and the dense operands are never zero;
+    // these are cleared here rather than constrained, so that no dist meets a pinned kernel
     function void post_randomize();
+      if (!simple_kernel(kernel)) begin
+        top_coords = 0;
+        subnormal = 0;
+      end
+      if (zero_operand == OPERAND_C && !(kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL, KERNEL_ROW})) begin
+        zero_operand = OPERAND_NONE;
+      end
       build();
     endfunction
 

@@ -82,13 +82,8 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
   tensor.multi_ok = !epoch.mix && ((normal_run >= 2) || (urgent_percent > 0 && urgent_run >= 2));
   tensor.simple_only = rand_order_only;
   if (epoch.mix && index > 0) tensor.avoid = '{int'(KERNEL_INNER), int'(drawn[index-1].tensor.kernel)};
-  if (neighbour) begin
-    if (!tensor.randomize() with {kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM};}) begin
-      $fatal(1, "tb_top: tensor randomize failed");
-    end
-  end else if (!tensor.randomize()) begin
-    $fatal(1, "tb_top: tensor randomize failed");
-  end
+  tensor.gathered_only = neighbour;
+  if (!tensor.randomize()) $fatal(1, "tb_top: tensor randomize failed");
 
   // a mix starts with a long inner-product job on cluster 0; the next job waits in its shadow
   // configuration, so the one after it is allocated to cluster 1 and runs beside it
