@@ -71,12 +71,14 @@ events are counted against the rows taken.
 Random regression
 =================
 
-The tests ``rand`` and ``rand_seed2`` run a constrained-random mix of jobs on
-fixed seeds. The run is a series of epochs. Each epoch draws its registers,
-memory profile and jobs, submits the jobs in batches, and ends by collecting
-every record or by a reset in mid-traffic. Scalars are drawn by
-``randomize()``, and the arrays of a job are built from them in
-``post_randomize()``.
+The tests ``rand``, ``rand_seed2`` and ``rand_seed3`` run a constrained-random
+mix of jobs of every kernel of *Finback-SpTA architecture*, "Kernel mappings",
+on three fixed seeds. The run is a series of epochs. Each epoch draws its
+registers, memory profile and jobs, submits the jobs in batches, and ends by
+collecting every record or by a reset in mid-traffic. Scalars are drawn by
+``randomize()``, and the arrays of a job are sized and filled from them in
+``post_randomize()``. The jobs are built by the descriptor builders and
+predicted by the models of the directed kernel tests.
 
 .. list-table::
    :header-rows: 1
@@ -89,52 +91,121 @@ every record or by a reset in mid-traffic. Scalars are drawn by
        least one cluster), share of urgent jobs, WDOG_LIMIT, completion ring
        size (4 to 32 entries), and a reset's delay after the last doorbell
        (0 to 4,000 cycles), length (1 to 40 cycles) and offset within the
-       clock period. Epochs 2, 7, 12 and so on hold an abort chain, and
-       epochs 4, 9, 14 and so on end in a reset
+       clock period. Of every five epochs, the second runs jobs of different
+       kernels at once, the third and fourth hold abort chains, and the
+       fifth ends in a reset
    * - ``fb_rand_job``
-     - Class, cluster count up to the class's longest run, and placement:
-       exact region sizes, tiles drawn or fixed, output regions of 2 to 48
-       lines, and the first region used in each tile
+     - Class, cluster count up to the class's longest run (at least two for
+       MTTKRP), a ring detour of the value stream for inner-product and
+       element-wise jobs of two or more clusters, and placement: exact
+       region sizes, tiles drawn or fixed, output regions of 2 to 48 lines,
+       and the first region used in each tile
    * - ``fb_rand_tensor``
-     - Kernel (inner-product SpMSpM, element-wise add or multiply), value
-       type (BF16 or INT16), shape (up to 32 x 128 x 32, or 32 x 256 for
-       element-wise jobs), density from 0.01 % to 40 %, skewed rows, empty
-       fibers kept, an entirely zero operand, coordinates ending at
-       0xFFFFFFFF, arrays that fill their regions to the last entry, and
-       subnormal-range values. It builds the level arrays and an
-       independent float64 and int64 result of the kernel, which the
-       scoreboard uses in place of SciPy's
+     - Kernel (inner-product, row-wise and SpMM with C in the level buffer,
+       gathered SpMM and SDDMM, element-wise add and multiply, and MTTKRP
+       when a class owns two consecutive clusters), value type (BF16 or
+       INT16), shape, density from 0.01 % to 40 %, skewed rows, empty fibers
+       kept, an entirely zero operand, and for inner-product and element-wise
+       jobs coordinates ending at 0xFFFFFFFF and subnormal-range values. It
+       builds the arrays and an independent float64 and int64 result, which
+       the scoreboard uses in place of SciPy's
    * - ``fb_rand_mem_profile``
      - Read and write latency range within 100 to 400 cycles (fixed at
        100, fixed at 400, the full range or a drawn range), backpressure
        on or off, ready-low and gap percentages
    * - ``fb_rand_inject``
-     - SLVERR or DECERR on the ring entry read, the descriptor read, a fill
-       read, a data write or the summary write. A descriptor error (magic,
-       length, entry count, zero clusters, more clusters than the class's
-       longest run, an entry for a logical cluster out of range, an
+     - SLVERR or DECERR on the ring entry read, the descriptor read, B's
+       first fill burst, a data write, the summary write or a gathered row
+       that the model reads halfway through the job. A descriptor error
+       (magic, length, entry count, zero clusters, more clusters than the
+       class's longest run, an entry for a logical cluster out of range, an
        unrouted input, lane 0 of logical cluster 0 in PASS mode). A writer
-       capacity one element short of the model's count. In abort chains only, a job that never
-       finishes, for the watchdog. In test ``rand_order`` only,
-       coordinates out of order in memory
+       capacity one element short of the model's count (values for the
+       kernels whose writer 1 writes dense rows). In abort chains only, a
+       job that never finishes (inner-product and element-wise jobs) or
+       whose first fill burst is held for WDOG_LIMIT plus 4,000 cycles, for
+       the watchdog. In test ``rand_order`` only, coordinates out of order in
+       memory
    * - ``fb_rand_submit``
      - Jobs per doorbell (1 to 4) and the cycles before the next batch (0
        to 3,000)
 
-An abort chain sets URGENT_CLUSTERS to 0b1110, so the normal class owns
-cluster 0 alone, and submits a normal job that ends early (watchdog, read
-error or write error) together with a normal job behind it. The second job
-starts on cluster 0 as soon as the first one ends. Expected statuses come
-from the model, except for injected AXI errors, descriptor errors the model
-cannot see (the class's longest run), and ring entry errors, whose records
-carry tag 0. Every job that ends with STATUS_OK is compared bit for bit
-with the model, and its values with the independent result within the
-error bound. The summary beats of the job's other logical clusters must be
-zero.
+Shapes are drawn up to 32 x 128 x 32 for inner-product SpMSpM, 32 x 256 for
+element-wise jobs, 32 x 128 x 64 for row-wise SpMSpM, 16 x 32 x N for SpMM
+(N of 64, 128 or 512), 16 x 4,096 x N for gathered SpMM, a 24 x 40 mask with
+K up to 512 for SDDMM, and 12 x 12 x 24 x 64 (I, K, L, J) for MTTKRP. One
+draw in six takes the largest shapes of *Finback-SpTA architecture*,
+"Largest job shapes":
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Kernel
+     - Largest draw
+   * - Inner-product SpMSpM
+     - 4 x 65,536 x 4, with input arrays of up to 4,000 entries
+   * - Element-wise
+     - 64 x 16,384
+   * - Row-wise SpMSpM
+     - 64 x 1,024 x 1,024
+   * - SpMM, C in the level buffer
+     - K x N of exactly 16,384 BF16 or INT16 values (K of 256, 128 or 32),
+       which fill one region of a tile that C holds alone
+   * - Gathered SpMM
+     - K up to the stream's 32-bit length, 4,194,303 rows for N = 512 and
+       33,554,431 for N = 64, each job's rows in a span of its own
+   * - Gathered SDDMM
+     - a 64 x 64 mask with K up to 1,024
+   * - MTTKRP
+     - L x J of exactly 16,384 values (D fills one region) and K x J up to
+       16,384, with J up to 1,024
+
+Densities are scaled down so that no sparse input array of a large draw
+holds more than 4,000 entries (2,048 otherwise), and no job takes more than
+about 60,000 steps of its busiest unit, which bounds its simulation time.
+
+An abort chain submits a normal job that ends early (watchdog, read error
+or write error) together with a normal job behind it. In the first chain of
+five epochs URGENT_CLUSTERS is 0b1110, so the normal class owns cluster 0
+alone and the second job starts on cluster 0 as soon as the first one ends.
+In the second chain URGENT_CLUSTERS is 0b1000, both jobs take two clusters,
+the first ends by the watchdog, and a third job, a gathered SpMM or SDDMM on
+one cluster, is submitted with them and the rest of the epoch under one
+doorbell. The next job waits in the shadow configuration of clusters 0 and
+1, so the gathered job is allocated to cluster 2. The test reads
+CLUSTER_STATUS of every cluster until the records are out, and fails unless
+the aborted job and the gathered job were seen running at once.
+
+The epoch of kernels at once submits four normal one-cluster jobs of
+different kernels with one doorbell while the normal class owns clusters 0
+to 2. The first is a long inner-product job. The second is allocated to the
+shadow configuration of cluster 0 and waits there (see *Finback-SpTA
+interface*, "Job life cycle"), so the third is allocated to cluster 1 and
+runs beside the first. The test reads CLUSTER_STATUS of
+every cluster until the records are out, and fails unless two jobs of
+different kernels were seen running at once.
+
+Expected statuses come from the model, except for injected AXI errors, held
+fills, descriptor errors the model cannot see (the class's longest run), and
+ring entry errors, whose records carry tag 0. Every job that ends with
+STATUS_OK is compared bit for bit with the model, and its values with the
+independent result within the error bound (over K + 1 roundings for SDDMM,
+and N + R for MTTKRP as in `Multi-cluster jobs and fused MTTKRP`_). The summary beats of the job's
+logical clusters without writers must be zero. Every gathered row read on AR
+is compared in order with the model's rows, over the whole span of the
+job's rows.
 
 Weighted draws (``dist``) never name a variable that another constraint or
 an inline constraint pins, because Verilator solves a ``dist`` as a hard
-choice of bucket and then fails the call.
+choice of bucket and then fails the call. The kernel is therefore drawn by
+weight in ``pre_randomize()`` among the kernels the job may take, and the
+flags that only some kernels take (coordinates ending at 0xFFFFFFFF,
+subnormal values, a zero C) are cleared in ``post_randomize()`` rather than
+constrained. Left to the solver, the kernel pick gave SpMM and gathered SpMM
+no draw in two seeds of the simulator. Fields that a test fixes after the
+draw (the first job of an epoch of kernels at once) are set before the arrays
+are built again.
 
 Reference model
 ===============
@@ -604,12 +675,14 @@ its first hit, to keep simulation fast.
        records of every test
    * - Errors
      - SLVERR and DECERR on the ring entry read, descriptor read, fill read,
-       data write and summary write. SLVERR and DECERR on R and on B. Each
-       drawn descriptor error, writer overflow, watchdog hang
+       gathered row read, data write and summary write. SLVERR and DECERR on
+       R and on B. Each drawn descriptor error, writer overflow, watchdog
+       hang and held fill
      - ``u_cov.cg_inject``, ``cg_axi_error``, ``u_cov.cg_fault``
    * - Aborts
-     - A watchdog abort, a read error and a write error, each followed by a
-       job of the same class on the same cluster that ends with STATUS_OK
+     - A watchdog abort (a hang or a held fill), a read error and a write
+       error, each followed by a job of the same class on the same cluster
+       that ends with STATUS_OK
      - ``u_cov.cg_abort``
    * - Tokens
      - Each control code at each kind of primitive input, a stop followed

@@ -173,11 +173,18 @@ ends a two-cluster job beside a one-cluster neighbour by a write error, a late r
 watchdog and starts the next two-cluster job at once on the same clusters, and `ring_fork_stall`
 holds a ring branch of a fork for about 12,900 cycles while the local branch drains.
 `subnormal` runs BF16 jobs of all three kernels whose products
-and sums fall in the FP32 subnormal range. `rand` and `rand_seed2` are the constrained-random
-regression: randomized classes draw the job mix, tensor shapes and densities, placement in tiles and
-regions, doorbell batching, the memory latency profile and backpressure, AXI error responses,
-descriptor errors, watchdog aborts followed by a job on the same cluster, and resets in mid-traffic,
-and every job is checked against the model and an independent float64 result. Covergroups in
+and sums fall in the FP32 subnormal range. `rand`, `rand_seed2` and `rand_seed3` are the
+constrained-random regression on three seeds: randomized classes draw jobs of every kernel
+(inner-product, row-wise SpMSpM, SpMM with C in the level buffer, gathered SpMM and SDDMM,
+element-wise add and multiply, two-cluster MTTKRP) in both classes and value types and on the
+cluster counts each kernel allows, with the largest job shapes of the architecture on one draw in
+six, together with placement in tiles and regions, doorbell batching, the memory latency profile
+and backpressure, AXI error responses (gathered rows included), descriptor errors, watchdog aborts
+followed by a job on the same cluster, the abort of a two-cluster job beside a gathered job, four
+jobs of different kernels submitted together (two of them must be seen running at once), and
+resets in mid-traffic. Every job is checked against the model and an independent float64 result.
+Each top-level test is a class with its own run task, picked by `+test=` from a registry in
+`dv/tb/tb_top.sv`. Covergroups in
 `dv/tb/fb_cov.sv`, `dv/tb/fb_axi_cov.sv` and `dv/tb/fb_xbar_cov.sv` collect the test plan's cover
 points into the coverage data of a Verilator run. The directed tests `union_empty_level`,
 `abort_kinds`, `fork_three`, `reads_64` and `serr_reserved` (in `dv/tb/tb_cover.svh`) hit the
@@ -241,19 +248,42 @@ Open items:
   STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 zero, largest-subnormal, infinity and NaN
   results, short and early resets, and back-to-back or short-gap doorbells (26 bins), which only
   the regression samples although directed tests reach most of these cases.
-- The Verilator model of the top-level testbench took 11 minutes of wall time to build on a shared,
-  loaded machine at four build jobs (verilation 2 minutes, then C++ for 380 files), timed around
-  the build step of `make test-vlt-top`. Its C++ is compiled at -O1, and the file holding the
-  testbench's main initial block at -O0. All test tasks are inlined into that one coroutine of
-  about 105,000 lines, and at -O1 it had not finished after 21 minutes on the loaded machine,
-  against 74 CPU-seconds at -O0. Verilator 5.052 refuses `no_inline_task` on these tasks, because
-  they use the testbench's own variables. The 76 top-level runs took 18 minutes of wall time and
-  46 CPU-minutes at three jobs on the loaded machine, and the 12 Verilator unit builds and runs,
-  now with coverage counters, about 31 minutes at one job (the cluster unit's build alone took 6).
-  `.ci/run`, run once on a clean clone with an empty HOME and the Verilator runs and coverage in
+- The Verilator model of the top-level testbench is compiled at -O1 in every file. Each top-level
+  test is a class whose run task Verilator compiles as a function of its own (the largest,
+  `isolation`, is about 13,000 lines of C++, and the register helpers' class about 3,000), so the
+  -O0 exception that the one inlined initial block of about 105,000 lines needed is gone. On the
+  shared machine, at a load average of 40 to 57 on eight cores, the model took about 34 minutes of
+  wall time: verilation and the C++ of the first 48 of 499 files in about 7 minutes at two build
+  jobs, then the other 451 files in 27 minutes (23.4 CPU-minutes) at one job, compiled in the build
+  folder by hand after the build step of `make` had been stopped. That is above the build step's
+  30-minute limit, so on a machine that loaded every Verilator result of `make test` would fail.
+  The model was built from the tree before the random regression drew every kernel. The tree with
+  the new regression classes passed Verilator's lint pass (`--lint-only`, no error) but was not
+  built into a model again. Six top-level runs on the model passed, in wall time on the loaded
+  machine: `regs` 1.3 s, `smoke` 7 s, `mttkrp_bf16` 41 s, `reg_irq` 46 s, `gather_abort` 49 s and
+  `multi` 84 s. The other Verilator runs were not repeated. Before the tests became classes, the 76
+  top-level runs took 18 minutes of wall time and 46 CPU-minutes at three jobs, and the 12 Verilator
+  unit builds and runs, with coverage counters, about 31 minutes at one job (the cluster unit's
+  build alone took 6). Also before that change, `.ci/run`, run once on a clean clone with an empty HOME and the Verilator runs and coverage in
   it, took 27.5 minutes of wall time on eight cores (191 CPU-minutes): 178 test results passed,
   none failed, `make coverage` merged all 88 Verilator runs (98.8% of lines, 98.5% of branches),
   and of the 47 planted faults 45 were killed, one was proved equivalent and one is waived.
+- The random regression runs five epochs a seed, 150,000 to 190,000 cycles. In the simulator on
+  the loaded machine `rand` took 272 s, `rand_seed2` 253 s, `rand_seed3` 283 s and `rand_order`
+  82 s of wall time. The sim-top rule's limit is 600 s, so on a busier machine a seed could time
+  out. Densities are scaled down so that no job takes more than about 60,000 steps of its busiest
+  unit, so a large draw reaches the largest shape in its dimensions, not with every array full.
+  With about 20 jobs a seed and one draw in six large, the three seeds do not draw every kernel at
+  its largest shape nor every fault on every kernel. They ran 3, 3 and 2 large jobs (SpMM with C
+  filling its region, row-wise, inner-product, element-wise and MTTKRP with D filling its region),
+  no gathered SpMM beyond K = 4,096 and no gathered-row error, and one writer overflow (a gathered
+  SpMM). `MEASURE rand_large_jobs` and `rand_ok_jobs_*` give what each seed ran.
+- The check of the wide abort chain reads job numbers from CLUSTER_STATUS, which the block reuses
+  once a job has ended. A later job of the epoch that took the aborted job's number while the
+  gathered job still ran would pass the check without the two having run together.
+- The new bins of the job, inject, fault and abort covergroups (the kernels other than
+  inner-product and element-wise, held fills, gathered-row errors) have not been measured, because
+  `make coverage` was not run after the regression changed.
 - Gathered SpMM runs at 0.81 multiplies a cycle at N = 64 and 0.79 at N = 512 (`gather_measure`),
   against about 0.95 that the architecture's dense-mode estimate gives. No requirement sets this
   figure. The fork that feeds the merge-accumulator ran at about half rate until its coordinate
