@@ -177,14 +177,15 @@ doorbell. The next job waits in the shadow configuration of clusters 0 and
 CLUSTER_STATUS of every cluster until the records are out, and fails unless
 the aborted job and the gathered job were seen running at once.
 
-The epoch of kernels at once submits four normal one-cluster jobs of
-different kernels with one doorbell while the normal class owns clusters 0
-to 2. The first is a long inner-product job. The second is allocated to the
+The epoch of kernels at once submits four normal one-cluster jobs with one
+doorbell while the normal class owns clusters 0 to 2. The first is a long
+inner-product job, and each of the others has a kernel other than
+inner-product and other than the job's before it. The second is allocated to the
 shadow configuration of cluster 0 and waits there (see *Finback-SpTA
 interface*, "Job life cycle"), so the third is allocated to cluster 1 and
 runs beside the first. The test reads CLUSTER_STATUS of
-every cluster until the records are out, and fails unless two jobs of
-different kernels were seen running at once.
+every cluster until the records are out, and the run fails unless two jobs
+of different kernels were seen running at once in one of these epochs.
 
 Expected statuses come from the model, except for injected AXI errors, held
 fills, descriptor errors the model cannot see (the class's longest run), and

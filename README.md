@@ -181,7 +181,7 @@ cluster counts each kernel allows, with the largest job shapes of the architectu
 six, together with placement in tiles and regions, doorbell batching, the memory latency profile
 and backpressure, AXI error responses (gathered rows included), descriptor errors, watchdog aborts
 followed by a job on the same cluster, the abort of a two-cluster job beside a gathered job, four
-jobs of different kernels submitted together (two of them must be seen running at once), and
+jobs of mixed kernels submitted together (two of different kernels must be seen running at once), and
 resets in mid-traffic. Every job is checked against the model and an independent float64 result.
 Each top-level test is a class with its own run task, picked by `+test=` from a registry in
 `dv/tb/tb_top.sv`. Covergroups in
