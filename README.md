@@ -277,7 +277,10 @@ Open items:
   its largest shape nor every fault on every kernel. They ran 3, 3 and 2 large jobs (SpMM with C
   filling its region, row-wise, inner-product, element-wise and MTTKRP with D filling its region),
   no gathered SpMM beyond K = 4,096 and no gathered-row error, and one writer overflow (a gathered
-  SpMM). `MEASURE rand_large_jobs` and `rand_ok_jobs_*` give what each seed ran.
+  SpMM). `MEASURE rand_large_jobs` and `rand_ok_jobs_*` give what each seed ran. One run outside
+  the regression, with the weight of the gathered-row error raised from 2 to 60 (seed 11, two
+  epochs), gave a large gathered SDDMM its row error, and the job ended with STATUS_READ at that
+  row's address, as expected.
 - The check of the wide abort chain reads job numbers from CLUSTER_STATUS, which the block reuses
   once a job has ended. A later job of the epoch that took the aborted job's number while the
   gathered job still ran would pass the check without the two having run together.
