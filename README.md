@@ -280,7 +280,9 @@ Open items:
   SpMM). `MEASURE rand_large_jobs` and `rand_ok_jobs_*` give what each seed ran. One run outside
   the regression, with the weight of the gathered-row error raised from 2 to 60 (seed 11, two
   epochs), gave a large gathered SDDMM its row error, and the job ended with STATUS_READ at that
-  row's address, as expected.
+  row's address, as expected. Another, with every draw a large gathered SpMM (seed 23, one epoch),
+  ran K = 7,710,331 at N = 64 (918 rows) and K = 1,580,792 at N = 512 (128 rows) to STATUS_OK,
+  matched bit for bit and in float64, with every row read on AR as the model issued it.
 - The check of the wide abort chain reads job numbers from CLUSTER_STATUS, which the block reuses
   once a job has ended. A later job of the epoch that took the aborted job's number while the
   gathered job still ran would pass the check without the two having run together.
