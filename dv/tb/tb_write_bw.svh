@@ -72,11 +72,13 @@
 
   // allocation fills a busy cluster's free shadow first, so two jobs a cluster keep every
   // cluster running at once
-  task automatic test_write_bw();
-    // four normal jobs on all four clusters
-    drv.wr(REG_URGENT_CLUSTERS, 32'h0);
-    wbw_run("four", 0, 0, 4);
-    // three normal jobs beside an urgent one on its reserved cluster
-    drv.wr(REG_URGENT_CLUSTERS, 32'(URGENT_CLUSTERS_RESET));
-    wbw_run("urgent", 8, 1, 4);
-  endtask
+  class write_bw_test extends top_test;
+    virtual task run();
+      // four normal jobs on all four clusters
+      drv.wr(REG_URGENT_CLUSTERS, 32'h0);
+      wbw_run("four", 0, 0, 4);
+      // three normal jobs beside an urgent one on its reserved cluster
+      drv.wr(REG_URGENT_CLUSTERS, 32'(URGENT_CLUSTERS_RESET));
+      wbw_run("urgent", 8, 1, 4);
+    endtask
+  endclass
