@@ -1753,6 +1753,20 @@ the head of the staged queue, so a later burst in the same buffer is never
 issued out of its turn. Bursts whose address has been issued are sent
 whole, and their responses are counted as before the end.
 
+Every burst of the job is in exactly one of these states at the end, so
+each buffer is freed once. A pick of the job in the end cycle takes no
+buffer and no engine entry, and the stream stops. A picked burst joins its
+engine in the cycle of its pick, so no burst of the job reaches an engine
+after the end. A burst counts as staged only if its last beat was written
+before the end cycle. When that write falls in the end cycle, the burst
+never joins the staged queue and its buffer is freed with the bursts in the
+engines. A beat of the job that is granted the RAM's write port in the end
+cycle is not written.
+
+The job's completion record waits for the write responses of its sent
+bursts, in order per ``AWID``, as it waits for its discarded reads. The
+clusters do not wait for them and are free from the cycle after the end.
+
 Gather streams
 --------------
 

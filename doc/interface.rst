@@ -906,8 +906,8 @@ of the class on other clusters can start before it.
    conditions are evaluated from the fourth cycle after the start. A cluster
    with no enabled sink counts as done, so a job without sinks (a descriptor
    with no entries, for example) ends at that point.
-#. **Completion.** When the job's discarded reads have all returned, the
-   summary is written and its responses awaited, then the record is written
+#. **Completion.** When the job's discarded reads have all returned and
+   its sent write bursts have their responses, the summary is written and its responses awaited, then the record is written
    and its response awaited, and then CQ_TAIL advances and INT_STATUS is set.
 
 A job rejected before it started (STATUS_FETCH or STATUS_DESCRIPTOR) passes
@@ -1559,8 +1559,15 @@ Where requests meet
    * - A job end while its write bursts are popped, staged or sent
      - Bursts without an address are dropped and never reach AW. Bursts
        with an address, including one whose address is chosen in the cycle
-       of the end, are sent whole on W, and the job stays busy until their
-       responses have arrived
+       of the end, are sent whole on W. The completion record is written
+       after their responses have arrived. The clusters are free from the
+       next cycle, as for any end
+   * - A job end in the cycle one of its write bursts is picked, or in the
+       cycle the last beat of one is staged
+     - The picked burst is not taken and the stream stops. The staged burst
+       is dropped with the unstaged ones and never reaches AW. Its staging
+       buffer is freed once, in the cycle of the end, and may be taken by
+       another job from the next cycle
    * - Urgent command read and urgent data read
      - Command read first
    * - Ring-entry read and descriptor read of one class

@@ -309,11 +309,16 @@ Corner cases
        job in mid-burst beside other jobs, a discard in mid-drain followed
        at once by a job on the cluster, a discard in the cycle a staged
        burst of the job gets its address, urgent bursts staged behind
-       queued normal bursts
+       queued normal bursts. A job end in each cycle of one burst's drain,
+       from its pick to past its staging, while a job on another cluster
+       holds most staging buffers and takes freed ones at once, followed by
+       a new job on the ended job's cluster
      - DMA unit test: every written byte and every untouched byte past an
        array's end, the error addresses, one address per burst, the bursts
        of each stream in address order, the urgent addresses ahead of the
        queued normal ones, and no address of the ended job after its end.
+       Assertions that every staged-queue entry holds exactly one staged or
+       dropped buffer, and that no burst is staged in its job's end cycle.
        Top-level ``write_bw``: SpMM at N = 512 on all four clusters at once,
        then on three beside an urgent job on its own cluster, with W held
        back and a write error in mid-burst on one job, every other output
@@ -487,13 +492,15 @@ magnitudes of the products m x a_k x b_k.
        stored with no nonzeros. ``gather_sddmm_64`` adds two entirely zero
        masks, one with its rows stored and one without
    * - ``gather_stall``
-     - Gathered SpMM with a GATHER region of two rows and one line and
-       output regions of 8 lines. From a quarter of the rows read, the write
-       channel is held for 15,000 cycles (the output region and the two write
-       buffers first take three rows of X), so the merge and scanner 2 stall while gather
-       rows land until the region is full. The job must end exact, the fork
-       at scanner 1 must have waited over 3,000 cycles and the gather input
-       over 1,000
+     - Gathered SpMM of 40 rows of X at N = 64 with a GATHER region of two
+       rows and one line and output regions of 8 lines. From a quarter of
+       the rows read, the write channel is held for 15,000 cycles. The
+       output region and the class's 16 staging buffers first take up to
+       about 17 rows of X (FP32), so the job must have more rows than that
+       left. The merge and scanner 2 then stall while gather rows land until
+       the region is full. The test reports the rows taken during the hold.
+       The job must end exact, the fork at scanner 1 must have waited over
+       3,000 cycles and the gather input over 1,000
    * - ``gather_abort``
      - With one normal cluster: a gathered SpMM whose middle row is answered
        9,000 cycles late ends by the watchdog (limit 3,000), and a gathered
