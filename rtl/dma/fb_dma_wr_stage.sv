@@ -305,4 +305,37 @@ module fb_dma_wr_stage
                buffer_q[c][release_buffer_i] == BUFFER_ISSUED)
   end
 
+`ifdef FB_ASSERTIONS_ON
+  // free list: every staged queue entry holds its own buffer, staged or dropped
+  logic [1:0][STAGE_BUFFER_W:0] entries_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        entries_q[c] <= entries_q[c] + (STAGE_BUFFER_W + 1)'(queue_push[c]) -
+            (STAGE_BUFFER_W + 1)'(queue_pop[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : gen_free_check
+    logic [STAGE_BUFFER_W:0] waiting;
+
+    always_comb begin
+      waiting = '0;
+      for (int b = 0; b < STAGE_BUFFERS; b++) begin
+        if ((buffer_q[c][b] == BUFFER_STAGED) || (buffer_q[c][b] == BUFFER_DROPPED)) begin
+          waiting = waiting + 1'b1;
+        end
+      end
+    end
+
+    `FB_ASSERT(queue_owns_buffers, entries_q[c] == waiting)
+    `FB_ASSERT(free_once,
+               !(queue_push[c] && discard_i && (buffer_job_q[c][write_q.buffer] == discard_job_i)))
+  end
+`endif
+
 endmodule

@@ -2157,6 +2157,113 @@ module tb_dma;
     $display("tb_dma: write discard done");
   endtask
 
+  // job ends that meet one burst's pick or its last beat's write in the staging RAM
+  int unsigned end_at_pick = 0;
+  int unsigned end_at_last_write = 0;
+  int unsigned end_after_staged = 0;
+  int unsigned end_after_address = 0;
+  int unsigned sweep_last_write = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wr.u_stage.write_valid_q && dut.u_wr.u_stage.write_q.last &&
+        dut.u_wr.u_stage.write_q.job == JOB_W'(1)) begin
+      sweep_last_write = cycle;
+    end
+    if (rst_n && job_discard) begin
+      if (dut.u_wr.u_pick.burst_o[CLASS_NORMAL].valid &&
+          dut.u_wr.u_pick.burst_o[CLASS_NORMAL].job == job_discard_job) begin
+        end_at_pick++;
+      end
+      if (dut.u_wr.u_stage.write_valid_q && dut.u_wr.u_stage.write_q.last &&
+          dut.u_wr.u_stage.write_q.job == job_discard_job) begin
+        end_at_last_write++;
+      end
+    end
+  end
+
+  // one burst of job 1 on cluster 0, ended in each cycle from its pick to past its staging, while
+  // job 2 on cluster 1 holds most staging buffers and takes each freed one at once, and job 3
+  // starts on cluster 0 right after the end
+  task automatic phase_write_end_sweep();
+    for (int k = 0; k < 56; k++) begin
+      int unsigned since;
+      int unsigned gone;
+      int unsigned waited;
+      int sent;
+      writers.delete();
+      since = cycle;
+      wready_rate = 30;
+      awready_rate = 100;
+      writer_rate = 100;
+      drain_rate = 100;
+      lat_min = 100;
+      lat_max = 100;
+      for (int s = 0; s < NUM_TILES; s++) begin
+        add_write(2, 1, s, s, 4, s % 2, ARRAY_VAL - (s / 2), 4, 500, wb_base(20 + k, 1, s));
+      end
+      @(negedge clk);
+      start_job(2, CLASS_NORMAL, 4'b0010);
+      repeat (150) @(negedge clk);
+
+      add_write(1, 0, 0, 0, 4, 0, ARRAY_VAL, 4, 64, wb_base(20 + k, 0, 0));
+      start_job(1, CLASS_NORMAL, 4'b0001);
+      waited = 0;
+      while (!(dut.u_wr.u_pick.burst_o[CLASS_NORMAL].valid &&
+               dut.u_wr.u_pick.burst_o[CLASS_NORMAL].job == JOB_W'(1))) begin
+        @(negedge clk);
+        if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the burst of job 1 was never picked");
+      end
+      sweep_last_write = 0;
+      repeat (k) @(negedge clk);
+      discard_job(1);
+      gone = cycle;
+      if (sweep_last_write != 0 && sweep_last_write < gone - 1) end_after_staged++;
+      add_write(3, 0, 0, 0, 4, 0, ARRAY_VAL, 4, 300, wb_base(20 + k, 0, 1));
+      start_job(3, CLASS_NORMAL, 4'b0001);
+      wait_job(3, 1'b0);
+      wait_job(2, 1'b0);
+      wait_job(1, 1'b1);
+      check_writes(2);
+      check_writes(3);
+      check_bursts(2, 1'b0, since);
+      check_bursts(3, 1'b0, since);
+
+      // the burst of job 1 is sent whole only if its address was chosen by the end
+      sent = 0;
+      foreach (aw_log[i]) begin
+        if (aw_log[i].cycle >= since && aw_log[i].addr >= wb_base(
+                20 + k, 0, 0
+            ) && aw_log[i].addr < wb_base(
+                20 + k, 0, 1
+            )) begin
+          sent++;
+          if (aw_log[i].start > gone) begin
+            fail($sformatf(
+                 "address %h of job 1 at cycle %0d, %0d cycles after its pick, ended at %0d",
+                 aw_log[i].addr,
+                 aw_log[i].start,
+                 k,
+                 gone - 1
+                 ));
+          end
+        end
+      end
+      if (sent > 1) fail($sformatf("%0d addresses of the one burst of job 1", sent));
+      if (sent == 1) begin
+        check_writes(1);
+        end_after_address++;
+      end
+      end_jobs(2, 2);
+    end
+    if (end_at_pick == 0) fail("no end in the cycle of a pick");
+    if (end_at_last_write == 0) fail("no end in the cycle of a last beat's write");
+    if (end_after_staged == 0) fail("no end after the burst was staged");
+    if (stale_appends != 0) fail("stale appends seen");
+    $display(
+        "tb_dma: write end sweep done, %0d ends at a pick, %0d at a last write, %0d after staging, %0d after the address",
+        end_at_pick, end_at_last_write, end_after_staged, end_after_address);
+  endtask
+
   // cycles from the urgent array's count turning final to its first address on AW
   task automatic urgent_wait(input int job, input int key, output int unsigned wait_cycles);
     int unsigned since;
@@ -2253,6 +2360,7 @@ module tb_dma;
     phase_write_bandwidth();
     phase_write_errors();
     phase_write_discard();
+    phase_write_end_sweep();
     phase_write_urgent();
 
     repeat (20) @(negedge clk);
