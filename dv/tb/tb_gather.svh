@@ -121,14 +121,25 @@
     end
   endtask
 
+  // words of X the write path takes from the output regions while writes are held
+  bit hold_counting = 0;
+  int unsigned hold_words = 0;
+
+  always @(posedge clk) begin
+    if (hold_counting) hold_words += $countones(u_dut.u_dma.u_wr.engine_pop);
+  end
+
   // writes held for thousands of cycles: the merge, then scanner 2 stall, and gather rows land until
-  // the region of two rows and a line is full; the output region and the two write buffers hold
-  // three rows of X first, so the hold starts a quarter into the job and outlasts them
+  // the region of two rows and a line is full; the output region and the 16 staging buffers of the
+  // class take about 17 rows of X first, so the job must have more rows than that after the hold
   task automatic test_gather_stall();
     fb_job a;
     fb_gather_watch w;
+    int index = 0;
+    int unsigned row_words;
+    void'($value$plusargs("job=%d", index));
     setup(.wdog(40000));
-    a = gather_job("gather_stall", 0, 0);
+    a = gather_job("gather_stall", 0, index);
     a.place.out_lines = MIN_OUT_LINES;
     a.data.gather.region_lines[0] = 2 * a.data.gather.row_vals[0] * 2 / 32 + 1;
     a.build();
@@ -140,6 +151,14 @@
     for (int k = 0; k < 100000 && w.seen < w.expect_rows.size() / 4; k++) wait_cycles(1);
     $display("tb_top: gather_stall: writes held from row read %0d of %0d", w.seen, w.expect_rows.size());
     u_mem.stall_writes(15000);
+    hold_words = 0;
+    hold_counting = 1;
+    wait_cycles(15000);
+    hold_counting = 0;
+    row_words = a.data.gather.row_vals[0] * 4 / 8;
+    $display("tb_top: gather_stall: %0d words of X taken during the hold, %0d rows of %0d words",
+             hold_words, hold_words / row_words, row_words);
+    $display("MEASURE gather_stall_rows_absorbed=%0d", hold_words / row_words);
     collect();
     check_gather_rows();
     $display("MEASURE gather_stall_job_cycles=%0d", a.done_cycle - a.submit_cycle);
