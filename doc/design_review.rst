@@ -13,7 +13,8 @@ changes was reviewed while their RTL was being written, and that review found
 R4-1 to R4-16, whose fixes went into the specification and the RTL. The
 specification of gather streams was reviewed before their RTL was merged,
 and that review found R5-1 to R5-11. The deeper coordinate input of the
-merge-accumulator was reviewed in the same way (R6-1 to R6-4).
+merge-accumulator was reviewed in the same way (R6-1 to R6-4), and the
+rebuilt write engine of the fiber DMA (R7-5 to R7-7).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -492,6 +493,38 @@ in the README, and a test that fails there is listed among the known issues.
      - low
      - 6.
      - None (document only)
+   * - R7-5
+     - A job end in the cycle one of its write bursts is picked, or its
+       last beat is written to staging, had no stated outcome. The burst
+       could be both freed and staged, so its buffer went to two later
+       bursts and another job's bytes were overwritten, or a late pick
+       took the next job's words.
+     - high
+     - A pick of the ending job in the end cycle takes no buffer and no
+       engine entry. A burst is staged only if its last beat was written
+       before the end cycle, otherwise it is freed with the engine's
+       bursts, so each buffer is freed once. The interface has a row for
+       the case, and assertions check that every staged-queue entry holds
+       exactly one buffer.
+     - DMA unit test (a job end in each cycle from a burst's pick to past
+       its staging, beside a job that takes the freed buffers)
+   * - R7-6
+     - The interface said that an ended job stays busy until its write
+       responses arrive. No such state exists, and holding the clusters
+       would contradict the End step and delay a restart on them.
+     - low
+     - The completion record waits for the responses, in order per
+       ``AWID``, and the clusters are free from the next cycle.
+     - Top-level ``ring_abort`` and ``abort_kinds``
+   * - R7-7
+     - The test plan said the write path takes three rows of X before
+       ``gather_stall``'s merge stalls. The 16 staging buffers of a class
+       take about 17 rows of N = 64 FP32, more than the test's job had, so
+       the fork never waited.
+     - low
+     - The test runs an SpMM of 40 rows of X and reports the rows taken
+       during the hold (14 after the hold began).
+     - Top-level ``gather_stall``
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -176,7 +176,7 @@ with W backpressure and a write error in mid-burst, beside an urgent job and wit
 memory to memory, and compare every output bit for bit with the reference model and with SciPy
 within (n-1)·2^-24·Σ|a_k·b_k|. The gather tests run gathered SpMM at N = 64, 128 and 512 with K of
 4,096 and 8,192, gathered SDDMM at K = 32, 64, 128 and 512 with empty mask rows and entirely zero
-masks, a gather fork whose scanner side stalls for about 9,000 cycles (`gather_stall`), aborts in
+masks, a gather fork whose scanner side stalls for about 13,000 cycles (`gather_stall`), aborts in
 mid-gather followed at once by a job on the same cluster (`gather_abort`), read errors and rows
 outside their array (`gather_err`), the gather checks (`gather_desc`), EMPTY references
 (`gather_union`) and an urgent gathered job (`gather_urgent`); every row read on AR is compared in
