@@ -2282,6 +2282,84 @@ and 2,048 elements into a whole tile, and the fifth spill (2,560 elements)
 passes its room of 2,048. Longer rows need spill to memory, which comes with
 the outer-product dataflow.
 
+Area
+====
+
+Most of the block's cells are in the clusters, and most of a cluster's
+registers hold tokens in flight. The table gives the largest shares of the
+whole block from ``make synth`` (cells and registers include the units inside
+each unit).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 14 28
+
+   * - Unit
+     - Copies
+     - Cells, share
+     - Registers, share
+     - What sets the size
+   * - FIFO storage (``fb_fifo``), all users
+     - 548
+     - 20%
+     - 42%
+     - Depths from `Deadlock freedom`_ and the rate targets, below
+   * - Scanner
+     - 16
+     - 17%
+     - 22%
+     - Word buffers, task queue and emit queue for one coordinate a cycle
+   * - Merge-accumulator
+     - 4
+     - 16%
+     - 18%
+     - Eight-leaf tree of seven nodes, spill and dense paths
+   * - Crossbar
+     - 4
+     - 12%
+     - 6%
+     - 32 sources by 40 destinations of 36 bits, a stage of two per
+       destination
+   * - Fiber DMA
+     - 1
+     - 12%
+     - 14%
+     - Read tags and reorder state, a drain engine per tile
+   * - Configuration (shadow, active, check)
+     - 4
+     - 7%
+     - 11%
+     - Two copies of the configuration map; the check is 2%
+   * - FP32 adder
+     - 64
+     - 9%
+     - 4%
+     - Two stages each, in the ALUs of the value units and reducers (32),
+       the merge tree's nodes (28) and its dense rows (4)
+
+The FIFOs are kept in flops. Each holds at most 4,096 bits, below the size
+at which an array is mapped to a register-file macro, and the smallest macro
+(128 x 64 bits) would leave more than nine tenths of its bits unused for an
+8 x 64 FIFO while adding its halo to the floorplan. A FIFO also presents its
+head in the cycle it is written, which the one-token-a-cycle handshakes of
+the primitives rely on. The largest users are:
+
+* Scanner word buffers, 96 in all (a command queue of four and a buffer of
+  four segment words or eight coordinate or value words per array). With a
+  second reader the tile port is granted at most every second cycle, and a
+  line read returns three cycles after its grant, so eight words of 64 bits
+  (16 coordinates) keep the output busy for the time the next line takes.
+  These 33,000 registers are 11% of the block's registers.
+* Merge tree leaf and node FIFOs (four or eight entries at a leaf, six at a
+  node). A node emits one element a cycle while its compare and add take two
+  stages, and the six entries cover those stages, the node's output register
+  and the parent's take.
+* The primitives' input FIFOs of four entries and the 16-entry inputs that
+  hold a fork's lead, whose depths the deadlock argument sets.
+* The DMA's fill buffers, two beats of 256 bits per tile. A beat is written
+  into its tile as four words over four cycles while the next one arrives, so
+  one beat a cycle across four tiles needs two a tile.
+
 Features not yet built
 ======================
 
