@@ -294,6 +294,101 @@ def elementwise_job(rng, kernel, vtype, size, density, keep, wide_int=False):
     return Job(vtype, b, c, keep, keep, kernel=kernel)
 
 
+class DeepJob:
+    """A four-level compressed tensor, its levels in the ten input slots: level 0 in b_i, level 1
+    in b_k, level 2 in c_j, level 3 and its values in c_k and c_val. The reference lists every
+    stored element of level 3 under its level 2 coordinate, with the square of its value."""
+
+    def __init__(self, rng, vtype, dims, density, empty_share):
+        self.vtype = vtype
+        self.kernel = KERNEL_INNER
+        self.segs = []
+        self.crds = []
+        fibers = 1
+        for level, dim in enumerate(dims):
+            seg = [0]
+            crd = []
+            for _ in range(fibers):
+                if level > 0 and rng.random() < empty_share:
+                    count = 0
+                else:
+                    count = max(1, int(rng.binomial(dim, density)))
+                crd += sorted(rng.choice(dim, min(count, dim), replace=False).tolist())
+                seg.append(len(crd))
+            self.segs.append(np.array(seg, dtype=np.int64))
+            self.crds.append(np.array(crd, dtype=np.int64))
+            fibers = len(crd)
+        if vtype == VT_BF16:
+            self.vals = draw_values(rng, fibers, vtype)
+        else:
+            self.vals = rng.integers(-180, 181, fibers).astype(np.float64)
+            self.vals[self.vals == 0] = 1
+
+    def write(self, out, index):
+        arrays = {
+            "b_i_seg": self.segs[0], "b_i_crd": self.crds[0],
+            "b_k_seg": self.segs[1], "b_k_crd": self.crds[1], "b_val": np.zeros(0, dtype=np.int64),
+            "c_j_seg": self.segs[2], "c_j_crd": self.crds[2],
+            "c_k_seg": self.segs[3], "c_k_crd": self.crds[3],
+            "c_val": value_bits(self.vals, self.vtype),
+        }
+        prefix = os.path.join(out, "j%d_" % index)
+        for name in ARRAYS:
+            write_words(prefix + name + ".hex", arrays[name], 4 if name.endswith("val") else 8)
+        words = []
+        seg3 = self.segs[3]
+        for p, k in enumerate(self.crds[2]):
+            for q in range(seg3[p], seg3[p + 1]):
+                v = self.vals[q] * self.vals[q]
+                if self.vtype == VT_BF16:
+                    vbits = np.array([v], dtype=np.float64).view(np.int64)[0]
+                else:
+                    vbits = int(v)
+                mbits = np.array([abs(v)], dtype=np.float64).view(np.int64)[0]
+                words += [int(k), int(self.crds[3][q]), vbits, mbits, 1]
+        write_words(prefix + "ref.hex", words, 16)
+        return [self.vtype] + [len(arrays[n]) for n in ARRAYS] + [len(words) // 5, len(self.crds[0]),
+                                                                 len(self.crds[1]), len(self.crds[2]),
+                                                                 KERNEL_INNER]
+
+
+def fp32_special_job():
+    """BF16 operands whose inner products are the FP32 special results, one output per row:
+    the largest subnormal, +0 by exact cancellation, -0, +inf and -inf by overflow, NaN from
+    inf x 0 and from a NaN operand."""
+    pairs = [
+        [(1.0, 2.0 ** -126), (2.0 ** -75, -2.0 ** -74)],
+        [(1.5, 2.0), (-1.5, 2.0)],
+        [(-1.0, 0.0)],
+        [(2.0 ** 100, 2.0 ** 100)],
+        [(-2.0 ** 100, 2.0 ** 100)],
+        [(np.inf, 0.0)],
+        [(np.nan, 1.0)],
+    ]
+    rows = len(pairs)
+    inner = sum(len(p) for p in pairs)
+    b_data, b_ind, b_ptr = [], [], [0]
+    c_data, c_row, c_col = [], [], []
+    k = 0
+    for i, products in enumerate(pairs):
+        for a, c in products:
+            b_data.append(a)
+            b_ind.append(k)
+            c_data.append(c)
+            c_row.append(k)
+            c_col.append(i)
+            k += 1
+        b_ptr.append(len(b_data))
+    b = sp.csr_matrix((np.array(b_data), np.array(b_ind), np.array(b_ptr)), shape=(rows, inner))
+    order = np.argsort(np.array(c_col) * inner + np.array(c_row), kind="stable")
+    c_ptr = np.zeros(rows + 1, dtype=np.int64)
+    for col in c_col:
+        c_ptr[col + 1] += 1
+    c = sp.csc_matrix((np.array(c_data)[order], np.array(c_row)[order], np.cumsum(c_ptr)),
+                      shape=(inner, rows))
+    return Job(VT_BF16, b, c, True, True)
+
+
 def parse_case_file(path):
     vtype = VT_BF16
     keep_rows = keep_cols = False
@@ -356,6 +451,19 @@ def build_case(name, rng):
         jobs += [random_job(rng, density=d) for d in (0.0001, 0.001, 0.01, 0.05, 0.3)]
         jobs += [random_job(rng) for _ in range(3)]
         jobs += [random_job(rng, size=(64, 256, 48), density=0.02, skew=True)]
+        return jobs
+    if name == "closure":
+        # four-level tensors, element-wise and inner-product operands for the stream error cases,
+        # FP32 special results, and a row-wise job
+        import warnings
+        warnings.simplefilter("ignore")
+        jobs = [DeepJob(rng, VT_BF16, (6, 5, 6, 12), 0.4, 0.25),
+                DeepJob(rng, VT_INT16, (4, 6, 5, 9), 0.5, 0.4),
+                elementwise_job(rng, KERNEL_ADD, VT_BF16, (16, 40), 0.04, False),
+                fp32_special_job(),
+                random_job(rng, vtype=0, size=(16, 60, 14), density=0.2),
+                elementwise_job(rng, KERNEL_MUL, VT_INT16, (16, 40), 0.3, False, wide_int=True),
+                rowwise_job(rng, VT_BF16, (10, 40, 24), 0.15, False, False)]
         return jobs
     if name == "single":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]

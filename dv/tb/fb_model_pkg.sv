@@ -379,10 +379,18 @@ package fb_model_pkg;
     function void run(fb_model_result res, fb_tokq_t c0_q, fb_tokq_t r0_q, fb_tokq_t c1_q,
                       fb_tokq_t r1_q, output fb_tokq_t crd, output fb_tokq_t ref0,
                       output fb_tokq_t ref1);
-      fb_cursor c0 = new(c0_q);
-      fb_cursor r0 = new(r0_q);
-      fb_cursor c1 = new(c1_q);
-      fb_cursor r1 = new(r1_q);
+      fb_cursor c0;
+      fb_cursor r0;
+      fb_cursor c1;
+      fb_cursor r1;
+
+      // a reference input whose output is disabled is dropped on arrival, whatever it carries
+      if (!cfg.ref0_en) r0_q = c0_q;
+      if (!cfg.ref1_en) r1_q = c1_q;
+      c0 = new(c0_q);
+      r0 = new(r0_q);
+      c1 = new(c1_q);
+      r1 = new(r1_q);
       if (!in_order(c0_q) || !in_order(c1_q)) begin
         res.fail(STATUS_STREAM, unit, "isect input coordinates out of order");
         return;

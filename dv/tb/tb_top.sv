@@ -924,6 +924,7 @@ module tb_top;
 
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
+  `include "tb_closure.svh"
 
   initial begin
     automatic int unsigned seed = 1;
@@ -992,6 +993,11 @@ module tb_top;
       "gather_desc": test_gather_desc();
       "gather_union": test_gather_union();
       "gather_urgent": test_gather_urgent();
+      "closure_deep": test_closure_deep();
+      "closure_scanner_s3": test_closure_scanner_s3();
+      "closure_union_empty": test_closure_union_empty();
+      "closure_gather_empty": test_closure_gather_empty();
+      "closure_fp32": test_closure_fp32();
       default: cover_run_test(test_name);
     endcase
     finish();
