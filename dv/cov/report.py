@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of each RTL file, and the cover points not hit, from merged Verilator coverage data."""
+"""Line and branch coverage of each RTL file and the cover points, gated, from merged Verilator coverage data."""
 
 import argparse
 import fnmatch
@@ -29,7 +29,10 @@ def read_points(path):
 
 
 def read_waivers(path):
+    """Cover point exclusions (a glob on the bin or property name) and branch exclusions
+    (branch:FILE:LINE:ARM), each with its reason."""
     waivers = []
+    branches = {}
     with open(path, encoding="utf-8") as text:
         for number, line in enumerate(text, 1):
             line = line.strip()
@@ -38,8 +41,14 @@ def read_waivers(path):
             pattern, _, reason = line.partition(" ")
             if not reason.strip():
                 raise ValueError(f"{path}:{number}: exclusion without a reason")
-            waivers.append((pattern, reason.strip()))
-    return waivers
+            if pattern.startswith("branch:"):
+                parts = pattern.split(":")
+                if len(parts) != 4 or not parts[2].isdigit():
+                    raise ValueError(f"{path}:{number}: a branch exclusion is branch:FILE:LINE:ARM")
+                branches[(parts[1], int(parts[2]), parts[3])] = reason.strip()
+            else:
+                waivers.append((pattern, reason.strip()))
+    return waivers, branches
 
 
 def source_lines(spans):
@@ -65,7 +74,7 @@ def main():
 
     try:
         points = read_points(args.data)
-        waivers = read_waivers(args.waivers) if args.waivers else []
+        waivers, branch_waivers = read_waivers(args.waivers) if args.waivers else ([], {})
     except (OSError, ValueError) as error:
         print(f"coverage report: {error}", file=sys.stderr)
         return 1
@@ -94,10 +103,21 @@ def main():
         print(f"coverage report: no line or branch points under {args.under} in {args.data}", file=sys.stderr)
         return 1
 
+    # a branch missed in every run may be excluded with its reason; a hit one stays counted
+    excluded_branches = []
+    used_branches = set()
+    for key, count in code_hits.items():
+        where = (key[1], key[2], key[4])
+        if key[0] == "branch" and where in branch_waivers:
+            used_branches.add(where)
+            if not count:
+                excluded_branches.append(key)
+
     print(f"line and branch coverage under {args.under}")
     print(f"{'file':52} {'lines':^13} {'%':>6} {'branches':^13} {'%':>6}")
     totals = [0, 0, 0, 0]
     folders = defaultdict(lambda: [0, 0, 0, 0])
+    low_files = []
     for path in files:
         covered = set()
         measured = set()
@@ -108,10 +128,13 @@ def main():
             measured |= code_lines[key]
             if count:
                 covered |= code_lines[key]
-            if key[0] == "branch":
+            if key[0] == "branch" and key not in excluded_branches:
                 branches[0] += count > 0
                 branches[1] += 1
         row = [len(covered), len(measured), branches[0], branches[1]]
+        for name, hit, total in (("lines", row[0], row[1]), ("branches", row[2], row[3])):
+            if total and 100.0 * hit / total < args.min:
+                low_files.append((path, name, hit, total))
         totals = [a + b for a, b in zip(totals, row)]
         folders[os.path.dirname(path)] = [a + b for a, b in zip(folders[os.path.dirname(path)], row)]
         print(f"{path:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
@@ -126,9 +149,17 @@ def main():
         print(f"{folder:52} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1])} "
               f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3])}")
 
-    # cover points are reported, not gated
+    print()
+    for key in sorted(excluded_branches):
+        print(f"  excluded branch: {key[1]}:{key[2]} {key[4]}: {branch_waivers[(key[1], key[2], key[4])]}")
+    for where in sorted(set(branch_waivers) - used_branches):
+        print(f"note: branch exclusion {where[0]}:{where[1]}:{where[2]} matches no branch point")
+
+    # cover points: every one not excluded must be hit
     print()
     used = set()
+    missed_points = 0
+    counted_points = 0
     for kind in ("cover property", "covergroup bin"):
         names = sorted(key for key in user_hits if key[0] == kind)
         missed = []
@@ -143,6 +174,8 @@ def main():
             else:
                 missed.append(key)
         counted = len(names) - len(excluded)
+        missed_points += len(missed)
+        counted_points += counted
         print(f"{kind}: {counted - len(missed)} of {counted} hit, {len(excluded)} excluded")
         for _, name, path, line in missed:
             print(f"  not hit: {name} ({path}:{line})")
@@ -160,6 +193,19 @@ def main():
             status = 1
         else:
             print(f"PASS {name} under {args.under}: {percent(hit, total).strip()}% against {args.min:g}%")
+    for path, name, hit, total in low_files:
+        print(f"FAIL {name} of {path}: {percent(hit, total).strip()}% against {args.min:g}%")
+        status = 1
+    if not low_files:
+        print(f"PASS lines and branches of every file under {args.under} against {args.min:g}%")
+    if counted_points == 0:
+        print("FAIL cover points: the data holds no cover property or covergroup bin")
+        status = 1
+    elif missed_points:
+        print(f"FAIL cover points: {missed_points} of {counted_points} not hit")
+        status = 1
+    else:
+        print(f"PASS cover points: all {counted_points} hit")
     return status
 
 

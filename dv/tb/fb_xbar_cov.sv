@@ -227,4 +227,7 @@ module fb_xbar_cov
 
   `FB_COVER(crd_ffffffff, max_crd)
 
+  // a destination register holding a token that its input does not take
+  `FB_COVER(xbar_stage_full, (dst_valid_o & ~dst_ready_i) != '0)
+
 endmodule

@@ -15,6 +15,10 @@ dv/tb/fb_xbar_cov.sv
 dv/tb/fb_ring_cov.sv
 dv/tb/fb_ring_xbar_cov.sv
 dv/tb/fb_gather_cov.sv
+dv/tb/fb_fifo_cov.sv
+dv/tb/fb_tile_arb_cov.sv
+dv/tb/fb_dma_cov.sv
+dv/tb/fb_regs_cov.sv
 dv/tb/fb_cov_bind.sv
 dv/tb/tb_top.sv
 dv/tb/fb_fp32_dpi.c
