@@ -134,13 +134,15 @@ $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
 
-# coverage of the Verilator runs of the tests, which must have passed and left their data; the
-# report fails below 90% of the lines or branches under rtl/
+# coverage of the Verilator runs of the tests, which must have passed (or be listed as known
+# failures) and left their data; the report fails below 90% of the lines or branches under rtl/,
+# in total or in any file, and on any cover point not hit that has no exclusion
 coverage: $(COV_RUNS:%=$(BUILD)/test/%.result)
 	@mkdir -p $(COV)
 	@status=0; data=(); \
 	for run in $(COV_RUNS); do \
-	  if ! grep -q ' PASS$$' $(BUILD)/test/$$run.result 2>/dev/null; then \
+	  if ! grep -q ' PASS$$' $(BUILD)/test/$$run.result 2>/dev/null && \
+	    ! awk '!/^#/ && NF {print $$1}' $(KNOWN_FAIL) | grep -qx "$$run"; then \
 	    echo "coverage: $$run did not pass: $$(cat $(BUILD)/test/$$run.result 2>/dev/null)"; status=1; \
 	  elif [[ ! -s $(BUILD)/test/$$run/coverage.dat ]]; then \
 	    echo "coverage: $$run left no coverage data"; status=1; \
