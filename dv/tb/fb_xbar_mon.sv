@@ -23,10 +23,10 @@ module fb_xbar_mon
                      SRC_ISECT + 0, SRC_ISECT + 3, SRC_DROP + 0, SRC_DROP + 1};
   endfunction
 
-  // scanners pass coordinates from memory unchecked, so their order holds only for
-  // well-formed tensors and is left to the first unit that checks it
+  // scanners pass coordinates from memory unchecked, and the dropper passes those of its inputs,
+  // so order holds there only for well-formed tensors and is left to the first unit that checks it
   function automatic logic is_ordered_src(int unsigned s);
-    return is_coord_src(s) && s >= SRC_ISECT;
+    return s inside {SRC_ISECT + 0, SRC_ISECT + 3};
   endfunction
 
   logic [XBAR_SRCS-1:0] src_coord;
