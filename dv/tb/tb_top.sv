@@ -925,6 +925,8 @@ module tb_top;
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
   `include "tb_closure.svh"
+  `include "tb_closure_faults.svh"
+  `include "tb_closure_load.svh"
 
   initial begin
     automatic int unsigned seed = 1;
@@ -998,6 +1000,14 @@ module tb_top;
       "closure_union_empty": test_closure_union_empty();
       "closure_gather_empty": test_closure_gather_empty();
       "closure_fp32": test_closure_fp32();
+      "closure_faults": test_closure_faults();
+      "closure_doorbells": test_closure_doorbells();
+      "closure_resets": test_closure_resets();
+      "closure_cfg_pairs": test_closure_cfg_pairs();
+      "closure_cfg_interrupt": test_closure_cfg_interrupt();
+      "closure_wdog_load": test_closure_wdog_load();
+      "closure_order": test_closure_order(0);
+      "closure_order_dropper": test_closure_order(1);
       default: cover_run_test(test_name);
     endcase
     finish();
