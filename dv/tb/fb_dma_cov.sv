@@ -29,7 +29,6 @@ module fb_dma_tags_cov
   bit              tag_held  [NUM_TAGS];
   int unsigned     tag_stream[NUM_TAGS];
   bit              tag_class [NUM_TAGS];
-  bit              tag_entry [NUM_TAGS];
   int unsigned     stream_held[int unsigned];
   int unsigned     class_held[2];
   bit              cap_seen  [3];
@@ -42,20 +41,19 @@ module fb_dma_tags_cov
     end else begin
       if (rx_valid_i && rx_last_i && tag_held[rx_tag_i]) begin
         tag_held[rx_tag_i] = 0;
-        if (!tag_entry[rx_tag_i]) class_held[tag_class[rx_tag_i]]--;
+        class_held[tag_class[rx_tag_i]]--;
         if (stream_held.exists(tag_stream[rx_tag_i])) stream_held[tag_stream[rx_tag_i]]--;
       end
       if (alloc_i.valid) begin
         int unsigned s = int'(alloc_i.stream);
         if (tag_held[alloc_i.tag]) begin
-          if (!tag_entry[alloc_i.tag]) class_held[tag_class[alloc_i.tag]]--;
+          class_held[tag_class[alloc_i.tag]]--;
           if (stream_held.exists(tag_stream[alloc_i.tag])) stream_held[tag_stream[alloc_i.tag]]--;
         end
         tag_held[alloc_i.tag] = 1;
-        tag_entry[alloc_i.tag] = alloc_i.entry;
         tag_class[alloc_i.tag] = alloc_i.cls == CLASS_URGENT;
         tag_stream[alloc_i.tag] = alloc_i.command ? 32'hFFFF : s;
-        if (!alloc_i.entry) class_held[alloc_i.cls == CLASS_URGENT]++;
+        class_held[alloc_i.cls == CLASS_URGENT]++;
         if (!alloc_i.command) begin
           if (!stream_held.exists(s)) stream_held[s] = 0;
           stream_held[s]++;

@@ -179,6 +179,18 @@
       end
       collect();
     end
+
+    // TAIL rewritten about every four cycles from a spread of starting phases while the entry
+    // of the doorbell before is read, so that one write meets the HEAD advance
+    for (int phase = 0; phase < 5; phase++) begin
+      fb_job j = new_job($sformatf("bell_head%0d", phase), slot++, case_job(4));
+      j.build();
+      cover_post(j);
+      drv.wr(REG_NQ_TAIL, nq_tail);
+      wait_cycles(phase);
+      for (int n = 0; n < 120; n++) drv.wr(REG_NQ_TAIL, nq_tail);
+    end
+    collect();
   endtask
 
   // resets of one cycle and of a few cycles, early after the doorbell, then a job from scratch

@@ -146,14 +146,15 @@
   // a level stored out of order for each kernel whose output order depends on it; the job must end
   // with STATUS_STREAM and SERR_ORDER from the first unit downstream that checks order. C's j level
   // of inner products passes the dropper's outer input on its way to writer 1, so it runs alone
+  typedef struct {
+    string name;
+    int    index;
+    int    seg;
+    int    crd;
+  } closure_order_case_t;
+
   task automatic test_closure_order(bit through_dropper);
-    typedef struct {
-      string name;
-      int    index;
-      int    seg;
-      int    crd;
-    } order_case_t;
-    order_case_t cases[$];
+    closure_order_case_t cases[$];
     if (through_dropper) begin
       cases.push_back('{"inner_c_j", 4, A_C_J_SEG, A_C_J_CRD});
     end else begin
