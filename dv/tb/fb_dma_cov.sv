@@ -8,30 +8,26 @@ module fb_dma_tags_cov
   import fb_pkg::*;
   import fb_dma_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input fb_dma_alloc_t alloc_i,
-    input logic          rx_valid_i,
-    input logic [TAG_W-1:0] rx_tag_i,
-    input logic          rx_last_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input fb_dma_alloc_t             alloc_i,
+    input logic                      rx_valid_i,
+    input logic          [TAG_W-1:0] rx_tag_i,
+    input logic                      rx_last_i
 );
 
   covergroup cg_tag_cap with function sample (int kind);
     option.per_instance = 1;
-    kind_cp: coverpoint kind {
-      bins stream_at_cap = {0};
-      bins normal_at_cap = {1};
-      bins urgent_at_cap = {2};
-    }
+    kind_cp: coverpoint kind {bins stream_at_cap = {0}; bins normal_at_cap = {1}; bins urgent_at_cap = {2};}
   endgroup
 
-  cg_tag_cap       cap_cg = new();
-  bit              tag_held  [NUM_TAGS];
-  int unsigned     tag_stream[NUM_TAGS];
-  bit              tag_class [NUM_TAGS];
-  int unsigned     stream_held[int unsigned];
-  int unsigned     class_held[2];
-  bit              cap_seen  [3];
+  cg_tag_cap   cap_cg = new();
+  bit          tag_held       [NUM_TAGS];
+  int unsigned tag_stream     [NUM_TAGS];
+  bit          tag_class      [NUM_TAGS];
+  int unsigned stream_held    [int unsigned];
+  int unsigned class_held     [       2];
+  bit          cap_seen       [       3];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,10 +46,10 @@ module fb_dma_tags_cov
           class_held[tag_class[alloc_i.tag]]--;
           if (stream_held.exists(tag_stream[alloc_i.tag])) stream_held[tag_stream[alloc_i.tag]]--;
         end
-        tag_held[alloc_i.tag] = 1;
-        tag_class[alloc_i.tag] = alloc_i.cls == CLASS_URGENT;
+        tag_held[alloc_i.tag]   = 1;
+        tag_class[alloc_i.tag]  = alloc_i.cls == CLASS_URGENT;
         tag_stream[alloc_i.tag] = alloc_i.command ? 32'hFFFF : s;
-        class_held[alloc_i.cls == CLASS_URGENT]++;
+        class_held[alloc_i.cls==CLASS_URGENT]++;
         if (!alloc_i.command) begin
           if (!stream_held.exists(s)) stream_held[s] = 0;
           stream_held[s]++;

@@ -32,9 +32,9 @@ module fb_tile_arb_cov
   if (N == TILE_CLIENTS) begin : g_tile
     cg_tile_grant grant_cg = new();
     cg_tile_wait  wait_cg = new();
-    int unsigned  waited  [N];
-    bit           seen    [N];
-    bit           wait_seen[N];
+    int unsigned  waited           [N];
+    bit           seen             [N];
+    bit           wait_seen        [N];
 
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
