@@ -187,9 +187,10 @@ Stream invariants
    * - The coordinates of each output fiber strictly increase
      - Assertions on the coordinate outputs of intersect units, the dropper
        and the merge-accumulator. The stream monitors on the coordinate outputs
-       of intersect units and the dropper. Scanner outputs are not checked for
-       order, because a scanner passes the coordinates stored in memory. The
-       model checks its own inputs and reports SERR_ORDER where the RTL must
+       of intersect units. Scanner and dropper outputs are not checked for
+       order by the monitors, because a scanner passes the coordinates stored
+       in memory and the dropper those of its inputs. The model checks its
+       own inputs and reports SERR_ORDER where the RTL must
    * - Stops and done nest correctly, one done per stream
      - Assertions on all primitive outputs (no token after done, a stop of
        level k only where a fiber of that level is open). The stream monitors
@@ -262,7 +263,39 @@ Corner cases
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
    * - A coordinate array out of order in memory
-     - Top-level ``rand_order``
+     - Top-level ``rand_order``. ``closure_order``: a level stored with two
+       coordinates swapped for each kernel whose output order depends on it
+       (B's i and k levels and C's k level of inner-product SpMSpM, each level
+       of element-wise add, B's i level of element-wise multiply, A's i level
+       and B's column level of row-wise SpMSpM). Each job must end with
+       STATUS_STREAM, SERR_ORDER and the unit the model names (a writer, an
+       intersect unit or the merge-accumulator), with no assertion failure,
+       and the next job must pass. ``closure_order_dropper`` does the same
+       for C's j level of inner-product SpMSpM, which passes the dropper's
+       outer input before writer 1 reports it
+   * - Streams of four levels
+     - Top-level ``closure_deep``: four-level tensors (BF16 and INT16, with
+       stored empty fibers at every level) walked by scanners 0 to 3. Writer
+       0 stores level 2 and writer 1 level 3 with the squares of its values,
+       against the model and the generator's result. The dropper, the
+       repeater, a reducer and an intersect unit whose outputs are all off
+       take the level 2 and level 3 streams beside them, so S2 and S3 reach
+       the writers, the dropper, the intersect unit, the reducer and the value
+       unit. ``closure_scanner_s3``: a two-cluster job whose logical cluster 1
+       runs four DENSE levels from a stream that ends its fiber with S0, so
+       the level 3 scanner receives S3 and must report SERR_STOP (logical
+       cluster 1, scanner 3); the next job must pass
+   * - EMPTY references from a union at the dropper, a reducer, a repeater,
+       the writers and gather input 1
+     - Top-level ``closure_union_empty`` on element-wise add operands whose
+       rows differ: a repeater whose reference input is C's row positions
+       from the union, stored by writer 1 as dense values (EMPTY as 0), and a
+       reducer that sums B's values from the inner union (EMPTY as 0), both
+       against the model; the same positions on the dropper's outer input
+       (SERR_RESERVED from the dropper) and on writer 0's coordinate input
+       (SERR_TYPE from writer 0); then a job that must pass.
+       ``closure_gather_empty``: the union's references on gather input 1 of
+       a GATHER stream, against the model
    * - A normal end with reads still in flight, then a new job (R2-1)
      - Top-level ``fill_in_flight``
    * - Cluster count above the class's longest run, and URGENT_CLUSTERS
@@ -313,8 +346,13 @@ Corner cases
        release
      - Top-level ``reset`` and ``reg_reset`` (jobs of both classes running,
        then a read and a doorbell in the first cycle). Top-level
-       ``reg_timing`` and ``reg_irq``. Command processor, common cell and
+       ``reg_timing`` and ``reg_irq``. ``closure_resets``: resets of one,
+       three and eight cycles, 60, 250 and 480 cycles after a doorbell, each
+       followed by a job from scratch. Command processor, common cell and
        merge-accumulator unit tests
+   * - Doorbells back to back and after a short gap
+     - Top-level ``closure_doorbells``: one entry or an entry of each class
+       per doorbell, two doorbells back to back or 20 cycles apart
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13
@@ -323,7 +361,38 @@ Corner cases
        leaves a one-cluster job as the last entry, and check 15 with a
        scanner array in the SPILL region. ``gather_desc`` reaches check 10
        with each of its gather cases. The cluster unit test covers check
-       15 in each scanner mode and behind check 14
+       15 in each scanner mode and behind check 14. ``closure_faults`` makes
+       the magic, length, entry-count, zero-cluster and long-run checks in
+       both classes, ends a hung job of each class by the watchdog
+       (STATUS_TIMEOUT) with the next job of the class on the same cluster,
+       and gives an urgent writer one element less than its count
+       (STATUS_OVERFLOW)
+   * - Configuration checks of descriptors loaded back to back, and a
+       reset or an abort during a check
+     - Top-level ``closure_cfg_pairs``: four descriptors, rung with one
+       doorbell onto the one normal cluster, fail checks 4, 12, 3 and 8 in
+       turn; each record's ``err_info`` must carry its own code (the model's),
+       and a clean job behind them must pass. ``closure_cfg_interrupt``: a
+       descriptor of 4,096 entries whose last entry fails check 4. A first
+       run measures the cycles from its last descriptor beat to its record
+       write (``closure_check_desc_to_record``); then a reset, and in other
+       rounds the watchdog end of the job running on the cluster (WDOG_LIMIT
+       written to 1 and back), land 2, 8 and 32 cycles before that record
+       write, so inside the check whatever its latency. The faulty job must
+       be rejected with its code or leave no record after the reset, and the
+       clean job that follows at once on the cluster must pass
+   * - The watchdog under sustained urgent load
+       (*Finback-SpTA architecture*, "Watchdog limit")
+     - Top-level ``closure_wdog_load``, at a fixed read latency of 400 cycles
+       with backpressure. Three urgent jobs of 4,096 entries with four long
+       fill streams each run back to back on cluster 3 beside a normal job
+       with long fills that waits for tags, under WDOG_LIMIT 130,000, above
+       the architecture's bound on the longest legal stall. The normal job
+       must end with STATUS_OK. Then a hung normal job beside the same load,
+       under WDOG_LIMIT 20,000, must end with STATUS_TIMEOUT after at least
+       the limit, and its record must arrive within the limit, four cycles,
+       the 1,060 cycles of the reorder-buffer term and 3,000 cycles for the
+       record's writes and polling after its last AXI beat
    * - An EMPTY token on an intersect unit's coordinate input
        (SERR_RESERVED)
      - Top-level ``serr_reserved``: intersect 0 in union mode, whose
@@ -655,24 +724,67 @@ its first hit, to keep simulation fast.
        the smallest normal, normal, infinite or NaN
      - ``u_cov.cg_fp32_result``
 
-The ``reserved`` bin of ``cg_token_in`` (control code 3 at a primitive
-input) cannot be hit from the block's ports. No primitive output, fill or
-ring stop produces code 3, so only the unit tests of the intersect unit, the
-scanner, the other primitives and the merge-accumulator drive it. At the top
-level, ``serr_reserved`` reaches SERR_RESERVED through its other cause, an
-EMPTY token on an intersect unit's coordinate input.
+Cover points inside the block are bound to the units' ports by
+``dv/tb/fb_cov_bind.sv``. They count any instance of the unit.
 
-Points of the units' internals are not collected yet, because they are not
-visible at the ports the collectors use: each primitive input FIFO full, each
-crossbar stage full, all nine tile clients requesting, a wait of eight cycles,
-a reader stalled at the fill pointer, a writer stalled on a full region, 16
-tags held by one stream, urgent and normal addresses in the same cycle, a
-drain skipping a stream whose tile is full, an error response to a discarded
-read, both pending buffers full, a W1C and a hardware set in the same cycle,
-a doorbell and a head advance in the same cycle, a job waiting at allocation
-when URGENT_CLUSTERS changes, a watchdog stopped on a held job, and the
-arithmetic cases of ties to even, inf - inf, NaN inputs, INT32 wrap and MAX
-and MIN of signed zeros.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Points
+     - Covergroup or property
+   * - FIFO
+     - A push refused because the FIFO holds all its entries
+     - ``fifo_full`` in ``fb_fifo_cov``
+   * - Crossbar
+     - A destination register holding a token that its input does not take
+     - ``xbar_stage_full`` in ``fb_xbar_cov``
+   * - Tile arbiter
+     - Each of the nine clients granted while another client requests. A
+       client granted after waiting 1, 2 to 4, 5 to 7 and 8 cycles, the last
+       being the longest wait of the round robin
+     - ``cg_tile_grant``, ``cg_tile_wait`` in ``fb_tile_arb_cov``
+   * - DMA tags
+     - One stream with 16 bursts between allocation and their last beat, and
+       each class with 56, as lower bounds on the tags they hold
+     - ``cg_tag_cap`` in ``fb_dma_tags_cov``
+   * - Reorder buffer
+     - An R beat held off by the reorder buffer
+     - ``rob_holds_r`` in ``fb_dma_rob_cov``
+   * - Write staging
+     - A write burst offered while both staging buffers are taken
+     - ``write_buffers_full`` in ``fb_dma_stage_cov``
+   * - Registers
+     - A W1C of INT_STATUS in the cycle of a hardware set, a TAIL write in
+       the cycle HEAD advances, and a read and a write in one cycle
+     - ``reg_w1c_with_set``, ``reg_doorbell_with_head``,
+       ``reg_read_with_write`` in ``fb_regs_cov``
+
+Bins are excluded in ``dv/cov/waivers.txt`` only where the block's ports
+cannot reach them:
+
+* the ``reserved`` bin of ``cg_token_in`` (control code 3 at a primitive
+  input). No primitive output, fill or ring stop produces code 3, so only the
+  unit tests of the intersect unit, the scanner, the other primitives and
+  the merge-accumulator drive it. At the top level, ``serr_reserved`` and
+  ``closure_union_empty`` reach SERR_RESERVED through its other cause, an
+  EMPTY token on a coordinate input
+* the stop pairs of ``cg_stop_pair`` in which a stop is followed by one two or
+  more levels higher (S0 then S2, S0 then S3, S1 then S3). Every enclosing
+  fiber ends with its own stop, so no unit emits a stop that skips a level
+* the stop pairs that begin with S3. S3 closes the outermost fiber of a
+  four-level stream and comes once, just before done: the fourth-level
+  scanner's input has a single top fiber, because an input that ends its
+  fibers with stops would raise them past S3, and that scanner rejects the
+  S3 with SERR_STOP (``closure_scanner_s3``)
+
+Not collected are a reader stalled at the fill pointer, a writer stalled on a
+full region, urgent and normal addresses in the same cycle, a drain skipping
+a stream whose tile is full, an error response to a discarded read, a job
+waiting at allocation when URGENT_CLUSTERS changes, a watchdog stopped on a
+held job, and the arithmetic cases of ties to even, inf - inf, INT32 wrap and
+MAX and MIN of signed zeros.
 
 The merge-accumulator's unit testbench counts its own cover points from the
 model and fails when one is missed: each stream error code the unit can
@@ -836,19 +948,22 @@ only after they have finished, and it builds no model of its own.
 Lines of the testbench are not measured, which ``dv/cov/coverage.vlt``
 states as Verilator configuration. Any exclusion of RTL lines goes into the
 same file as a ``coverage_off`` line with its reason. No RTL line is
-excluded. A covergroup bin is excluded only by a line of
+excluded. A covergroup bin or cover property is excluded only by a line of
 ``dv/cov/waivers.txt`` that gives its name and the reason it cannot be hit
-from the ports. The only bins excluded are those of control code 3 at a
-primitive input, because no unit produces that code.
+from the ports (see `Cover points`_). A branch that no run takes may be
+excluded there too, by file, line and arm, with its reason. Three are: the
+watchdog counter's stop at all ones in ``fb_cmd_wdog.sv``, which needs 2^32 -
+1 cycles without progress, and the two zero arms of the tile port's owner
+range guard in ``fb_scanner_port.sv``, whose owner is always an array index.
 
 The target prints line and branch coverage for each RTL file, each folder
 and in total, every cover point that no run hit, and every excluded bin with
 its reason. It fails when lines or branches under ``rtl/``, summed over all
-files, are below 90 %, when a Verilator run did not pass or left no coverage
-data, and when the report cannot be made. Cover points are reported and do
-not fail the target. Some bins wait on stimulus that the testbench does not
-draw yet (see `Coverage results`_), and a gate on them would fail every run
-until it does. They are listed as known issues instead.
+files or in any one file, are below 90 %, when any cover point that is not
+excluded was not hit, when the data holds no cover point, when a Verilator
+run did not pass or left no coverage data, and when the report cannot be
+made. A run listed in ``dv/tests/known_failures.txt`` does not fail the
+target, and its data is merged.
 
 Coverage results
 ----------------
