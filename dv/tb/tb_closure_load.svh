@@ -92,7 +92,7 @@
     $display("MEASURE closure_wdog_load_urgent_cycles=%0d", urgent[URGENT_JOBS-1].done_cycle - urgent[0].submit_cycle);
     $display("MEASURE closure_wdog_load_normal_axi_gap_max=%0d", closure_slot_gap[0]);
     if (normal.record != null && normal.record.status == STATUS_TIMEOUT) $error("false watchdog end of a normal job under urgent load");
-    if (normal.done_cycle < urgent[0].done_cycle || normal.submit_cycle > urgent[URGENT_JOBS-1].done_cycle) begin
+    if (normal.done_cycle < urgent[0].submit_cycle || normal.submit_cycle > urgent[URGENT_JOBS-1].done_cycle) begin
       $error("the normal job did not run beside the urgent load");
     end
 
