@@ -969,8 +969,9 @@ Coverage results
 ----------------
 
 The figures below were printed by ``make coverage`` after the 12 unit tests
-and the 76 top-level tests had passed in Verilator, merging the data of all
-88 runs. The target passed.
+and the 76 top-level tests of the test list before the ``closure_`` tests had
+passed in Verilator, merging the data of all 88 runs. The target passed. It
+did not gate cover points or single files then.
 
 .. list-table::
    :header-rows: 1
@@ -998,30 +999,31 @@ and the 76 top-level tests had passed in Verilator, merging the data of all
      - 4,691 of 4,748 (98.8 %)
      - 1,308 of 1,328 (98.5 %)
 
-Every file reaches 90 % of its lines. Two files stay below 90 % of their
-branches: ``fb_scanner_port.sv`` (14 of 16) and ``fb_cmd_wdog.sv`` (1 of
-2). The files of ``rtl/top`` and some wrappers hold no statement block, so
-Verilator gives them no points. The per-file table is in the target's
-report.
+With the ``closure_`` tests, the 89 top-level tests were run once in
+Verilator on one model, and the unit tests of the command processor, common
+cells, DMA, intersect unit, merge-accumulator and scanner; the Verilator
+runs of the other six unit tests (cluster, FP32, properties, other
+primitives, ring, crossbar) were not made. ``dv/cov/report.py`` on the merged
+data of those 95 runs gave 98.3 % of lines and 97.4 % of branches in total,
+100 % of the branches of ``fb_scanner_port.sv`` (14 of 14) and
+``fb_cmd_wdog.sv`` (1 of 1) with their exclusions, and seven files of
+``rtl/cluster`` below 90 % that the missing unit runs cover (the reducer,
+repeater and value unit). 7 of the 8 cover properties and 342 of the 346
+covergroup bins that are not excluded were hit, 18 bins being excluded. Not
+hit were:
 
-The cover property ``crd_ffffffff`` and 278 of the 328 covergroup bins that
-are not excluded were hit. The bins not hit are:
+* ``rob_holds_r``: no R beat was held off by the reorder buffer
+* ``s2_x_s0`` of ``cg_stop_pair``: no four-level tensor of ``closure_deep``
+  has an empty level 3 fiber first under a level 1 fiber after the first
+* ``urgent_at_cap`` of ``cg_tag_cap``: the urgent class never had 56 bursts
+  between allocation and last beat, a lower bound on the tags it holds
+* ``five_to_seven`` and ``longest`` of ``cg_tile_wait``: no tile client
+  waited five or more cycles for its grant
 
-* S3 at dropper, intersect, reducer, scanner and writer inputs and S2 at
-  writer inputs in ``cg_token_in``, and the pairs of ``cg_stop_pair`` with
-  S3 or with S2 next to S0 (18 bins). These need streams of three or more
-  levels at those inputs, which no kernel of the testbench builds
-* EMPTY at a dropper, reducer, repeater or writer input in ``cg_token_in``
-  (5 bins), and an EMPTY reference on the second gather input
-  (``cg_gather_token``)
-* in the regression only: the magic, length, entry-count, zero-cluster and
-  long-run descriptor checks and the watchdog hang as drawn faults,
-  STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 results that are
-  signed zeros, the largest subnormal, infinities or NaNs, resets of one
-  to eight cycles or early after the last doorbell, and doorbells back to
-  back or after a short gap (26 bins). The directed tests ``desc_err``,
-  ``wdog``, ``abort_kinds`` and ``reset`` reach most of these cases, but
-  those bins are sampled by the regression alone
+So the target, with its gate on cover points and on each file, fails. Two
+Verilator runs failed: ``closure_order_dropper``, a listed known failure,
+and ``closure_wdog_load``, whose check that the normal job ran beside the
+urgent load was too strict and was corrected after the model was built.
 
 Sign-off runs
 =============

@@ -249,18 +249,19 @@ Open items:
 - The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
   cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
   fewer registers and has not been tried.
-- `make coverage` gates lines and branches under `rtl/` in total. The branches of
-  `fb_scanner_port.sv` (14 of 16) and `fb_cmd_wdog.sv` (1 of 2) stay below 90% file by file.
-- Cover points are reported, not gated, because 50 of the 328 covergroup bins that are not excluded
-  are still not hit, and a gate would fail every run until the testbench reaches them. The bins of
-  control code 3 at a primitive input are excluded, because no unit produces that code. Not hit are:
-  S3 at dropper, intersect, reducer, scanner and writer inputs, S2 at writer inputs, and the stop
-  pairs with S3 or with S2 next to S0 (18 bins), which need streams of three or more levels there
-  that no kernel of the testbench builds. EMPTY at dropper, reducer, repeater and writer inputs (5
-  bins) and an EMPTY reference on the second gather input. The descriptor-check and hang faults,
-  STATUS_TIMEOUT and urgent STATUS_OVERFLOW records, FP32 zero, largest-subnormal, infinity and NaN
-  results, short and early resets, and back-to-back or short-gap doorbells (26 bins), which only
-  the regression samples although directed tests reach most of these cases.
+- `make coverage` now fails. With the `closure_` tests, the 89 top-level tests and six of the 12
+  unit tests (command processor, common cells, DMA, intersect unit, merge-accumulator, scanner)
+  were run once in Verilator; the other six unit runs were not made, so the figures table above is
+  still that of the last complete run. The merged data of the 95 runs gave 98.3% of lines and 97.4%
+  of branches, `fb_scanner_port.sv` and `fb_cmd_wdog.sv` at 100% of their branches with three
+  exclusions, and the reducer, repeater and value unit files below 90% for want of the primitives'
+  unit run. 7 of 8 cover properties and 342 of the 346 covergroup bins not excluded were hit. Not
+  hit: an R beat held off by the reorder buffer, the stop pair S2 then S0 (no four-level tensor of
+  `closure_deep` has a leading empty level 3 fiber under a later level 1 fiber), the urgent class
+  with 56 bursts from allocation to last beat, and tile clients waiting five to eight cycles.
+- `closure_wdog_load` failed in Verilator: its check that the normal job ran beside the urgent load
+  required the normal job to outlast the first urgent job. The check was corrected after the
+  Verilator model had been built, and the test was not run again in Verilator.
 - The Verilator model of the top-level testbench took 11 minutes of wall time to build on a shared,
   loaded machine at four build jobs (verilation 2 minutes, then C++ for 380 files), timed around
   the build step of `make test-vlt-top`. Its C++ is compiled at -O1, and the file holding the
