@@ -149,7 +149,7 @@ run) unless another target is named.
 | AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
 | normal job beside three back-to-back urgent jobs of 4,096 entries with long fills, 400-cycle latency: doorbell to record / longest gap between its AXI beats | no false watchdog end at WDOG_LIMIT 130,000 | 14,967 / 4,214 | `make test`, top-level test `closure_wdog_load` |
-| hung normal job beside the same load, WDOG_LIMIT 20,000: record cycles / its last AXI beat to its record | at least 20,000 / at most 24,064 | 32,221 / 911 | `make test`, top-level test `closure_wdog_load` |
+| hung normal job beside the same load, WDOG_LIMIT 20,000: record cycles / its last AXI beat to its record | at least 20,000 / at most 24,064 | 32,221 / 21,323 | `make test`, top-level test `closure_wdog_load` |
 | worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -68 ps (reorder-buffer credit counter of the DMA) | `make synth` |
 
 ## Test results
