@@ -1001,16 +1001,14 @@ did not gate cover points or single files then.
 
 With the ``closure_`` tests, the 89 top-level tests were run once in
 Verilator on one model, and the unit tests of the command processor, common
-cells, DMA, intersect unit, merge-accumulator and scanner; the Verilator
-runs of the other six unit tests (cluster, FP32, properties, other
-primitives, ring, crossbar) were not made. ``dv/cov/report.py`` on the merged
-data of those 95 runs gave 98.3 % of lines and 97.4 % of branches in total,
-100 % of the branches of ``fb_scanner_port.sv`` (14 of 14) and
-``fb_cmd_wdog.sv`` (1 of 1) with their exclusions, and seven files of
-``rtl/cluster`` below 90 % that the missing unit runs cover (the reducer,
-repeater and value unit). 7 of the 8 cover properties and 342 of the 346
-covergroup bins that are not excluded were hit, 18 bins being excluded. Not
-hit were:
+cells, DMA, intersect unit, merge-accumulator, other primitives and scanner;
+the Verilator runs of the cluster, FP32, properties, ring and crossbar unit
+tests had not finished. ``dv/cov/report.py`` on the merged data of those 96
+runs gave 98.9 % of lines and 98.6 % of branches in total, every file at
+90 % or more of both, and 100 % of the branches of ``fb_scanner_port.sv``
+(14 of 14) and ``fb_cmd_wdog.sv`` (1 of 1) with their exclusions. 7 of the 8
+cover properties and 342 of the 346 covergroup bins that are not excluded
+were hit, 18 bins being excluded. Not hit were:
 
 * ``rob_holds_r``: no R beat was held off by the reorder buffer
 * ``s2_x_s0`` of ``cg_stop_pair``: no four-level tensor of ``closure_deep``

@@ -249,16 +249,17 @@ Open items:
 - The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
   cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
   fewer registers and has not been tried.
-- `make coverage` now fails. With the `closure_` tests, the 89 top-level tests and six of the 12
-  unit tests (command processor, common cells, DMA, intersect unit, merge-accumulator, scanner)
-  were run once in Verilator; the other six unit runs were not made, so the figures table above is
-  still that of the last complete run. The merged data of the 95 runs gave 98.3% of lines and 97.4%
-  of branches, `fb_scanner_port.sv` and `fb_cmd_wdog.sv` at 100% of their branches with three
-  exclusions, and the reducer, repeater and value unit files below 90% for want of the primitives'
-  unit run. 7 of 8 cover properties and 342 of the 346 covergroup bins not excluded were hit. Not
-  hit: an R beat held off by the reorder buffer, the stop pair S2 then S0 (no four-level tensor of
-  `closure_deep` has a leading empty level 3 fiber under a later level 1 fiber), the urgent class
-  with 56 bursts from allocation to last beat, and tile clients waiting five to eight cycles.
+- `make coverage` now fails, on cover points alone. With the `closure_` tests, the 89 top-level
+  tests and seven of the 12 unit tests (command processor, common cells, DMA, intersect unit,
+  merge-accumulator, other primitives, scanner) were run once in Verilator; the runs of the
+  cluster, FP32, properties, ring and crossbar unit tests had not finished, so the figures table
+  above is still that of the last complete run. The merged data of the 96 runs gave 98.9% of lines
+  and 98.6% of branches, every file at 90% or more of both, and `fb_scanner_port.sv` and
+  `fb_cmd_wdog.sv` at 100% of their branches with three exclusions. 7 of 8 cover properties and
+  342 of the 346 covergroup bins not excluded were hit. Not hit: an R beat held off by the reorder
+  buffer, the stop pair S2 then S0 (no four-level tensor of `closure_deep` has a leading empty
+  level 3 fiber under a later level 1 fiber), the urgent class with 56 bursts from allocation to
+  last beat, and tile clients waiting five to eight cycles.
 - `closure_wdog_load` failed in Verilator: its check that the normal job ran beside the urgent load
   required the normal job to outlast the first urgent job. The check was corrected after the
   Verilator model had been built, and the test was not run again in Verilator.
