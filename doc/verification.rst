@@ -1018,7 +1018,7 @@ were hit, 18 bins being excluded. Not hit were:
 * ``five_to_seven`` and ``longest`` of ``cg_tile_wait``: no tile client
   waited five or more cycles for its grant
 
-So the target, with its gate on cover points and on each file, fails. Two
+So the target, with its gate on cover points, fails. Two
 Verilator runs failed: ``closure_order_dropper``, a listed known failure,
 and ``closure_wdog_load``, whose check that the normal job ran beside the
 urgent load was too strict and was corrected after the model was built.
