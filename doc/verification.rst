@@ -999,16 +999,13 @@ did not gate cover points or single files then.
      - 4,691 of 4,748 (98.8 %)
      - 1,308 of 1,328 (98.5 %)
 
-With the ``closure_`` tests, the 89 top-level tests were run once in
-Verilator on one model, and the unit tests of the command processor, common
-cells, DMA, intersect unit, merge-accumulator, other primitives and scanner;
-the Verilator runs of the cluster, FP32, properties, ring and crossbar unit
-tests had not finished. ``dv/cov/report.py`` on the merged data of those 96
-runs gave 98.9 % of lines and 98.6 % of branches in total, every file at
-90 % or more of both, and 100 % of the branches of ``fb_scanner_port.sv``
-(14 of 14) and ``fb_cmd_wdog.sv`` (1 of 1) with their exclusions. 7 of the 8
-cover properties and 342 of the 346 covergroup bins that are not excluded
-were hit, 18 bins being excluded. Not hit were:
+With the ``closure_`` tests, the 12 unit tests and the 89 top-level tests
+were run once in Verilator, and ``make coverage`` merged 99 of the 101 runs:
+4,697 of 4,748 lines (98.9 %) and 1,309 of 1,325 branches (98.8 %), every
+file at 90 % or more of both, and 100 % of the branches of
+``fb_scanner_port.sv`` (14 of 14) and ``fb_cmd_wdog.sv`` (1 of 1) with their
+exclusions. 7 of the 8 cover properties and 342 of the 346 covergroup bins
+that are not excluded were hit, 18 bins being excluded. Not hit were:
 
 * ``rob_holds_r``: no R beat was held off by the reorder buffer
 * ``s2_x_s0`` of ``cg_stop_pair``: no four-level tensor of ``closure_deep``
@@ -1018,10 +1015,11 @@ were hit, 18 bins being excluded. Not hit were:
 * ``five_to_seven`` and ``longest`` of ``cg_tile_wait``: no tile client
   waited five or more cycles for its grant
 
-So the target, with its gate on cover points, fails. Two
-Verilator runs failed: ``closure_order_dropper``, a listed known failure,
-and ``closure_wdog_load``, whose check that the normal job ran beside the
-urgent load was too strict and was corrected after the model was built.
+So the target fails. Two Verilator runs failed and were not merged:
+``closure_order_dropper``, a listed known failure whose assertion stops
+Verilator before it writes its coverage data, and ``closure_wdog_load``,
+whose check that the normal job ran beside the urgent load was too strict
+and was corrected after the model was built.
 
 Sign-off runs
 =============

@@ -249,17 +249,17 @@ Open items:
 - The shadow check registers every finding slot ahead of its priority tree, about 40,000 bits a
   cluster before synthesis drops the constant fields. A cut inside the region sums would cost far
   fewer registers and has not been tried.
-- `make coverage` now fails, on cover points alone. With the `closure_` tests, the 89 top-level
-  tests and seven of the 12 unit tests (command processor, common cells, DMA, intersect unit,
-  merge-accumulator, other primitives, scanner) were run once in Verilator; the runs of the
-  cluster, FP32, properties, ring and crossbar unit tests had not finished, so the figures table
-  above is still that of the last complete run. The merged data of the 96 runs gave 98.9% of lines
-  and 98.6% of branches, every file at 90% or more of both, and `fb_scanner_port.sv` and
-  `fb_cmd_wdog.sv` at 100% of their branches with three exclusions. 7 of 8 cover properties and
-  342 of the 346 covergroup bins not excluded were hit. Not hit: an R beat held off by the reorder
-  buffer, the stop pair S2 then S0 (no four-level tensor of `closure_deep` has a leading empty
-  level 3 fiber under a later level 1 fiber), the urgent class with 56 bursts from allocation to
-  last beat, and tile clients waiting five to eight cycles.
+- `make coverage` fails. With the `closure_` tests, the 12 unit tests and the 89 top-level tests
+  were run once in Verilator, and `make coverage` merged 99 of the 101 runs: 4,697 of 4,748 lines
+  (98.9%) and 1,309 of 1,325 branches (98.8%), every file at 90% or more of both, and
+  `fb_scanner_port.sv` and `fb_cmd_wdog.sv` at 100% of their branches with three exclusions. It
+  failed because `closure_wdog_load` did not pass, `closure_order_dropper` (a known failure) left no
+  coverage data since its assertion stops Verilator, and 5 cover points were not hit: 7 of 8 cover
+  properties and 342 of the 346 covergroup bins not excluded were hit. Not hit: an R beat held off
+  by the reorder buffer, the stop pair S2 then S0 (no four-level tensor of `closure_deep` has a
+  leading empty level 3 fiber under a later level 1 fiber), the urgent class with 56 bursts from
+  allocation to last beat, and tile clients waiting five to eight cycles. The figures table above
+  is still that of the last passing run.
 - `closure_wdog_load` failed in Verilator: its check that the normal job ran beside the urgent load
   required the normal job to outlast the first urgent job. The check was corrected after the
   Verilator model had been built, and the test was not run again in Verilator.
