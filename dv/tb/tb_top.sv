@@ -994,51 +994,67 @@ module tb_top;
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
   `include "tb_write_bw.svh"
+  `include "tb_closure.svh"
+  `include "tb_closure_faults.svh"
+  `include "tb_closure_load.svh"
 
   function automatic void register_tests();
-    case_test              exact_case = new(1, 0);
-    case_test              shuffled_case = new(0, 1);
-    model_test             model = new();
-    regs_test              regs = new();
-    multi_test             multi = new();
-    ring_test              ring = new();
-    desc_err_test          desc_err = new();
-    axi_err_test           axi_err = new();
-    reset_test             reset = new();
-    wdog_test              wdog = new();
-    cq_full_test           cq_full = new();
-    fork_stall_test        fork_stall = new();
-    fill_in_flight_test    fill_in_flight = new();
-    urgent_test            urgent = new();
-    isolation_test         isolation = new();
-    reg_map_test           reg_map = new();
-    reg_timing_test        reg_timing = new();
-    reg_size_field_test    reg_size_field = new();
-    reg_read_latency_test  reg_read_latency = new();
-    reg_irq_test           reg_irq = new();
-    reg_reset_test         reg_reset = new();
-    rand_test              random_jobs = new();
-    mttkrp_test            mttkrp = new();
-    mttkrp_model_test      mttkrp_model = new();
-    ring_abort_test        ring_abort = new();
-    ring_fork_stall_test   ring_fork_stall = new();
-    gather_test            gather = new();
-    gather_measure_test    gather_measure = new();
-    spmm_measure_test      spmm_measure = new();
-    write_bw_test          write_bw = new();
-    gather_stall_test      gather_stall = new();
-    gather_abort_test      gather_abort = new();
-    gather_err_test        gather_err = new();
-    gather_desc_test       gather_desc = new();
-    gather_union_test      gather_union = new();
-    gather_urgent_test     gather_urgent = new();
-    union_empty_level_test union_empty_level = new();
-    abort_kinds_test       abort_kinds = new();
-    fork_three_test        fork_three = new();
-    reads_64_test          reads_64 = new();
-    serr_reserved_test     serr_reserved = new();
-    string                 plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
-                                             "elementwise", "rowwise", "subnormal"};
+    case_test                  exact_case = new(1, 0);
+    case_test                  shuffled_case = new(0, 1);
+    model_test                 model = new();
+    regs_test                  regs = new();
+    multi_test                 multi = new();
+    ring_test                  ring = new();
+    desc_err_test              desc_err = new();
+    axi_err_test               axi_err = new();
+    reset_test                 reset = new();
+    wdog_test                  wdog = new();
+    cq_full_test               cq_full = new();
+    fork_stall_test            fork_stall = new();
+    fill_in_flight_test        fill_in_flight = new();
+    urgent_test                urgent = new();
+    isolation_test             isolation = new();
+    reg_map_test               reg_map = new();
+    reg_timing_test            reg_timing = new();
+    reg_size_field_test        reg_size_field = new();
+    reg_read_latency_test      reg_read_latency = new();
+    reg_irq_test               reg_irq = new();
+    reg_reset_test             reg_reset = new();
+    rand_test                  random_jobs = new();
+    mttkrp_test                mttkrp = new();
+    mttkrp_model_test          mttkrp_model = new();
+    ring_abort_test            ring_abort = new();
+    ring_fork_stall_test       ring_fork_stall = new();
+    gather_test                gather = new();
+    gather_measure_test        gather_measure = new();
+    spmm_measure_test          spmm_measure = new();
+    write_bw_test              write_bw = new();
+    gather_stall_test          gather_stall = new();
+    gather_abort_test          gather_abort = new();
+    gather_err_test            gather_err = new();
+    gather_desc_test           gather_desc = new();
+    gather_union_test          gather_union = new();
+    gather_urgent_test         gather_urgent = new();
+    union_empty_level_test     union_empty_level = new();
+    abort_kinds_test           abort_kinds = new();
+    fork_three_test            fork_three = new();
+    reads_64_test              reads_64 = new();
+    serr_reserved_test         serr_reserved = new();
+    closure_deep_test          closure_deep = new();
+    closure_scanner_s3_test    closure_scanner_s3 = new();
+    closure_union_empty_test   closure_union_empty = new();
+    closure_gather_empty_test  closure_gather_empty = new();
+    closure_fp32_test          closure_fp32 = new();
+    closure_faults_test        closure_faults = new();
+    closure_doorbells_test     closure_doorbells = new();
+    closure_resets_test        closure_resets = new();
+    closure_cfg_pairs_test     closure_cfg_pairs = new();
+    closure_cfg_interrupt_test closure_cfg_interrupt = new();
+    closure_wdog_load_test     closure_wdog_load = new();
+    closure_order_test         closure_order = new(0);
+    closure_order_test         closure_order_dropper = new(1);
+    string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
+                                                 "elementwise", "rowwise", "subnormal"};
 
     foreach (plain_cases[i]) begin
       case_test t = new();
@@ -1085,6 +1101,19 @@ module tb_top;
     tests["fork_three"] = fork_three;
     tests["reads_64"] = reads_64;
     tests["serr_reserved"] = serr_reserved;
+    tests["closure_deep"] = closure_deep;
+    tests["closure_scanner_s3"] = closure_scanner_s3;
+    tests["closure_union_empty"] = closure_union_empty;
+    tests["closure_gather_empty"] = closure_gather_empty;
+    tests["closure_fp32"] = closure_fp32;
+    tests["closure_faults"] = closure_faults;
+    tests["closure_doorbells"] = closure_doorbells;
+    tests["closure_resets"] = closure_resets;
+    tests["closure_cfg_pairs"] = closure_cfg_pairs;
+    tests["closure_cfg_interrupt"] = closure_cfg_interrupt;
+    tests["closure_wdog_load"] = closure_wdog_load;
+    tests["closure_order"] = closure_order;
+    tests["closure_order_dropper"] = closure_order_dropper;
   endfunction
 
   initial begin
