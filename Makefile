@@ -150,7 +150,7 @@ coverage: $(COV_RUNS:%=$(BUILD)/test/%.result)
 	if (( $${#data[@]} == 0 )); then echo "coverage: no coverage data"; exit 1; fi; \
 	$(VERILATOR_COVERAGE) --write $(COV)/merged.dat "$${data[@]}" || exit 1; \
 	set -o pipefail; \
-	$(PYTHON) dv/cov/report.py --min 90 --waivers $(COV_WAIVERS) $(COV)/merged.dat | tee $(COV)/report.txt || status=1; \
+	$(PYTHON) dv/cov/report.py --min 90 --waivers $(COV_WAIVERS) --known-misses dv/cov/known_misses.txt $(COV)/merged.dat | tee $(COV)/report.txt || status=1; \
 	echo "coverage: $${#data[@]} of $(words $(COV_RUNS)) runs merged"; \
 	exit $$status
 

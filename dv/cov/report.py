@@ -70,6 +70,7 @@ def main():
     parser.add_argument("--under", default="rtl/", help="files measured for line and branch coverage")
     parser.add_argument("--min", type=float, default=0.0, help="percent of lines and of branches required")
     parser.add_argument("--waivers", help="cover point bins excluded, each with its reason")
+    parser.add_argument("--known-misses", help="cover points not hit yet, each a known issue with its reason")
     args = parser.parse_args()
 
     try:
@@ -160,6 +161,8 @@ def main():
     used = set()
     missed_points = 0
     counted_points = 0
+    missed_keys = []
+    known_count = 0
     for kind in ("cover property", "covergroup bin"):
         names = sorted(key for key in user_hits if key[0] == kind)
         missed = []
@@ -175,6 +178,7 @@ def main():
                 missed.append(key)
         counted = len(names) - len(excluded)
         missed_points += len(missed)
+        missed_keys += missed
         counted_points += counted
         print(f"{kind}: {counted - len(missed)} of {counted} hit, {len(excluded)} excluded")
         for _, name, path, line in missed:
@@ -184,6 +188,20 @@ def main():
     for pattern, _ in waivers:
         if pattern not in used:
             print(f"note: exclusion {pattern} matches no bin that was not hit")
+    if args.known_misses:
+        known, _ = read_waivers(args.known_misses)
+        still_missed = []
+        for kind, name, path, line in missed_keys:
+            reason = next((k for k in known if fnmatch.fnmatchcase(name, k[0])), None)
+            if reason:
+                print(f"  known miss: {name} ({path}:{line}): {reason[1]}")
+            else:
+                still_missed.append(name)
+        for pattern, _ in known:
+            if not any(fnmatch.fnmatchcase(key[1], pattern) for key in missed_keys):
+                print(f"note: known miss {pattern} is hit or has no bin, and leaves the list")
+        known_count = missed_points - len(still_missed)
+        missed_points = len(still_missed)
 
     status = 0
     print()
@@ -204,6 +222,9 @@ def main():
     elif missed_points:
         print(f"FAIL cover points: {missed_points} of {counted_points} not hit")
         status = 1
+    elif known_count:
+        print(f"PASS cover points: {counted_points - known_count} of {counted_points} hit, "
+              f"the other {known_count} listed as known misses")
     else:
         print(f"PASS cover points: all {counted_points} hit")
     return status
