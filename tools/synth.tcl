@@ -1,6 +1,6 @@
-# gatesyn script: tools/synth.tcl FILE_LIST OUT_DIR SDC LIBERTY...
-lassign $argv file_list out_dir sdc_file
-set libs [lrange $argv 3 end]
+# gatesyn script: tools/synth.tcl FILE_LIST OUT_DIR SDC TOP LIBERTY...
+lassign $argv file_list out_dir sdc_file top
+set libs [lrange $argv 4 end]
 
 proc read_list {path sources_var includes_var} {
   upvar $sources_var sources
@@ -28,16 +28,22 @@ read_list $file_list sources includes
 # the macros' own behavioral models never reach the netlist
 set sources [lsearch -all -inline -not -regexp $sources {fakeram|fakeregfile}]
 
-set_thread_count 8
+set_thread_count [expr {[info exists ::env(NUM_CORES)] ? $::env(NUM_CORES) : 8}]
 read_liberty {*}$libs
-# every module keeps its place in the netlist for the report by unit; logic is still optimised
-# across module borders
-set_keep_hierarchy -all -across
+
+# the whole block keeps every module in the netlist for the report by unit, with logic still
+# optimised across module borders; a unit for layout is flattened
+if {$top eq "fb_top"} {
+  set_keep_hierarchy -all -across
+}
+
+# registers keep their polarity, so that the equivalence checker can pair them
+set_design_rules -same_polarity
 set include_args {}
 foreach dir $includes {
   lappend include_args -include $dir
 }
-read_rtl -top fb_top {*}$include_args {*}$sources
+read_rtl -top $top {*}$include_args {*}$sources
 read_sdc $sdc_file
 synthesize -stages $out_dir/stages
 report_results > $out_dir/results.txt
@@ -45,4 +51,4 @@ report_checks -path_count 20 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cell_usage.txt
-write_netlist $out_dir/fb_top.v
+write_netlist $out_dir/$top.v

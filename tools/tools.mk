@@ -15,5 +15,17 @@ sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:
 elab_run = $(GATESYN) lint --rules chip --no-latches --top fb_top $(addprefix --ours ,$(RAM_MODELS)) -f $(SYN_F)
 
 # synthesis of the whole block at the slow corner
-synth_run = $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) $(SYN_LIBS) && \
+synth_run = $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) fb_top $(SYN_LIBS) && \
   $(PYTHON) tools/unit_area.py $(SYN_OUT)/cell_usage.txt --top fb_top | tee $(SYN_OUT)/units.txt
+
+# synthesis of one unit for layout: $(1) unit, $(2) output folder
+synth_unit_run = NUM_CORES=$(NUM_CORES) $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
+
+# the stock flow with the router as its OpenROAD executable: $(1) unit, $(2) netlist, $(3) work folder
+pnr_run = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  UNIT=$(1) UNIT_NETLIST=$(abspath $(2)) PNR_DIR=$(abspath pnr) NUM_CORES=$(NUM_CORES) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR))
+
+# equivalence of a routed unit netlist to its RTL: $(1) unit, $(2) netlist, $(3) synthesis stages,
+# $(4) work folder
+equiv_run = tools/equiv.sh $(1) $(SYN_F) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LIBS)
