@@ -165,6 +165,40 @@ synth:
 	@mkdir -p $(SYN_OUT)
 	$(synth_run)
 
+# layout of one unit from its own synthesis, with one configuration and SDC for every unit;
+# make pnr UNIT=fb_isect
+UNIT ?= fb_isect
+NUM_CORES ?= 2
+PNR_CONFIG := pnr/config.mk
+PNR_SDC := pnr/unit.sdc
+PNR_OUT = $(BUILD)/pnr/$(UNIT)
+PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
+PNR_LOGS = $(PNR_OUT)/flow/logs/asap7/$(UNIT)/base
+
+.PHONY: synth-unit pnr pnr-check equiv
+synth-unit:
+	@mkdir -p $(PNR_OUT)/syn
+	$(call synth_unit_run,$(UNIT),$(PNR_OUT)/syn) > $(PNR_OUT)/syn/synth.log 2>&1 || \
+	  { tail -20 $(PNR_OUT)/syn/synth.log; exit 1; }
+
+pnr: synth-unit
+	@rm -rf $(PNR_OUT)/flow && mkdir -p $(PNR_OUT)/flow
+	$(call pnr_run,$(UNIT),$(PNR_OUT)/syn/$(UNIT).v,$(PNR_OUT)/flow) > $(PNR_OUT)/flow.log 2>&1 || \
+	  { tail -30 $(PNR_OUT)/flow.log; exit 1; }
+	$(MAKE) pnr-check UNIT=$(UNIT)
+
+# judges a finished layout from the flow's own reports and logs
+pnr-check:
+	set -o pipefail; $(PYTHON) pnr/check.py --unit $(UNIT) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  --results $(PNR_RESULTS) | tee $(PNR_OUT)/summary.txt
+
+# equivalence of the routed netlist of UNIT to its RTL; only a proof passes
+EQUIV_BUDGET ?= 900
+equiv:
+	@mkdir -p $(PNR_OUT)
+	$(call equiv_run,$(UNIT),$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/syn/stages,$(PNR_OUT)/equiv)
+
 # planted faults, each applied to a copy of the tree
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants

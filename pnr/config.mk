@@ -1,0 +1,36 @@
+# one configuration for every unit; the caller gives UNIT, UNIT_NETLIST and PNR_DIR
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(PNR_DIR)/unit.sdc
+
+# slow corner for repair, both corners reported
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# macros of the level-buffer tile, the merge-accumulator, the DMA and the command processor
+MACRO_DIR = $(PLATFORM_DIR)
+ifeq ($(UNIT),fb_lb_tile)
+  export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeram7_2048x39.lef
+  export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeram7_2048x39.lib
+endif
+ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc),)
+  export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeregfile_128x64.lef
+  export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
