@@ -29,3 +29,7 @@ pnr_run = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR
 # equivalence of a routed unit netlist to its RTL: $(1) unit, $(2) netlist, $(3) synthesis stages,
 # $(4) work folder
 equiv_run = tools/equiv.sh $(1) $(SYN_F) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LIBS)
+
+# a synthesized netlist from X, with the cell models' timing checks off: $(1) file list, $(2) top,
+# $(3) seed, $(4) plusargs
+gl_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) -nospecify --timescale 1ns/1ps $(4)
