@@ -199,6 +199,43 @@ equiv:
 	@mkdir -p $(PNR_OUT)
 	$(call equiv_run,$(UNIT),$(PNR_RESULTS)/6_final.v,$(PNR_OUT)/syn/stages,$(PNR_OUT)/equiv)
 
+# gate level, outside CI: the whole-block netlist of make synth with the ASAP7 cell models and the
+# macros' own simulation models; gl-reset starts it from X and checks its control outputs after
+# reset, gl-smoke runs the smoke test on it
+GL := $(BUILD)/gl
+GL_NETLIST := $(SYN_OUT)/fb_top.v
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_PACKAGES := rtl/pkg/fb_pkg.sv rtl/cluster/fb_scanner_pkg.sv rtl/dma/fb_dma_pkg.sv rtl/cmd/fb_cmd_pkg.sv
+# the bind files reach into RTL modules that the netlist does not have
+GL_TB_SKIP := dv/tb/fb_tb_bind.sv dv/tb/fb_cov_bind.sv
+
+.PHONY: gl-reset gl-smoke
+$(GL)/design.f: FORCE
+	@test -s $(GL_NETLIST) || { echo "gate level: no netlist $(GL_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GL)
+	@printf '%s\n' +incdir+rtl/include $(GL_PACKAGES) $(ASAP7_CELL_MODELS) $(RAM_MODELS) $(GL_NETLIST) \
+	  > $(GL)/design-raw.f
+	@dv/tests/flatten.sh $(GL)/design-raw.f > $@
+
+gl-reset: $(GL)/design.f
+	@mkdir -p $(GL)/reset
+	@cat $< > $(GL)/reset.f && realpath syn/tb_gl_reset.sv >> $(GL)/reset.f
+	cd $(GL)/reset && timeout 1800 $(call gl_run,$(abspath $(GL))/reset.f,tb_gl_reset,$(SEED),) \
+	  > ../reset.log 2>&1; echo $$? > ../reset.rc; true
+	@dv/tests/judge.sh gl-reset $(GL)/reset.log $(GL)/reset.rc | tee $(GL)/reset.result
+	@grep -q ' PASS$$' $(GL)/reset.result
+
+gl-smoke: $(GL)/design.f
+	@mkdir -p $(GL)/smoke
+	@grep -v -x -F $(addprefix -e ,$(GL_TB_SKIP)) dv/tb/tb.f > $(GL)/tb-raw.f
+	@dv/tests/flatten.sh $(GL)/tb-raw.f | cat $< - > $(GL)/smoke.f
+	@( read -r seed args < <(dv/tests/top_case.sh smoke $(GL)/smoke) && \
+	  cd $(GL)/smoke && timeout 3600 $(call gl_run,$(abspath $(GL))/smoke.f,tb_top,$$seed,$$args) ) \
+	  > $(GL)/smoke.log 2>&1; echo $$? > $(GL)/smoke.rc; true
+	@dv/tests/judge.sh gl-smoke $(GL)/smoke.log $(GL)/smoke.rc | tee $(GL)/smoke.result
+	@grep -q ' PASS$$' $(GL)/smoke.result
+
 # planted faults, each applied to a copy of the tree
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
