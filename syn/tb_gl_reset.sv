@@ -85,8 +85,10 @@ module tb_gl_reset;
     s_axil_rresp, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, irq
   };
 
+  int unsigned unknown_cycles;
+
   initial begin
-    int unsigned unknown_cycles = 0;
+    unknown_cycles = 0;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
