@@ -22,6 +22,8 @@ export PLACE_DENSITY ?= 0.60
 # macros of the level-buffer tile, the merge-accumulator, the DMA and the command processor
 MACRO_DIR = $(PLATFORM_DIR)
 ifeq ($(UNIT),fb_lb_tile)
+  # four 166.6 um tall macros need a core taller than they are
+  export CORE_UTILIZATION = 30
   export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeram7_2048x39.lef
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeram7_2048x39.lib
 endif
