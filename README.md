@@ -195,6 +195,69 @@ combinational loops, and undriven or multiply driven nets. `make formal` proves 
 round-robin arbiter, the crossbar fork and one ring hop with SymbiYosys (full proofs, listed in
 `formal/`).
 
+## Layout
+
+The block is laid out unit by unit on ASAP7, because the whole block is far past what the flow
+takes in one piece. `make pnr UNIT=<module>` synthesizes the unit alone against the slow corner,
+takes that netlist through the stock OpenROAD flow from floorplan to GDS with the router, and
+judges the result with `pnr/check.py`. Every unit uses the one configuration `pnr/config.mk` and
+the one SDC `pnr/unit.sdc`. The in-house tools that run each step are listed in `tools/README.rst`.
+
+| setting | value |
+|---|---|
+| clock | 1876 ps (533 MHz) on `clk_i` |
+| clock uncertainty | 40 ps setup, 20 ps hold |
+| input delay | 375.2 ps maximum, 100 ps minimum |
+| output delay | 375.2 ps maximum, 20 ps minimum, 2 fF load |
+| corners | WC (SS, 0.63 V, 100 C) for repair and both WC and BC (FF, 0.77 V, 25 C) reported |
+| core utilization | 45% at the floorplan, placement density 0.60 |
+| macros | `fakeram7_2048x39` for the level-buffer tile, `fakeregfile_128x64` for the merge-accumulator, the DMA and the command processor, with a 2 um halo |
+
+The minimum input delay stands for a neighbouring unit that launches from the same clock tree, so
+it counts that unit's insertion delay and clock-to-output time. Up to placement only the data
+pins are timed. The reset input has no delay until clock tree synthesis, because placement has
+not buffered it yet, and from then on it has the delays of a data input (`pnr/reset_timing.tcl`).
+A script run after the flow's final report (`pnr/final_checks.tcl`) writes the worst setup and
+hold slack of each corner and the number of signal nets without wires. `pnr/check.py` fails the
+run on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack
+at either corner.
+
+| target | what it does |
+|---|---|
+| `make pnr UNIT=<module>` | synthesis of the unit, layout and `make pnr-check` |
+| `make synth-unit UNIT=<module>` | synthesis of the unit alone (`build/pnr/<module>/syn`) |
+| `make pnr-check UNIT=<module>` | judges a finished layout, writes `build/pnr/<module>/summary.txt` |
+| `make equiv UNIT=<module>` | proves the routed netlist equal to the RTL with the equivalence checker, 900 s budget (`EQUIV_BUDGET`) |
+| `make gl-reset` | starts the whole-block netlist of `make synth` from X, releases reset with every input idle and checks that the AXI valid and ready outputs, the AXI4-Lite responses and the interrupt are known in each of 200 cycles after the reset synchronizer |
+| `make gl-smoke` | runs the top-level test `smoke` on the whole-block netlist of `make synth` with the ASAP7 cell models and the macros' simulation models |
+
+`NUM_CORES` (2 by default) sets the threads of synthesis and of the flow. The gate-level targets are
+not part of CI.
+
+Each unit below was laid out with `make pnr UNIT=<module> NUM_CORES=2` and checked with
+`make equiv UNIT=<module>`. Cells are standard cells with tap cells, without fill. Slack is the
+worst over all paths at the corner, in ps, after detailed route. Every unit is built with its
+default parameters.
+
+| unit | cells | macros | area (um2) | utilization | WC setup / hold slack | BC setup / hold slack | DRC | unrouted nets | equivalence | `make pnr` |
+|---|---|---|---|---|---|---|---|---|---|---|
+| intersect/union (`fb_isect`) | 3,343 | 0 | 438 | 51% | 702 / 40 | 1018 / 13 | 0 | 0 | equivalent | PASS |
+| repeater (`fb_repeat`) | 1,391 | 0 | 180 | 51% | 932 / 48 | 1030 / 13 | 0 | 0 | equivalent | PASS |
+| dropper (`fb_crd_drop`) | 1,586 | 0 | 203 | 52% | 960 / 46 | 1033 / 13 | 0 | 0 | equivalent | PASS |
+| value unit (`fb_value_unit`) | 9,466 | 0 | 1,114 | 48% | 222 / 42 | 1020 / 9 | 0 | 0 | equivalent | PASS |
+| reducer (`fb_reducer`) | 12,140 | 0 | 1,442 | 48% | 400 / 46 | 1029 / 11 | 0 | 0 | equivalent | PASS |
+| writer (`fb_writer`) | 5,877 | 0 | 760 | 51% | 618 / 47 | 994 / 13 | 0 | 0 | equivalent | PASS |
+| crossbar (`fb_xbar`) | 63,647 | 0 | 6,097 | 56% | 605 / 40 | 1022 / 13 | 0 | 0 | equivalent | PASS |
+| ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
+
+Not laid out yet: the level-buffer tile (`fb_lb_tile`), the merge-accumulator (`fb_merge_acc`),
+the scanner (`fb_scanner`), the configuration (`fb_cluster_cfg`), the command processor
+(`fb_cmd_proc`) and the DMA (`fb_dma`). The RTL of the scanner, the configuration check, the
+merge-accumulator's dense mode and the DMA's write engine is still changing, so a layout of these
+units now only shows that the flow runs on them. `make gl-reset` and `make gl-smoke` have not been
+run, because they need the whole-block netlist of `make synth` (1.48 million cells), whose
+synthesis did not fit beside the layouts on the shared machine.
+
 ## Known issues
 
 Features not built yet:
@@ -283,8 +346,21 @@ Open items:
   test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
   shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
   shared module.
-- `make pnr` (layout with the router, equivalence of the routed netlist, gate-level start from X)
-  has not been run on the block.
+- `make pnr` has been run on eight units, each laid out alone at its default size: the
+  intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar and ring stop
+  (see "Layout"). All eight routed with no DRC violation and no unrouted net, met setup and hold
+  at both corners, and were proved equal to their RTL by `make equiv`. The level-buffer tile, the
+  merge-accumulator, the scanner, the configuration, the command processor and the DMA have not
+  been laid out, and no layout of the whole block or of a cluster exists.
+- `make gl-reset` and `make gl-smoke` have not been run. `gl-smoke` leaves out the testbench's bind
+  files, but the top-level testbench still names signals inside the block (the isolation test
+  reads the command processor's cluster status and the DMA's tag counts), which the synthesized
+  netlist does not keep as such, so its build on the netlist is expected to fail until those
+  references can be left out. `gl-reset` passed on the RTL in the simulator, not yet on a
+  netlist.
+- The unit SDC models a neighbour's launch by a fixed minimum input delay of 100 ps and a fixed
+  maximum of a fifth of the clock, not by the delays of the real neighbour. Paths that cross
+  units are timed only by whole-block synthesis.
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
   out on paper and is loose. No test drives that load for longer than one urgent job, and no
   top-level test runs back-to-back 4,096-entry normal descriptors beside a normal job waiting for a
