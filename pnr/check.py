@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Judge a finished unit layout from the flow's reports: fails on a missing report, an unrouted net,
-a router DRC violation or negative setup or hold slack at either corner."""
-
 import argparse
 import json
 import sys
