@@ -241,7 +241,7 @@ default parameters.
 
 | unit | cells | macros | area (um2) | utilization | WC setup / hold slack | BC setup / hold slack | DRC | unrouted nets | equivalence | `make pnr` |
 |---|---|---|---|---|---|---|---|---|---|---|
-| intersect/union (`fb_isect`) | 3,343 | 0 | 438 | 51% | 702 / 40 | 1018 / 13 | 0 | 0 | equivalent | PASS |
+| intersect/union unit (`fb_isect`) | 3,343 | 0 | 438 | 51% | 702 / 40 | 1018 / 13 | 0 | 0 | equivalent | PASS |
 | repeater (`fb_repeat`) | 1,391 | 0 | 180 | 51% | 932 / 48 | 1030 / 13 | 0 | 0 | equivalent | PASS |
 | dropper (`fb_crd_drop`) | 1,586 | 0 | 203 | 52% | 960 / 46 | 1033 / 13 | 0 | 0 | equivalent | PASS |
 | value unit (`fb_value_unit`) | 9,466 | 0 | 1,114 | 48% | 222 / 42 | 1020 / 9 | 0 | 0 | equivalent | PASS |
@@ -249,12 +249,16 @@ default parameters.
 | writer (`fb_writer`) | 5,877 | 0 | 760 | 51% | 618 / 47 | 994 / 13 | 0 | 0 | equivalent | PASS |
 | crossbar (`fb_xbar`) | 63,647 | 0 | 6,097 | 56% | 605 / 40 | 1022 / 13 | 0 | 0 | equivalent | PASS |
 | ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
+| level-buffer tile (`fb_lb_tile`) | 20,637 | 4 | 15,034 | 31% | 131 / 52 | 641 / 13 | 0 | 0 | equivalent | PASS |
 
-Not laid out yet: the level-buffer tile (`fb_lb_tile`), the merge-accumulator (`fb_merge_acc`),
-the scanner (`fb_scanner`), the configuration (`fb_cluster_cfg`), the command processor
-(`fb_cmd_proc`) and the DMA (`fb_dma`). The RTL of the scanner, the configuration check, the
-merge-accumulator's dense mode and the DMA's write engine is still changing, so a layout of these
-units now only shows that the flow runs on them. `make gl-reset` and `make gl-smoke` have not been
+The merge-accumulator (`fb_merge_acc`, 57,000 cells from synthesis and eight register-file
+macros) reached detailed route, where the router still had 671 violations after its twelfth
+iteration, about ten minutes into routing. The run was stopped there to make room for the
+command processor, so it has no result. Not laid out yet: the scanner (`fb_scanner`), the
+configuration (`fb_cluster_cfg`), the command processor (`fb_cmd_proc`) and the DMA (`fb_dma`).
+The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
+write engine is still changing, so a layout of these units now only shows that the flow runs on
+them. `make gl-reset` and `make gl-smoke` have not been
 run, because they need the whole-block netlist of `make synth` (1.48 million cells), whose
 synthesis did not fit beside the layouts on the shared machine.
 
@@ -346,12 +350,13 @@ Open items:
   test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
   shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
   shared module.
-- `make pnr` has been run on eight units, each laid out alone at its default size: the
-  intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar and ring stop
-  (see "Layout"). All eight routed with no DRC violation and no unrouted net, met setup and hold
-  at both corners, and were proved equal to their RTL by `make equiv`. The level-buffer tile, the
-  merge-accumulator, the scanner, the configuration, the command processor and the DMA have not
-  been laid out, and no layout of the whole block or of a cluster exists.
+- `make pnr` has been run to the end on nine units, each laid out alone at its default size: the
+  intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop and
+  level-buffer tile (see "Layout"). All nine routed with no DRC violation and no unrouted net, met
+  setup and hold at both corners, and were proved equal to their RTL by `make equiv`. The
+  merge-accumulator's run was stopped in detailed route with 671 violations left. The scanner,
+  the configuration, the command processor and the DMA have not been laid out, and no layout of
+  the whole block or of a cluster exists.
 - `make gl-reset` and `make gl-smoke` have not been run. `gl-smoke` leaves out the testbench's bind
   files, but the top-level testbench still names signals inside the block (the isolation test
   reads the command processor's cluster status and the DMA's tag counts), which the synthesized
