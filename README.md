@@ -363,6 +363,13 @@ Open items:
   netlist does not keep as such, so its build on the netlist is expected to fail until those
   references can be left out. `gl-reset` passed on the RTL in the simulator, not yet on a
   netlist.
+- The macros' Liberty files of the platform hold one set of timing each, which the layout uses at
+  both corners, so the macro paths of the level-buffer tile are not timed at a true fast or slow
+  corner.
+- Unit synthesis may use the small drive strengths (`xp` cells) that the flow keeps out of its
+  own repairs. The flow leaves those cells in place.
+- Synthesis now keeps the polarity of every register, for the equivalence check. The whole-block
+  slack above (-68 ps) was measured before that change, and `make synth` has not been run since.
 - The unit SDC models a neighbour's launch by a fixed minimum input delay of 100 ps and a fixed
   maximum of a fifth of the clock, not by the delays of the real neighbour. Paths that cross
   units are timed only by whole-block synthesis.
