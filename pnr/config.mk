@@ -28,10 +28,13 @@ ifeq ($(UNIT),fb_lb_tile)
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeram7_2048x39.lib
 endif
 ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc),)
+  # the register files' pins crowd M4; a 2 um halo left shorts and spacing faults beside them
+  export CORE_UTILIZATION = 35
+  export MACRO_PLACE_HALO = 5 5
   export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeregfile_128x64.lef
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib
 endif
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
