@@ -210,8 +210,8 @@ the one SDC `pnr/unit.sdc`. The in-house tools that run each step are listed in 
 | input delay | 375.2 ps maximum, 100 ps minimum |
 | output delay | 375.2 ps maximum, 20 ps minimum, 2 fF load |
 | corners | WC (SS, 0.63 V, 100 C) for repair and both WC and BC (FF, 0.77 V, 25 C) reported |
-| core utilization | 45% at the floorplan, placement density 0.60 |
-| macros | `fakeram7_2048x39` for the level-buffer tile, `fakeregfile_128x64` for the merge-accumulator, the DMA and the command processor, with a 2 um halo |
+| core utilization | 45% at the floorplan (30% for the level-buffer tile, 35% for the units with register files), placement density 0.60 |
+| macros | `fakeram7_2048x39` for the level-buffer tile with a 2 um halo, `fakeregfile_128x64` for the merge-accumulator, the DMA and the command processor with a 5 um halo |
 
 The minimum input delay stands for a neighbouring unit that launches from the same clock tree, so
 it counts that unit's insertion delay and clock-to-output time. Up to placement only the data
