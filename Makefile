@@ -185,7 +185,7 @@ synth-unit:
 pnr: synth-unit
 	@rm -rf $(PNR_OUT)/flow && mkdir -p $(PNR_OUT)/flow
 	$(call pnr_run,$(UNIT),$(PNR_OUT)/syn/$(UNIT).v,$(PNR_OUT)/flow) > $(PNR_OUT)/flow.log 2>&1 || \
-	  { tail -30 $(PNR_OUT)/flow.log; exit 1; }
+	  { tail -30 $(PNR_OUT)/flow.log; $(MAKE) pnr-check UNIT=$(UNIT); exit 1; }
 	$(MAKE) pnr-check UNIT=$(UNIT)
 
 # judges a finished layout from the flow's own reports and logs

@@ -26,19 +26,19 @@ def main():
     for path in (checks, final, route, netlist):
         if not path.is_file():
             failures.append(f"missing {path}")
-    if failures:
-        report(args.unit, figures, failures)
-        return 1
 
-    for line in checks.read_text().splitlines():
-        words = line.split()
-        if len(words) == 3:
-            figures[f"{words[0]} {words[1]}"] = float(words[2])
-        elif len(words) == 2:
-            figures[words[0]] = float(words[1])
+    if checks.is_file():
+        for line in checks.read_text().splitlines():
+            words = line.split()
+            if len(words) == 3:
+                figures[f"{words[0]} {words[1]}"] = float(words[2])
+            elif len(words) == 2:
+                figures[words[0]] = float(words[1])
 
-    metrics = json.loads(final.read_text())
-    metrics.update(json.loads(route.read_text()))
+    metrics = {}
+    for path in (final, route):
+        if path.is_file():
+            metrics.update(json.loads(path.read_text()))
     figures["cells"] = metrics.get("finish__design__instance__count__stdcell")
     figures["macros"] = metrics.get("finish__design__instance__count__macros")
     figures["area um2"] = metrics.get("finish__design__instance__area")
