@@ -251,12 +251,16 @@ default parameters.
 | ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
 | level-buffer tile (`fb_lb_tile`) | 20,637 | 4 | 15,034 | 31% | 131 / 52 | 641 / 13 | 0 | 0 | equivalent | PASS |
 
-The merge-accumulator (`fb_merge_acc`, 57,000 cells from synthesis and eight register-file
-macros) reached detailed route, where the router still had 671 violations after its twelfth
-iteration, about ten minutes into routing. The run was stopped there to make room for the
-command processor, so it has no result. Not laid out yet: the scanner (`fb_scanner`), the
-configuration (`fb_cluster_cfg`), the command processor (`fb_cmd_proc`) and the DMA (`fb_dma`).
-The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
+Two units with register-file macros have no passing layout. The command processor
+(`fb_cmd_proc`, 36,860 cells from synthesis) routed with 556 router DRC violations at a 2 um
+macro halo and 45% core utilization, and with 472 at a 5 um halo and 35% (153 metal spacing, 129
+end-of-line spacing and 105 shorts on M4, most of them at the register-file macros' pins). Its
+final report then stopped, because extraction refuses a layout with shorts, so it has no slack
+figures and no equivalence run. The merge-accumulator (`fb_merge_acc`, 57,054 cells from
+synthesis and eight register-file macros, 2 um halo) still had 671 router violations after the
+twelfth iteration of detailed route, about ten minutes into routing, and the run was stopped
+there to make room for the command processor. Not laid out yet: the scanner (`fb_scanner`), the
+configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`). The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
 write engine is still changing, so a layout of these units now only shows that the flow runs on
 them. `make gl-reset` and `make gl-smoke` have not been
 run, because they need the whole-block netlist of `make synth` (1.48 million cells), whose
@@ -354,9 +358,11 @@ Open items:
   intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop and
   level-buffer tile (see "Layout"). All nine routed with no DRC violation and no unrouted net, met
   setup and hold at both corners, and were proved equal to their RTL by `make equiv`. The
-  merge-accumulator's run was stopped in detailed route with 671 violations left. The scanner,
-  the configuration, the command processor and the DMA have not been laid out, and no layout of
-  the whole block or of a cluster exists.
+  command processor fails `make pnr` with 472 router DRC violations at the pins of its
+  register-file macros, and the merge-accumulator's run was stopped in detailed route with 671
+  violations left. Pin access to `fakeregfile_128x64` has not been solved, and the DMA, which
+  uses the same macro, is expected to meet the same faults. The scanner, the configuration and
+  the DMA have not been laid out, and no layout of the whole block or of a cluster exists.
 - `make gl-reset` and `make gl-smoke` have not been run. `gl-smoke` leaves out the testbench's bind
   files, but the top-level testbench still names signals inside the block (the isolation test
   reads the command processor's cluster status and the DMA's tag counts), which the synthesized
