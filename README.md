@@ -251,20 +251,22 @@ default parameters.
 | ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
 | level-buffer tile (`fb_lb_tile`) | 20,637 | 4 | 15,034 | 31% | 131 / 52 | 641 / 13 | 0 | 0 | equivalent | PASS |
 
-Two units with register-file macros have no passing layout. The command processor
-(`fb_cmd_proc`, 36,860 cells from synthesis) routed with 556 router DRC violations at a 2 um
-macro halo and 45% core utilization, and with 472 at a 5 um halo and 35% (153 metal spacing, 129
-end-of-line spacing and 105 shorts on M4, most of them at the register-file macros' pins). Its
-final report then stopped, because extraction refuses a layout with shorts, so it has no slack
-figures and no equivalence run. The merge-accumulator (`fb_merge_acc`, 57,054 cells from
-synthesis and eight register-file macros, 2 um halo) still had 671 router violations after the
-twelfth iteration of detailed route, about ten minutes into routing, and the run was stopped
-there to make room for the command processor. Not laid out yet: the scanner (`fb_scanner`), the
-configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`). The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
+Two units with register-file macros have no passing layout. The command processor (`fb_cmd_proc`,
+36,860 cells from synthesis) routed with 556 router DRC violations at a 2 um macro halo and 45% core
+utilization, and with 472 at a 5 um halo and 35% (153 metal spacing, 129 end-of-line spacing and 105
+shorts on M4, most of them at the register-file macros' pins). Its final report then stopped,
+because extraction refuses a layout with shorts, so it has no slack figures and no equivalence run.
+The merge-accumulator (`fb_merge_acc`, 57,054 cells from synthesis and eight register-file macros, 2
+um halo) still had 671 router violations after the twelfth iteration of detailed route, about ten
+minutes into routing, and the run was stopped there to make room for the command processor. Not laid
+out yet: the scanner (`fb_scanner`), the configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`).
+The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
 write engine is still changing, so a layout of these units now only shows that the flow runs on
-them. `make gl-reset` and `make gl-smoke` have not been
-run, because they need the whole-block netlist of `make synth` (1.48 million cells), whose
-synthesis did not fit beside the layouts on the shared machine.
+them.
+
+`make gl-reset` and `make gl-smoke` have not been run, because they need the whole-block netlist of
+`make synth` (1.48 million cells), whose synthesis did not fit beside the layouts on the shared
+machine.
 
 ## Known issues
 
