@@ -250,6 +250,7 @@ default parameters.
 | crossbar (`fb_xbar`) | 63,647 | 0 | 6,097 | 56% | 605 / 40 | 1022 / 13 | 0 | 0 | equivalent | PASS |
 | ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
 | level-buffer tile (`fb_lb_tile`) | 20,637 | 4 | 15,034 | 31% | 131 / 52 | 641 / 13 | 0 | 0 | equivalent | PASS |
+| scanner (`fb_scanner`) | 17,763 | 0 | 2,399 | 49% | 307 / 23 | 989 / 7 | 0 | 0 | equivalent | PASS |
 
 Two units with register-file macros have no passing layout. The command processor (`fb_cmd_proc`,
 36,860 cells from synthesis) routed with 556 router DRC violations at a 2 um macro halo and 45% core
@@ -257,12 +258,11 @@ utilization, and with 472 at a 5 um halo and 35% (153 metal spacing, 129 end-of-
 shorts on M4, most of them at the register-file macros' pins). Its final report then stopped,
 because extraction refuses a layout with shorts, so it has no slack figures and no equivalence run.
 The merge-accumulator (`fb_merge_acc`, 57,054 cells from synthesis and eight register-file macros, 2
-um halo) still had 671 router violations after the twelfth iteration of detailed route, about ten
-minutes into routing, and the run was stopped there to make room for the command processor. Not laid
-out yet: the scanner (`fb_scanner`), the configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`).
+um halo and 45% core utilization) still had 671 router violations after the twelfth iteration of
+detailed route, about ten minutes into routing, and the run was stopped there to make room for the
+command processor. Not laid out yet: the configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`).
 The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
-write engine is still changing, so a layout of these units now only shows that the flow runs on
-them.
+write engine is still changing, so the scanner's layout above only shows that the flow runs on it.
 
 `make gl-reset` and `make gl-smoke` have not been run, because they need the whole-block netlist of
 `make synth` (1.48 million cells), whose synthesis did not fit beside the layouts on the shared
@@ -356,15 +356,15 @@ Open items:
   test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
   shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
   shared module.
-- `make pnr` has been run to the end on nine units, each laid out alone at its default size: the
-  intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop and
-  level-buffer tile (see "Layout"). All nine routed with no DRC violation and no unrouted net, met
-  setup and hold at both corners, and were proved equal to their RTL by `make equiv`. The
-  command processor fails `make pnr` with 472 router DRC violations at the pins of its
-  register-file macros, and the merge-accumulator's run was stopped in detailed route with 671
-  violations left. Pin access to `fakeregfile_128x64` has not been solved, and the DMA, which
-  uses the same macro, is expected to meet the same faults. The scanner, the configuration and
-  the DMA have not been laid out, and no layout of the whole block or of a cluster exists.
+- `make pnr` has been run to the end on ten units, each laid out alone at its default size: the
+  intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop,
+  level-buffer tile and scanner (see "Layout"). All ten routed with no DRC violation and no unrouted
+  net, met setup and hold at both corners, and were proved equal to their RTL by `make equiv`. The
+  command processor fails `make pnr` with 472 router DRC violations at the pins of its register-file
+  macros, and the merge-accumulator's run was stopped in detailed route with 671 violations left.
+  Pin access to `fakeregfile_128x64` has not been solved, and the DMA, which uses the same macro, is
+  expected to meet the same faults. The configuration and the DMA have not been laid out, and no
+  layout of the whole block or of a cluster exists.
 - `make gl-reset` and `make gl-smoke` have not been run. `gl-smoke` leaves out the testbench's bind
   files, but the top-level testbench still names signals inside the block (the isolation test
   reads the command processor's cluster status and the DMA's tag counts), which the synthesized
