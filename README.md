@@ -251,6 +251,7 @@ default parameters.
 | ring stop (`fb_ring_stop`) | 3,770 | 0 | 421 | 61% | 832 / 42 | 959 / 13 | 0 | 0 | equivalent | PASS |
 | level-buffer tile (`fb_lb_tile`) | 20,637 | 4 | 15,034 | 31% | 131 / 52 | 641 / 13 | 0 | 0 | equivalent | PASS |
 | scanner (`fb_scanner`) | 17,763 | 0 | 2,399 | 49% | 307 / 23 | 989 / 7 | 0 | 0 | equivalent | PASS |
+| configuration (`fb_cluster_cfg`) | 62,511 | 0 | 7,694 | 52% | 222 / 50 | 884 / 11 | 0 | 0 | equivalent | PASS |
 
 Two units with register-file macros have no passing layout. The command processor (`fb_cmd_proc`,
 36,860 cells from synthesis) routed with 556 router DRC violations at a 2 um macro halo and 45% core
@@ -260,9 +261,10 @@ because extraction refuses a layout with shorts, so it has no slack figures and 
 The merge-accumulator (`fb_merge_acc`, 57,054 cells from synthesis and eight register-file macros, 2
 um halo and 45% core utilization) still had 671 router violations after the twelfth iteration of
 detailed route, about ten minutes into routing, and the run was stopped there to make room for the
-command processor. Not laid out yet: the configuration (`fb_cluster_cfg`) and the DMA (`fb_dma`).
-The RTL of the scanner, the configuration check, the merge-accumulator's dense mode and the DMA's
-write engine is still changing, so the scanner's layout above only shows that the flow runs on it.
+command processor. The DMA (`fb_dma`) has not been laid out. The RTL of the scanner, the
+configuration check, the merge-accumulator's dense mode and the DMA's write engine is still
+changing, so the layouts of the scanner and the configuration above only show that the flow runs on
+them.
 
 `make gl-reset` and `make gl-smoke` have not been run, because they need the whole-block netlist of
 `make synth` (1.48 million cells), whose synthesis did not fit beside the layouts on the shared
@@ -356,15 +358,15 @@ Open items:
   test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
   shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
   shared module.
-- `make pnr` has been run to the end on ten units, each laid out alone at its default size: the
+- `make pnr` has been run to the end on eleven units, each laid out alone at its default size: the
   intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop,
-  level-buffer tile and scanner (see "Layout"). All ten routed with no DRC violation and no unrouted
-  net, met setup and hold at both corners, and were proved equal to their RTL by `make equiv`. The
-  command processor fails `make pnr` with 472 router DRC violations at the pins of its register-file
-  macros, and the merge-accumulator's run was stopped in detailed route with 671 violations left.
-  Pin access to `fakeregfile_128x64` has not been solved, and the DMA, which uses the same macro, is
-  expected to meet the same faults. The configuration and the DMA have not been laid out, and no
-  layout of the whole block or of a cluster exists.
+  level-buffer tile, scanner and configuration (see "Layout"). All eleven routed with no DRC
+  violation and no unrouted net, met setup and hold at both corners, and were proved equal to their
+  RTL by `make equiv`. The command processor fails `make pnr` with 472 router DRC violations at the
+  pins of its register-file macros, and the merge-accumulator's run was stopped in detailed route
+  with 671 violations left. Pin access to `fakeregfile_128x64` has not been solved, and the DMA,
+  which uses the same macro, is expected to meet the same faults. The DMA has not been laid out, and
+  no layout of the whole block or of a cluster exists.
 - `make gl-reset` and `make gl-smoke` have not been run. `gl-smoke` leaves out the testbench's bind
   files, but the top-level testbench still names signals inside the block (the isolation test
   reads the command processor's cluster status and the DMA's tag counts), which the synthesized
