@@ -2068,6 +2068,11 @@ region has room, and a drain pop only while it holds a word. A SPILL region
 belongs to the merge-accumulator, which reads and writes it at any offset
 inside the region. Its pointers are not used.
 
+Each tile compares the job number of a fill with its own registered copy of
+the cluster's job number, which takes a new job one cycle after its start.
+No fill of the new job can arrive sooner, because the DMA starts the job's
+streams in the cycle after the start and a fill waits for its read data.
+
 Scanner rate
 ------------
 
