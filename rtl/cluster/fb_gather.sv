@@ -245,12 +245,17 @@ module fb_gather
   // so a free event counts from the following cycle.
   assign free = stream_q.found && free_i[stream_q.dst.tile][stream_q.dst.region];
 
+  // The flush and start select between two finished room flags, so they stay
+  // off the adders and reach only the last mux.
+  logic [COUNT_W-1:0] reserved_next;
+
   always_comb begin
-    reserved_d = reserved_q;
-    if (issue) reserved_d = reserved_d + COUNT_W'(row_lines_q);
-    if (free) reserved_d = reserved_d - COUNT_W'(row_lines_q);
-    if (clear) reserved_d = '0;
-    room_d = reserved_d + COUNT_W'(row_lines_q) <= COUNT_W'(size_q);
+    reserved_next = reserved_q;
+    if (issue) reserved_next = reserved_next + COUNT_W'(row_lines_q);
+    if (free) reserved_next = reserved_next - COUNT_W'(row_lines_q);
+    reserved_d = clear ? '0 : reserved_next;
+    room_d = clear ? COUNT_W'(row_lines_q) <= COUNT_W'(size_q)
+        : reserved_next + COUNT_W'(row_lines_q) <= COUNT_W'(size_q);
   end
 
   // done and errors

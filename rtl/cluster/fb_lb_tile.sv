@@ -172,9 +172,9 @@ module fb_lb_tile
     end
   end
 
-  // nothing is granted in the flush cycle because every pointer is cleared there
+  // the flush cycle's grant is held back at the end, off the arbiter's inputs
   for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_request
-    assign request[c] = req_i[c].valid && eligible[c] && !flush_i;
+    assign request[c] = req_i[c].valid && eligible[c];
   end
 
   fb_rr_arb #(
@@ -184,10 +184,10 @@ module fb_lb_tile
       .rst_ni(rst_ni),
       .req_i (request),
       .gnt_o (grant),
-      .take_i(|grant)
+      .take_i((|grant) && !flush_i)
   );
 
-  assign gnt_o = grant;
+  assign gnt_o = flush_i ? '0 : grant;
 
   // granted request, an and-or of the one-hot grant
   always_comb begin
@@ -320,12 +320,16 @@ module fb_lb_tile
       end
     end
 
+    // the flush leaves every value as with no grant
     if (flush_i) begin
       head_d = '0;
       tail_d = '0;
       used_d = '0;
       access_d = 1'b0;
+      write_d = 1'b0;
       respond_d = 1'b0;
+      error_d = 1'b0;
+      offset_d = '0;
     end
   end
 
@@ -349,9 +353,9 @@ module fb_lb_tile
       write_q <= write_d;
       respond_q <= respond_d;
       error_q <= error_d;
-      region_q <= grant_req.region;
+      region_q <= flush_i ? '0 : grant_req.region;
       offset_q <= offset_d;
-      client_q <= grant_client;
+      client_q <= flush_i ? '0 : grant_client;
     end
   end
 
