@@ -165,11 +165,24 @@ module fb_cluster
   logic [NUM_TILES-1:0][NUM_REGIONS-1:0] tile_gather_free;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
+    // Each tile takes the job number a cycle late from a copy of its own, to
+    // keep the late job input off the arbiter. No fill of a job arrives in
+    // its start cycle.
+    logic [JOB_W-1:0] job_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_q <= '0;
+      end else begin
+        job_q <= job_i;
+      end
+    end
+
     fb_lb_tile u_tile (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .flush_i (flush_i),
-        .job_i   (job_i),
+        .job_i   (job_q),
         .region_i(region_cfg[t]),
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
