@@ -102,11 +102,15 @@ $(BUILD)/test/top.f: FORCE
 	@cat $(SIM_F) dv/tb/tb.f > $(BUILD)/test/top-raw.f
 	@dv/tests/flatten.sh $(BUILD)/test/top-raw.f > $@
 
+# wall-clock limit of one top-level run; the random regression's seeds take about five minutes on
+# a loaded machine and twice that beside every other test of CI
+TOP_TIMEOUT ?= 1200
+
 $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/sim-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/sim-top-$*) && \
 	  cd $(BUILD)/test/sim-top-$* && \
-	  timeout 600 $(call sim_run,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args) ) \
+	  timeout $(TOP_TIMEOUT) $(call sim_run,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args) ) \
 	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
 
@@ -120,7 +124,7 @@ $(BUILD)/test/vlt-top-%.result: $(VLT_TOP).rc FORCE
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/vlt-top-$*) && \
 	  { [[ $$(cat $<) == 0 ]] || { echo "%Error: model build failed, see $(VLT_TOP)-build.log"; exit 1; }; } && \
 	  cd $(BUILD)/test/vlt-top-$* && rm -f coverage.dat && \
-	  timeout 600 $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
+	  timeout $(TOP_TIMEOUT) $(abspath $(VLT_TOP))/Vtb +verilator+seed+$$seed $$args ) \
 	  > $(BUILD)/test/vlt-top-$*.log 2>&1; echo $$? > $(BUILD)/test/vlt-top-$*.rc; true
 	@dv/tests/judge.sh vlt-top-$* $(BUILD)/test/vlt-top-$*.log $(BUILD)/test/vlt-top-$*.rc > $@
 
@@ -129,7 +133,7 @@ $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 	@mkdir -p $(BUILD)/test/rand-top-$*
 	@( read -r seed args < <(dv/tests/top_case.sh $* $(BUILD)/test/rand-top-$*) && \
 	  cd $(BUILD)/test/rand-top-$* && \
-	  timeout 600 $(call sim_run_random,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
+	  timeout $(TOP_TIMEOUT) $(call sim_run_random,$(abspath $(BUILD))/test/top.f,tb_top,$$seed,$$args,fb_top) ) \
 	  > $(BUILD)/test/rand-top-$*.log 2>&1; echo $$? > $(BUILD)/test/rand-top-$*.rc; true
 	@dv/tests/judge.sh rand-top-$* $(BUILD)/test/rand-top-$*.log $(BUILD)/test/rand-top-$*.rc > $@
 

@@ -485,6 +485,11 @@ def build_case(name, rng):
         return jobs
     if name == "single":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
+    if name == "fork_big":
+        # an output of about 3,500 elements made quickly, so that a write hold fills the output
+        # region and the class's staging buffers well within the hold; then a small job
+        return [random_job(rng, vtype=0, size=(64, 3, 64), density=0.7),
+                random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
     if name == "pair":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15),
                 random_job(rng, vtype=1, size=(18, 70, 22), density=0.12)]

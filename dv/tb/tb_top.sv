@@ -894,7 +894,8 @@ module tb_top;
       fb_job b;
       setup(.wdog(40000));
 
-      // write-back held for 8000 cycles: writer 1 fills its 8-line regions and stalls one fork branch
+      // write-back held for 16000 cycles: writer 1 fills its 8-line regions and the class's 16
+      // staging buffers, then stalls one fork branch
       a = new_job("out_stall", 0, case_job(0));
       a.place.out_lines = MIN_OUT_LINES;
       a.build();
@@ -905,14 +906,14 @@ module tb_top;
       fork_wait_drained = 0;
       submit(a);
       wait_cycles(200);
-      u_mem.stall_writes(8000);
+      u_mem.stall_writes(16000);
       collect();
       $display("MEASURE fork_stall_job_cycles=%0d", a.done_cycle - a.submit_cycle);
       $display("MEASURE fork_stall_wait_cycles=%0d", fork_wait_max);
       $display("MEASURE fork_stall_other_branch_tokens=%0d", fork_wait_drained);
       if (fork_wait_max < 4000) $error("fork_stall: longest fork wait %0d cycles, expected thousands", fork_wait_max);
       if (fork_wait_drained == 0) $error("fork_stall: no other branch moved a token while a branch stalled");
-      b = new_job("in_stall", 1, case_job(0));
+      b = new_job("in_stall", 1, case_job(num_case_jobs() - 1));
       b.build();
       u_mem.add_slow_range(b.addr[A_C_VAL], b.addr[A_C_VAL] + 31, 6000);
       submit(b);
