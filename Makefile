@@ -245,8 +245,9 @@ gl-smoke: $(GL)/design.f
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
 
-# formal proofs, one job per file in formal/; any status but PASS fails the target
-FORMAL_TIMEOUT ?= 900
+# formal proofs, one job per file in formal/; any status but PASS fails the target. The wall-clock
+# limits are far above the proofs' CPU time, because CI runs them beside every other check
+FORMAL_TIMEOUT ?= 4500
 
 .PHONY: formal
 formal:

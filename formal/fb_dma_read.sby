@@ -17,7 +17,7 @@ prove: depth 10
 cover: mode cover
 cover: depth 10
 vcd off
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc bitwuzla

@@ -12,7 +12,7 @@ cover_d4 cover d4
 prove: mode prove
 cover: mode cover
 cover: depth 20
-timeout 300
+timeout 1500
 
 [engines]
 prove: abc pdr

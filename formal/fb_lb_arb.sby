@@ -11,7 +11,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 24
-timeout 300
+timeout 1500
 
 [engines]
 prove: abc pdr

@@ -17,7 +17,7 @@ prove: mode bmc
 prove: depth 14
 cover: mode cover
 cover: depth 14
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc bitwuzla

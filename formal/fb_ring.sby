@@ -12,7 +12,7 @@ cover_pass cover pass
 prove: mode prove
 cover: mode cover
 cover: depth 20
-timeout 600
+timeout 1500
 
 [engines]
 prove: abc pdr

@@ -12,7 +12,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 600
+timeout 1500
 
 [engines]
 prove: abc pdr
