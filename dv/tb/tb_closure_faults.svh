@@ -8,16 +8,18 @@
   logic  [AXI_ID_W-1:0]   closure_desc_id;
   longint unsigned        closure_desc_done;
 
+  // these monitors write blocking, because the tests' functions write the same variables and a
+  // variable written both ways does not build in Verilator
   always @(posedge clk) begin
     if (rst_n && closure_desc_armed && arvalid && arready && araddr <= closure_desc_last &&
         closure_desc_last < araddr + 32 * (arlen + 1)) begin
-      closure_desc_id <= arid;
-      closure_desc_id_valid <= 1'b1;
+      closure_desc_id = arid;
+      closure_desc_id_valid = 1'b1;
     end
     if (rst_n && closure_desc_armed && closure_desc_id_valid && rvalid && rready && rlast && rid == closure_desc_id) begin
-      closure_desc_done <= cycle;
-      closure_desc_armed <= 1'b0;
-      closure_desc_id_valid <= 1'b0;
+      closure_desc_done = cycle;
+      closure_desc_armed = 1'b0;
+      closure_desc_id_valid = 1'b0;
     end
   end
 
@@ -27,7 +29,7 @@
   always @(posedge clk) begin
     if (rst_n && closure_desc_done != 0 && closure_record_aw == 0 && awvalid && awready && awaddr >= CQ_BASE &&
         awaddr < CQ_BASE + 48'h1000) begin
-      closure_record_aw <= cycle;
+      closure_record_aw = cycle;
     end
   end
 

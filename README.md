@@ -141,9 +141,9 @@ run) unless another target is named.
 | urgent descriptor bursts beside 56 held normal tags, 400-cycle latency, four entries a beat | 1 write a cycle | 1.15 (simulator), 1.12 (Verilator) | `make test`, DMA unit test |
 | urgent descriptor of 256 / 4,096 entries just after normal fills took 56 tags, 400-cycle latency | | 0.40 / 1.00 (simulator), 0.40 / 0.99 (Verilator) | `make test`, DMA unit test |
 | second urgent doorbell during an urgent load, to the entry read request | | 2 | `make test`, command processor unit test |
-| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.41 | `make test`, top-level test `isolation` |
-| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3053 / 3433 | `make test`, top-level test `isolation` |
-| the same, long-fill job alone / under load | | 9113 / 9500 | `make test`, top-level test `isolation` |
+| urgent read beats per cycle of a long-fill job, alone / beside saturating normal jobs | | 0.45 / 0.41 | 0.45 / 0.40
+| urgent job run time in cycles, doorbell to record, small job alone / single doorbell under load | | 3053 / 3433 | 3268 / 3438
+| the same, long-fill job alone / under load | | 9113 / 9500 | 9193 / 10467
 | DMA beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | W beats per cycle, four clusters writing back from eight tiles, W always ready | 1 | 1.00 | `make test`, DMA unit test |
 | W beats per cycle, one stream alone, W always ready | | 0.25 | `make test`, DMA unit test |
@@ -151,19 +151,18 @@ run) unless another target is named.
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
-| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.904 / 0.879 | `make test`, top-level test `gather_measure` |
-| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0606 / 0.0564 | `make test`, top-level test `gather_measure` |
-| gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.895 | `make test`, top-level test `gather_measure` |
-| the same at K = 32, 4 / 5 / 8 nonzeros in every mask row | | 0.895 / 0.899 / 0.898 | `make test`, top-level test `gather_mask_rows` |
-| fused MTTKRP multiplies per cycle, BF16, jobs 0 to 3 of the test (against merge 0's dense-mode time of 1,348 / 7,869 / 8,892 / 6,085 cycles) | | 0.522 / 0.826 / 0.573 / 0.835 | `make test`, top-level test `mttkrp_bf16` |
-| SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1% | | 0.660 / 0.687 / 0.724 | `make test`, top-level test `spmm_measure` |
-| the same with C gathered (K 4,096, 400-cycle latency) | | 0.544 / 0.734 / 0.801 | `make test`, top-level test `spmm_measure_gather` |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.904 / 0.879 | 0.924 / 0.930
+| DMA read beats per cycle during those gathers, N = 64 / 512 | | 0.0606 / 0.0564 | 0.0619 / 0.0597
+| gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.895 | 0.918 / 0.895
+| the same at K = 32, 4 / 5 / 8 nonzeros in every mask row | | 0.895 / 0.899 / 0.898 | 0.896 / 0.899 / 0.900
+| fused MTTKRP multiplies per cycle, BF16, jobs 0 to 3 of the test (against merge 0's dense-mode time of 1,348 / 7,869 / 8,892 / 6,085 cycles) | | 0.522 / 0.826 / 0.573 / 0.835 | 0.572 / 1.004 / 0.865 / 1.049
+| SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1% | | 0.660 / 0.687 / 0.724 | 0.675 / 0.690 / 0.776
+| the same with C gathered (K 4,096, 400-cycle latency) | | 0.544 / 0.734 / 0.801 | 0.878 / 0.887 / 0.891
 | urgent doorbell to first AR beside gathered normal jobs | at most 40 cycles | 4 | `make test`, top-level test `gather_urgent` |
 | AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
 | shadow load, 300 entries at 400 cycles of latency | 1 write a cycle | 1.000 | `make test`, command processor unit test |
-| normal job beside three back-to-back urgent jobs of 4,096 entries with long fills, 400-cycle latency: doorbell to record / longest gap between its AXI beats | no false watchdog end at WDOG_LIMIT 130,000 | 14,967 / 4,214 | `make test`, top-level test `closure_wdog_load` |
-| hung normal job beside the same load, WDOG_LIMIT 20,000: record cycles / its last AXI beat to its record | at least 20,000 / at most 24,064 | 32,221 / 21,323 | `make test`, top-level test `closure_wdog_load` |
-| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -68 ps (reorder-buffer credit counter of the DMA) | `make synth` |
+| normal job beside three back-to-back urgent jobs of 4,096 entries with long fills, 400-cycle latency: doorbell to record / longest gap between its AXI beats | no false watchdog end at WDOG_LIMIT 130,000 | 14,026 / 4,325 | `make test`, top-level test `closure_wdog_load` |
+| hung normal job beside the same load, WDOG_LIMIT 20,000: record cycles / its last AXI beat to its record | at least 20,000 / at most 24,064 | 32,112 / 21,328 | `make test`, top-level test `closure_wdog_load` |
 
 ## Test results
 
@@ -239,6 +238,52 @@ with the reorder buffer (each stream's beats in grant order, exclusive tags, rel
 bursts) one of 10 cycles with at most four bursts in flight (*Finback-SpTA test plan*, "Formal
 proofs"). The `fb_props` unit test runs every one of these properties as concurrent assertions in
 the simulator and in Verilator.
+
+## Area and timing
+
+`make synth` synthesizes the whole block against the ASAP7 slow corner at 1876 ps with every module
+kept in the netlist, and writes the cells, registers and area of each unit to `units.txt` in its
+output folder (`build/syn`), each unit counted with the units inside it. The run of the tree that
+this README describes gave:
+
+| unit | copies | cells | registers | share of cells | share of registers |
+|---|---|---|---|---|---|
+| whole block (`fb_top`) | 1 | 1,466,958 | 298,891 | 100% | 100% |
+| cluster (`fb_cluster`) | 4 | 306,752 each | 60,318 each | 83.6% | 80.7% |
+| FIFOs (`fb_fifo`), in every unit | 548 | 295,637 | 125,116 | 20.2% | 41.9% |
+| scanner (`fb_scanner`) | 16 | 15,404 each | 4,180 each | 16.8% | 22.4% |
+| merge-accumulator (`fb_merge_acc`) | 4 | 58,792 each | 13,243 each | 16.0% | 17.7% |
+| crossbar (`fb_xbar`) | 4 | 45,692 each | 4,361 each | 12.5% | 5.8% |
+| fiber DMA (`fb_dma`) | 1 | 180,290 | 42,510 | 12.3% | 14.2% |
+| configuration (`fb_cluster_cfg`) | 4 | 26,656 each | 8,539 each | 7.3% | 11.4% |
+| configuration check (`fb_cluster_cfg_check`) | 4 | 8,271 each | 219 each | 2.3% | 0.3% |
+| level-buffer tile (`fb_lb_tile`, without its SRAMs) | 16 | 5,936 each | 493 each | 6.5% | 2.6% |
+| reducer (`fb_reducer`) | 8 | 11,298 each | 2,012 each | 6.2% | 5.4% |
+| value unit (`fb_value_unit`) | 8 | 9,931 each | 1,738 each | 5.4% | 4.7% |
+| write engine of the DMA (`fb_dma_wr`) | 1 | 79,020 | 20,140 | 5.4% | 6.7% |
+| gather front end (`fb_gather`) | 8 | 5,160 each | 661 each | 2.8% | 1.8% |
+| writer (`fb_writer`) | 8 | 5,138 each | 1,513 each | 2.8% | 4.0% |
+| command processor (`fb_cmd_proc`) | 1 | 39,417 | 10,339 | 2.7% | 3.5% |
+| intersect/union (`fb_isect`) | 8 | 2,669 each | 777 each | 1.5% | 2.1% |
+| ring links (`fb_ring`) | 1 | 11,691 | 4,768 | 0.8% | 1.6% |
+| repeater (`fb_repeat`) | 8 | 1,680 each | 547 each | 0.9% | 1.5% |
+| ring stop (`fb_ring_stop`) | 4 | 1,613 each | 600 each | 0.4% | 0.8% |
+| dropper (`fb_crd_drop`) | 4 | 1,207 each | 371 each | 0.3% | 0.5% |
+
+*Finback-SpTA architecture*, "Area", gives the reasons for the largest shares. The configuration
+check is a walk over the shadow copy (*Finback-SpTA interface*, "Configuration checks"). The same
+`make synth` on the tree before the walk gave the check 23,946 cells and 859 registers a copy
+(6.4% of the block's cells) and a cluster 319,801 cells and 57,997 registers, against 8,271 cells
+and 219 registers (2.7% of a cluster's cells, 0.4% of its registers) and 306,752 cells and 60,318
+registers now. The cluster's registers grew with the 16-entry inputs of the gather and row-wise
+forks and the double-buffered dense rows. Before synthesis the tool's rough count had put 44% of
+the gates in the check, most of them in 39,936 finding registers a copy, which synthesis then
+reduced to 859.
+
+| figure | target | measured | where |
+|---|---|---|---|
+| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -27 ps (a drain engine of the DMA's write path into a tile's drain request) | `make synth` |
+| the same before this round of cuts | at least 0 | -40 ps (the command processor's job number into a cluster) | `make synth` |
 
 ## Layout
 
@@ -340,37 +385,33 @@ Open items:
 - The merge-accumulator's dense rows are double-buffered, and back-to-back groups of one fiber
   of N elements take N + 2 cycles each in its unit test (66.00 at N = 64 and 514.00 at N = 512,
   where the same test gave 136.00 and 1,032.00 on the single-row design). SpMM with one or two
-  nonzeros a row of B still runs well below one multiply a cycle at the top level
-  (`spmm_measure`, `spmm_measure_gather`): with C in the level buffer 0.66 at 0.01% density of B
-  (0.42 on the single-row design), 0.69 at 0.1% (0.43) and 0.72 at 1% (0.50), and with C gathered
-  0.54 (0.47), 0.73 (0.67) and 0.80 (0.79). Handshake counts taken once at the merge-accumulator's
-  ports by a probe that is not kept in the repository, in the 0.01% job with C in the level
-  buffer, showed its value output held by writer 1 for 3,610 of the job's 19,892 cycles (about 18
-  cycles a row) and an input empty for 3,825, so the rest of the gap lies outside the merge. It
-  has not been traced further. The gathered form at low density is also bound by the gather front
-  end's short lead over its scanner (see below).
-- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 68 ps by the synthesis tool's
-  estimate of the layout (`make synth`, the whole block with gathers, the merge-accumulator and the
-  ring: 1.48 million cells, 284,000 registers). That run predates the walk of the configuration
-  checks and the cuts below, and is replaced by the figures under "Area and timing". The worst path
-  in that run is the DMA reorder buffer's credit counter, which the gathers did not change. The run before the gathers gave 48 ps,
-  in the scanner's dense range end into its task queue. This is the third round of RTL cuts on the
-  clock: the value unit's FP32 multiply now has three stages with its own operand copy, the
-  reducer's ALU picks its operands a cycle ahead and adds and compares integers by halves, the
-  cluster shadow check registered its findings ahead of its priority tree (it is now a walk), the
-  scanner sums its range end on the way into the task queue, and the job cycle count of the
-  completion record comes from a counter per run slot. The estimate moves from run to run by up
-  to 200 ps on paths whose RTL did not change: an earlier run of the same design before the last
-  review fixes gave 79 ps, in the merge-accumulator tree node's coordinate compare, and runs of
-  the cuts before the merge gave 144 to 338 ps. In the tool's own build of each unit, every unit
-  meets the clock, and the FP32 adder's second stage is at the limit there (8 ps).
-- The walk of the configuration checks keeps, for each of its 23 groups of findings, only the
-  first failing item (a valid bit, the item's index and a case number), and a few summary bits: the
-  routed eject sources for the ring checks and, for each scanner, whether a GATHER stream into its
-  VAL region has another row or reference source. Its longest paths are the region-pair compares
-  of all four tiles and the choice of the lowest group after the last step. Its cells, registers
-  and slack were read from a synthesis of the cluster's configuration unit alone, which no make
-  target runs, and the whole block has not been synthesized with it.
+  nonzeros a row of B with C in the level buffer still runs well below one multiply a cycle at the
+  top level (`spmm_measure`): 0.675 at 0.01% density of B (0.42 on the single-row design), 0.690 at
+  0.1% (0.43) and 0.776 at 1% (0.50). With C gathered (`spmm_measure_gather`) the same densities
+  give 0.878, 0.887 and 0.891 (0.47, 0.67 and 0.79 before the double buffer and the deeper fork
+  inputs). Handshake counts taken once at the merge-accumulator's ports by a probe that is not kept
+  in the repository, in the 0.01% job with C in the level buffer on the double-buffered design
+  before the fork inputs were deepened, showed its value output held by writer 1 for 3,610 of the
+  job's 19,892 cycles (about 18 cycles a row) and an input empty for 3,825, so the rest of the gap
+  lies outside the merge. It has not been traced further.
+- Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 27 ps by the synthesis tool's
+  estimate of the layout (`make synth`, see "Area and timing"), after two rounds of RTL cuts in
+  this release. The first cut the paths that the run before it named: the configuration check's
+  region sums (the check is now a walk), the gather front end's row limit (its length and row size
+  are registered first), the DMA reorder buffer's credit counter (deliveries come off a cycle
+  late from a registered one-hot) and the write stage's buffer address after a discard (the
+  discard compare is off the burst arbiters). That run gave -29 ps, on the flush and job number
+  from the command processor into each cluster and on the configuration's write streams into the
+  DMA. The second took the flush off the tile arbiters' requests and the gather room adders and
+  gave each tile a registered copy of the job number. The paths left in the last run are the
+  write path's drain engines and the fills into a tile's port requests and back (a drain engine's
+  state to a cluster's drain request, -27 ps, a fill queue pointer to a fill request, -21 ps, and
+  a tile's drain grant into a drain engine, -20 ps), the active configuration's write streams into
+  the DMA's burst pick (-18 ps), and the value unit's FP32 multiply (-4 ps). The flush of a
+  cluster still takes about 1,270 ps inside it, almost all in its own buffer tree, which only
+  several registered copies from the command processor would shorten. The estimate moves from run
+  to run by up to 200 ps on paths whose RTL did not change, and every unit meets the clock in its
+  own layout (see "Layout").
 - `make coverage` fails. With the `closure_` tests, the 12 unit tests and the 89 top-level tests
   were run once in Verilator, and `make coverage` merged 99 of the 101 runs: 4,697 of 4,748 lines
   (98.9%) and 1,309 of 1,325 branches (98.8%), every file at 90% or more of both, and
@@ -382,9 +423,6 @@ Open items:
   leading empty level 3 fiber under a later level 1 fiber), the urgent class with 56 bursts from
   allocation to last beat, and tile clients waiting five to eight cycles. The figures table above
   is still that of the last passing run.
-- `closure_wdog_load` failed in Verilator: its check that the normal job ran beside the urgent load
-  required the normal job to outlast the first urgent job. The check was corrected after the
-  Verilator model had been built, and the test was not run again in Verilator.
 - The Verilator model of the top-level testbench is compiled at -O1 in every file. Each top-level
   test is a class whose run task Verilator compiles as a function of its own (the largest,
   `isolation`, is about 13,000 lines of C++, and the register helpers' class about 3,000), so the
@@ -405,7 +443,7 @@ Open items:
   it, took 27.5 minutes of wall time on eight cores (191 CPU-minutes): 178 test results passed,
   none failed, `make coverage` merged all 88 Verilator runs (98.8% of lines, 98.5% of branches),
   and of the 47 planted faults 45 were killed, one was proved equivalent and one is waived.
-- Gathered SpMM runs at 0.904 multiplies a cycle at N = 64 and 0.879 at N = 512
+- Gathered SpMM runs at 0.924 multiplies a cycle at N = 64 and 0.930 at N = 512
   (`gather_measure`), up from 0.812 and 0.792. No requirement sets this figure. The crossbar port
   monitor (`+port_stats`) traced the old gap to two causes. The scanner fork into value unit 0 gave
   eight tokens in nine cycles, because input b held too few tokens for the longer path through the
@@ -415,16 +453,15 @@ Open items:
   cycles a job of start and end at 400 cycles of latency (the fills of B, the first row's round
   trip and the write of X's last row), which the estimate of about 0.95 left out.
 - Fused MTTKRP runs at the pace of merge 0 in dense mode. Against merge 0's dense-mode time the
-  four jobs of `mttkrp_bf16` take 1.55, 1.09, 0.75 and 1.12 times as long (0.522, 0.826, 0.573 and
-  0.835 multiplies a cycle, from 0.534, 0.795, 0.592 and 0.782 before input b of the value units
-  was deepened). The small first job is dominated by its start and end, and the third has 384
+  four jobs of `mttkrp_bf16` ran at 0.572, 1.004, 0.865 and 1.049 multiplies a cycle in the last
+  run (0.534, 0.795, 0.592 and 0.782 before input b of the value units was deepened). The small first job is dominated by its start and end, and the third has 384
   groups of which most are empty, for which the rule's 12 cycles are an upper bound. The jobs run
   two at a time at random read latency, so their times move by a few percent from run to run. The
   earlier figure of about twice the estimate was not reproduced.
-- Gathered SDDMM at K = 32 runs at 0.895 multiplies a cycle against 0.916 at K = 64 (from 0.417
+- Gathered SDDMM at K = 32 runs at 0.895 multiplies a cycle against 0.918 at K = 64 (from 0.417
   and 0.709 before the deeper inputs), for masks of the same density and jobs of about the same
   length. Each row pair ends with an S0, so K / (K + 1) bounds the rate (0.970 and 0.985), and
-  against that bound the two reach 0.923 and 0.930. Most of the rest is the start and end of each
+  against that bound the two reach 0.923 and 0.932. Most of the rest is the start and end of each
   job, about 1,500 cycles. At K = 32 the lead of the gather streams is set by the mask inputs
   (input b of value unit 1 and writer 1's coordinate input), which the port monitor
   (`+port_stats`) finds full in 92% of the job's cycles, while the GATHER scanners' inputs are
@@ -486,8 +523,6 @@ Open items:
   corner.
 - Unit synthesis may use the small drive strengths (`xp` cells) that the flow keeps out of its
   own repairs. The flow leaves those cells in place.
-- Synthesis now keeps the polarity of every register, for the equivalence check. The whole-block
-  slack above (-68 ps) was measured before that change, and `make synth` has not been run since.
 - The unit SDC models a neighbour's launch by a fixed minimum input delay of 100 ps and a fixed
   maximum of a fifth of the clock, not by the delays of the real neighbour. Paths that cross
   units are timed only by whole-block synthesis.
@@ -515,10 +550,6 @@ Open items:
   uses. Values in the coordinate tile beside a second reader are bounded at about two thirds of a
   coordinate a cycle by the port (*Finback-SpTA architecture*, "Scanner rate") and are not
   measured.
-- The 16-entry inputs of repeater 0, both value units and writer 1 add 48 entries of 35 bits to
-  each cluster, about 6,700 registers in the block. The whole block has not been synthesized since
-  they were added, nor since the gather front end's row limit, one of the worst paths of the last
-  run, was moved a cycle behind the stream's selection.
 - A scanner that finds an error can report it before the tokens of earlier fibers have all left,
   because its reads run ahead. The job's status is right; its partial output is unspecified.
 - The tile arbiter's round-robin pointer keeps its place across a flush.
