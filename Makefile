@@ -147,6 +147,9 @@ coverage: $(COV_RUNS:%=$(BUILD)/test/%.result)
 	  if ! grep -q ' PASS$$' $(BUILD)/test/$$run.result 2>/dev/null && \
 	    ! awk '!/^#/ && NF {print $$1}' $(KNOWN_FAIL) | grep -qx "$$run"; then \
 	    echo "coverage: $$run did not pass: $$(cat $(BUILD)/test/$$run.result 2>/dev/null)"; status=1; \
+	  elif [[ ! -s $(BUILD)/test/$$run/coverage.dat ]] && \
+	    awk '!/^#/ && NF {print $$1}' $(KNOWN_FAIL) | grep -qx "$$run"; then \
+	    echo "coverage: $$run is a known failure and left no coverage data"; \
 	  elif [[ ! -s $(BUILD)/test/$$run/coverage.dat ]]; then \
 	    echo "coverage: $$run left no coverage data"; status=1; \
 	  else data+=($(BUILD)/test/$$run/coverage.dat); fi; \

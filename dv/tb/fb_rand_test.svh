@@ -103,6 +103,10 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
   rj.urgent_run = urgent_run;
   rj.multi_only = tensor.kernel == KERNEL_MTTKRP;
   if (chain && epoch.wide_chain && index < 2) begin
+    // several is fixed rather than constrained, because Verilator draws a dist variable ahead of
+    // the inline constraints and may leave clusters == 2 unsatisfiable
+    rj.several.rand_mode(0);
+    rj.several = 1;
     if (!rj.randomize() with {clusters == 2;}) $fatal(1, "tb_top: job randomize failed");
   end else if (neighbour || epoch.mix) begin
     if (!rj.randomize() with {clusters == 1;}) $fatal(1, "tb_top: job randomize failed");

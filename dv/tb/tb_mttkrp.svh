@@ -154,10 +154,14 @@ class ring_abort_test extends top_test;
       next.build();
       neighbour.build();
 
-      // the victim's end: an error on its first burst of A's values, an error on C's fill that
+      // the victim's end: an error on a burst of A's values, an error on C's fill that
       // arrives late, or C's fill held past the watchdog limit while cluster 0 fills the lanes
       case (kinds[r])
-        STATUS_WRITE: u_mem.add_err_range(victim.addr[A_X_VAL], victim.addr[A_X_VAL] + 31, AXI_SLVERR, 0, 1);
+        STATUS_WRITE: begin
+          // the burst halfway through A's values, so that the neighbour has started by then
+          logic [47:0] half = 48'((victim.cap[A_X_VAL] * 4 / 2) & ~32'd31);
+          u_mem.add_err_range(victim.addr[A_X_VAL] + half, victim.addr[A_X_VAL] + half + 31, AXI_SLVERR, 0, 1);
+        end
         STATUS_READ: begin
           u_mem.add_err_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, AXI_DECERR, 1, 0);
           u_mem.add_slow_range(victim.in_addr[M_C_VAL], victim.in_addr[M_C_VAL] + 31, 2500);
