@@ -78,9 +78,9 @@ events are counted against the rows taken.
 Random regression
 =================
 
-The tests ``rand``, ``rand_seed2`` and ``rand_seed3`` run a constrained-random
+The tests ``rand`` and ``rand_seed2`` to ``rand_seed6`` run a constrained-random
 mix of jobs of every kernel of *Finback-SpTA architecture*, "Kernel mappings",
-on three fixed seeds. The run is a series of epochs. Each epoch draws its
+on six fixed seeds. The run is a series of epochs. Each epoch draws its
 registers, memory profile and jobs, submits the jobs in batches, and ends by
 collecting every record or by a reset in mid-traffic. Scalars are drawn by
 ``randomize()``, and the arrays of a job are sized and filled from them in
