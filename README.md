@@ -513,8 +513,11 @@ Open items:
   read streams unit; no test drives one, because no unit can emit it.
 - The duplicate finder lists port lists and package struct shapes repeated across units, repeated
   test blocks in the cluster and DMA testbenches, and request logic of the tile ports shared in
-  shape by the scanner, writer and merge-accumulator ports. None of them has been folded into a
-  shared module.
+  shape by the scanner, writer and merge-accumulator ports. It also lists the RAM models of
+  simulation, which repeat one shape for each macro wrapper (the write-staging RAM's among them),
+  the read tag table's proof harness, which repeats the DMA's wiring of the tag table and reorder
+  buffer, and two walk steps of the configuration check's usage unit of the same shape. None of
+  them has been folded into a shared module.
 - `make pnr` has been run to the end on eleven units, each laid out alone at its default size: the
   intersect/union unit, repeater, dropper, value unit, reducer, writer, crossbar, ring stop,
   level-buffer tile, scanner and configuration (see "Layout"). All eleven routed with no DRC
