@@ -1716,11 +1716,29 @@ queue, a normal command write, the head of the normal staged queue.
 An urgent burst is never queued behind normal bursts, because the classes
 have their own buffers, staged queues and picks, and urgent engines win the
 RAM's write port. It waits only for an address already on AW and for the
-limit of two bursts with W beats outstanding. Each class keeps the bursts
-that wait for their write responses in a queue of 16, in address order, and
-its next address waits while that queue is full. W therefore stays at one
-beat a cycle only while responses return within about 128 cycles of their
-addresses.
+limit of two bursts with W beats outstanding.
+
+Each class keeps the bursts that wait for their write responses in a queue
+of 64 entries, in address order, and its next address waits while that
+queue is full. An entry holds the burst's job, its beat address and whether
+it is a command write, 48 bits, so a queue is 3,072 bits of registers. It is
+taken when the address is issued and freed by the response. A burst's entry
+is therefore held for the response latency plus the time to send its W beats
+behind the burst ahead of it, about 20 cycles at one beat a cycle. At 400
+cycles of response latency, one beat a cycle needs about 53 bursts of eight
+beats in flight, and 64 entries keep W at one beat a cycle up to about 490
+cycles, for one class alone or shared between both. The classes have their
+own queues, so an urgent address never waits for a normal response. The
+only way a normal response holds an urgent one is a write error waiting to
+be passed on (see below).
+
+The DMA keeps a count of each job's data bursts waiting for responses, of 8
+bits, enough for both queues full. A job's writes are done when its count is
+zero and it has no burst in a stream, drain engine or staging buffer. A
+response of SLVERR or DECERR to a data burst is reported with the burst's
+job and address, and no later response is taken until that report has been
+passed on to the job. Later bursts of the job, already issued, complete
+normally and leave the count.
 
 W beats are read from the staging RAM in the order of the addresses, one a
 cycle, into a three-entry queue ahead of the W register, and the read of a

@@ -17,7 +17,9 @@ merge-accumulator was reviewed in the same way (R6-1 to R6-4). The
 configuration check when it became a walk over the shadow copy, the
 double-buffered dense rows of the merge-accumulator, the rebuilt write
 engine of the fiber DMA and the deeper inputs of the gather forks were
-reviewed in the same way (R7-1 to R7-9).
+reviewed in the same way (R7-1 to R7-9). The write-response tracking of
+the fiber DMA was reviewed when it was sized for 400 cycles of write
+response latency (R8-1 and R8-2).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -603,6 +605,32 @@ in the README, and a test that fails there is listed among the known issues.
        the skewed mask of ``gather_measure`` under 1%.
      - Top-level ``gather_mask_rows`` (K = 32, four, five and eight
        nonzeros in every mask row)
+   * - R8-1
+     - B at 400 cycles with 16 response entries. Each class queued at most
+       16 bursts for their responses, 128 beats, so W stayed at one beat a
+       cycle only up to about 128 cycles of response latency. At the 400
+       cycles that the read path is sized for, W ran at about a third of a
+       beat a cycle, and no test measured it.
+     - high
+     - Each class has a response queue of 64 entries, enough for one beat
+       a cycle up to about 490 cycles, and the classes keep their own
+       queues so that urgent addresses never wait for normal responses.
+       The interface gives the 64 bursts per ``AWID``.
+     - DMA unit test (``dma_w_beats_per_cycle_b400``,
+       ``dma_w_beats_per_cycle_urgent_b400``,
+       ``dma_w_beats_per_cycle_both_b400``, ``dma_urgent_aw_wait_b_full``)
+   * - R8-2
+     - The count of a job's bursts waiting for responses had 6 bits, sized
+       for two queues of 16. With 64 bursts of one job in flight it would
+       wrap, and the job's writes would be reported done before its
+       responses, so a write error could arrive after its completion
+       record.
+     - high
+     - The count has 8 bits, enough for both queues full. A write error on
+       the first or last burst of a long train reports that burst's job and
+       address, and the later bursts still leave the count.
+     - DMA unit test (SLVERR on the last of 64 bursts in flight, DECERR on
+       the first, job done only after its last response)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -436,6 +436,14 @@ Corner cases
        then on three beside an urgent job on its own cluster, with W held
        back and a write error in mid-burst on one job, every other output
        against the model
+   * - Write errors with 50 or more bursts in flight, responses at 400
+       cycles: SLVERR on the last burst of a train of 64 bursts of one
+       job, and DECERR on the first burst of such a train, each beside a
+       clean job of the other class (R8-1, R8-2)
+     - DMA unit test: the error's job and address, exactly one error for
+       each train, every later burst written and answered, the job's
+       writes done only after its last response, and the clean job's
+       bytes
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry
@@ -1057,13 +1065,28 @@ Measured targets
        the cycles from the first W beat to the last. The test requires
        0.95, which the first and last bursts allow. One stream alone
        (``dma_w_beats_per_cycle_one_stream``) is reported, with no limit
+   * - Write bandwidth at 100 and 400 cycles of response latency
+     - 1 beat a cycle
+     - DMA unit test, W and AW always ready, every write response exactly
+       100 or 400 cycles after its last W beat, W beats over the cycles
+       from the first W beat to the last. Eight normal streams on four
+       clusters (``dma_w_beats_per_cycle_b100``,
+       ``dma_w_beats_per_cycle_b400``), the same with an urgent job
+       (``dma_w_beats_per_cycle_urgent_b400``), and both classes at once,
+       an urgent job on two clusters beside normal jobs on the other two
+       (``dma_w_beats_per_cycle_both_b100``,
+       ``dma_w_beats_per_cycle_both_b400``). The test requires 0.95 for
+       each
    * - Urgent write address behind queued normal writes
      - 16 normal W beats
      - DMA unit test (``dma_urgent_aw_wait``): cycles from an urgent
        array's count becoming final to its first ``AWVALID``, while normal
        bursts of eight tiles are queued, less the same wait with the DMA
        otherwise idle (``dma_urgent_aw_wait_alone``). The test requires at
-       most 18, the 16 beats and one address already on AW
+       most 18, the 16 beats and one address already on AW. The same wait
+       while the normal class has all 64 entries of its response queue
+       taken, its responses held for 2,000 cycles
+       (``dma_urgent_aw_wait_b_full``), has the same limit
    * - Gathered SpMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,
