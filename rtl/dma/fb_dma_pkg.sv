@@ -39,7 +39,8 @@ package fb_dma_pkg;
   // write streams
   localparam int unsigned WR_ALL_STREAMS = NUM_CLUSTERS * WR_STREAMS;
   localparam int unsigned WR_STREAM_W = $clog2(WR_ALL_STREAMS);
-  localparam int unsigned B_QUEUE_DEPTH = 16;
+  // bursts per class waiting for write responses, one beat a cycle up to about 490 cycles
+  localparam int unsigned B_QUEUE_DEPTH = 64;
   localparam int unsigned B_COUNT_W = $clog2(2 * B_QUEUE_DEPTH + 1);
 
   // write drain: one engine per tile, staging buffers of eight beats per class
@@ -177,9 +178,9 @@ package fb_dma_pkg;
 
   // write response bookkeeping per class, in address order
   typedef struct packed {
-    logic                  command;
-    logic [JOB_W-1:0]      job;
-    logic [AXI_ADDR_W-1:0] addr;
+    logic                   command;
+    logic [JOB_W-1:0]       job;
+    logic [BEAT_ADDR_W-1:0] addr;
   } fb_dma_b_entry_t;
 
 endpackage

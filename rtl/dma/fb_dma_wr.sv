@@ -177,7 +177,7 @@ module fb_dma_wr
   logic cmd_valid_q;
   logic cmd_issued_q;
   fb_class_e cmd_cls_q;
-  logic [AXI_ADDR_W-1:0] cmd_addr_q;
+  logic [BEAT_ADDR_W-1:0] cmd_addr_q;
   logic [AXI_DATA_W-1:0] cmd_data_q;
   logic [AXI_STRB_W-1:0] cmd_strb_q;
   logic cmd_issue;
@@ -195,7 +195,7 @@ module fb_dma_wr
         cmd_valid_q <= 1'b1;
         cmd_issued_q <= 1'b0;
         cmd_cls_q <= cmd_wr_req_i.cls;
-        cmd_addr_q <= cmd_wr_req_i.addr;
+        cmd_addr_q <= cmd_wr_req_i.addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
         cmd_strb_q <= cmd_wr_req_i.strb;
       end else begin
         if (cmd_issue) begin
@@ -272,7 +272,7 @@ module fb_dma_wr
     w_entry.job = issue_command ? '0 : staged[issue_cls].job;
     b_entry.command = issue_command;
     b_entry.job = w_entry.job;
-    b_entry.addr = issue_command ? cmd_addr_q : {staged[issue_cls].addr, BEAT_OFFSET_W'(0)};
+    b_entry.addr = issue_command ? cmd_addr_q : staged[issue_cls].addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,7 +286,7 @@ module fb_dma_wr
     end else begin
       if (aw_issue) begin
         aw_valid_q <= 1'b1;
-        aw_addr_q <= b_entry.addr;
+        aw_addr_q <= {b_entry.addr, BEAT_OFFSET_W'(0)};
         aw_beats_q <= w_entry.beats;
         aw_cls_q <= issue_cls;
         aw_job_q <= w_entry.job;
@@ -508,7 +508,7 @@ module fb_dma_wr
         wr_err_q.valid <= 1'b1;
         wr_err_q.job   <= b_done.job;
         wr_err_q.kind  <= DMA_ERR_WRITE;
-        wr_err_q.addr  <= b_done.addr;
+        wr_err_q.addr  <= {b_done.addr, BEAT_OFFSET_W'(0)};
       end else if (wr_err_taken_i) begin
         wr_err_q.valid <= 1'b0;
       end

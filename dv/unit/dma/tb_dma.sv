@@ -460,6 +460,7 @@ module tb_dma;
     longint unsigned addr;
     int beats;
     int unsigned start;
+    int in_flight;
   } aw_log_t;
 
   wr_burst_t aw_q[$];
@@ -470,6 +471,11 @@ module tb_dma;
   int unsigned w_last_cycle = 0;
   int unsigned aw_start = 0;
   bit aw_waiting = 1'b0;
+  // bursts of each ID from AW to B, extra response latency per ID
+  int b_flight[2] = '{0, 0};
+  int b_flight_max[2] = '{0, 0};
+  int unsigned b_last_cycle[2] = '{0, 0};
+  int unsigned b_hold[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -495,7 +501,10 @@ module tb_dma;
         w.beats = int'(awlen) + 1;
         w.got = 0;
         aw_q.push_back(w);
-        aw_log.push_back('{cycle, awid[0], a, int'(awlen) + 1, aw_waiting ? aw_start : cycle});
+        b_flight[awid[0]]++;
+        if (b_flight[awid[0]] > b_flight_max[awid[0]]) b_flight_max[awid[0]] = b_flight[awid[0]];
+        aw_log.push_back('{cycle, awid[0], a, int'(awlen) + 1, aw_waiting ? aw_start : cycle,
+                         b_flight[awid[0]]});
         if (aw_q.size() > MAX_WR_OUTSTANDING) fail("more than two bursts with W outstanding");
       end
       if (wvalid && wready) begin
@@ -513,7 +522,8 @@ module tb_dma;
           w_beats++;
           w_last_cycle = cycle;
           if (wlast) begin
-            b_q[w.id].push_back('{longint'(cycle) + latency(), write_resp(w.addr)});
+            b_q[w.id].push_back('{longint'(cycle) + latency() + longint'(b_hold[w.id]),
+                                write_resp(w.addr)});
             void'(aw_q.pop_front());
           end
         end
@@ -531,6 +541,8 @@ module tb_dma;
 
       if (bvalid && bready) begin
         bvalid <= 1'b0;
+        b_flight[bid[0]]--;
+        b_last_cycle[bid[0]] = cycle;
       end
       if (!bvalid || bready) begin
         int ids[$];
@@ -806,6 +818,7 @@ module tb_dma;
     int job;
     fb_dma_err_e kind;
     longint unsigned addr;
+    int in_flight;
   } err_log_t;
 
   err_log_t err_log[$];
@@ -824,7 +837,8 @@ module tb_dma;
 
   always @(posedge clk) begin
     if (rst_n && dma_err.valid) begin
-      err_log.push_back('{cycle, int'(dma_err.job), dma_err.kind, 64'(dma_err.addr)});
+      err_log.push_back('{cycle, int'(dma_err.job), dma_err.kind, 64'(dma_err.addr),
+                        b_flight[0] + b_flight[1]});
     end
   end
 
@@ -2329,6 +2343,275 @@ module tb_dma;
     $display("tb_dma: urgent write wait done");
   endtask
 
+  // eight streams, two on each cluster in tiles 0 and 2; the clusters in urgent run one urgent
+  // job (first_job + 4), every other cluster a normal job of its own (first_job + c)
+  function automatic int rate_job(input int first_job, input logic [3:0] urgent, input int c);
+    return urgent[c] ? first_job + 4 : first_job + c;
+  endfunction
+
+  task automatic rate_writes(input int key, input int first_job, input logic [3:0] urgent,
+                             input int elements, output int unsigned rate);
+    int unsigned b0;
+    int unsigned c0;
+    int unsigned since;
+    writers.delete();
+    since = cycle;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int s = 0; s < 2; s++) begin
+        add_write(rate_job(first_job, urgent, c), c, s, 2 * s, 4 + s, s, ARRAY_VAL, 4,
+                  elements + $urandom_range(300, 0), wb_base(key, c, s) + 64'(32 * s));
+      end
+    end
+    @(negedge clk);
+    b0 = w_beats;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!urgent[c]) start_job(first_job + c, CLASS_NORMAL, 4'(1 << c));
+    end
+    if (urgent != '0) start_job(first_job + 4, CLASS_URGENT, urgent);
+    while (w_beats == b0) @(negedge clk);
+    c0 = w_last_cycle;
+    b0 = w_beats - 1;
+    for (int j = first_job; j <= first_job + 4; j++) wait_job(j, 1'b0);
+    rate = rate_x100(w_beats - b0, w_last_cycle - c0 + 1);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!urgent[c]) begin
+        check_writes(first_job + c);
+        check_bursts(first_job + c, 1'b0, since);
+      end
+    end
+    if (urgent != '0) begin
+      check_writes(first_job + 4);
+      check_bursts(first_job + 4, 1'b1, since);
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (!urgent[c]) end_jobs(first_job + c, 1);
+    end
+    if (urgent != '0) end_jobs(first_job + 4, 1);
+  endtask
+
+  task automatic report_rate(input string name, input int unsigned rate);
+    $display("MEASURE %s=%0d.%02d", name, rate / 100, rate % 100);
+    if (rate < 95) fail($sformatf("%s below 0.95 beats a cycle", name));
+  endtask
+
+  // W at one beat a cycle with every response a fixed latency after its burst's last W beat
+  task automatic phase_write_latency();
+    int unsigned rate;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    b_flight_max = '{0, 0};
+
+    lat_min = 100;
+    lat_max = 100;
+    rate_writes(80, 1, 4'b0000, 4000, rate);
+    report_rate("dma_w_beats_per_cycle_b100", rate);
+    rate_writes(81, 1, 4'b1100, 4000, rate);
+    report_rate("dma_w_beats_per_cycle_both_b100", rate);
+
+    lat_min = 400;
+    lat_max = 400;
+    rate_writes(82, 1, 4'b0000, 4000, rate);
+    report_rate("dma_w_beats_per_cycle_b400", rate);
+    rate_writes(83, 1, 4'b1111, 4000, rate);
+    report_rate("dma_w_beats_per_cycle_urgent_b400", rate);
+    rate_writes(84, 1, 4'b1100, 4000, rate);
+    report_rate("dma_w_beats_per_cycle_both_b400", rate);
+    $display("tb_dma: write latency done, at most %0d normal and %0d urgent bursts in flight",
+             b_flight_max[0], b_flight_max[1]);
+  endtask
+
+  // the urgent wait while every normal response entry is taken
+  task automatic phase_write_b_full();
+    int unsigned alone;
+    int unsigned loaded;
+    int unsigned quiet;
+    int unsigned since;
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    @(negedge clk);
+    urgent_wait(10, 85, alone);
+    end_jobs(10, 1);
+
+    b_hold = '{2000, 0};
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        add_write(1 + c, c, t, t, 4, t % 2, fb_array_e'(t / 2 + 1), 4, 5000, wb_base(86, c, t));
+      end
+    end
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    start_job(2, CLASS_NORMAL, 4'b0010);
+    // the normal class stops on AW once its queue is full
+    quiet = 0;
+    since = cycle;
+    while (quiet < 100) begin
+      @(negedge clk);
+      quiet = (awvalid && !awid[0]) ? 0 : quiet + 1;
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: normal addresses never stopped");
+    end
+    $display("MEASURE dma_normal_bursts_held=%0d", b_flight[0]);
+    if (b_flight[0] != 64) fail($sformatf("%0d normal bursts await responses", b_flight[0]));
+    urgent_wait(11, 87, loaded);
+    $display("MEASURE dma_urgent_aw_wait_b_full=%0d", loaded);
+    if (loaded > alone + 18) begin
+      fail($sformatf("urgent address waited %0d cycles, %0d alone", loaded, alone));
+    end
+    b_hold = '{0, 0};
+    wait_job(1, 1'b0);
+    wait_job(2, 1'b0);
+    check_writes(1);
+    check_writes(2);
+    end_jobs(1, 2);
+    end_jobs(11, 1);
+    $display("tb_dma: urgent wait behind full normal responses done");
+  endtask
+
+  // bursts of the job on AW since an index of the address log, in order
+  function automatic void job_aw(input int job, input int unsigned since, output int idx[$]);
+    idx.delete();
+    for (int k = since; k < aw_log.size(); k++) begin
+      foreach (writers[i]) begin
+        if (writers[i].job == job && aw_log[k].addr >= writers[i].addr &&
+            aw_log[k].addr < writers[i].addr + 64'(writers[i].elements * writers[i].elem_bytes)) begin
+          idx.push_back(k);
+        end
+      end
+    end
+  endfunction
+
+  // writes done never while a burst of the class is in flight, once its first address is out
+  task automatic wait_train(input int job, input int id);
+    int unsigned start;
+    start = cycle;
+    while (b_flight[id] == 0) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: train of job %0d never started", job);
+    end
+    while (!(job_writes_done[job] && b_flight[id] == 0)) begin
+      if (job_writes_done[job] && b_flight[id] != 0) begin
+        fail($sformatf("job %0d writes done with %0d bursts in flight", job, b_flight[id]));
+      end
+      @(negedge clk);
+      if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for job %0d", job);
+    end
+  endtask
+
+  // one write error in a train of 64 bursts of one job on clusters 0 and 1, stream 0 carrying
+  // the error burst, and a clean job of the other class on cluster 2
+  task automatic error_train(input int job, input fb_class_e cls, input longint unsigned base,
+                             input int base_bursts, input longint unsigned err_addr,
+                             input bit err_last, input int key);
+    int unsigned since;
+    int unsigned since_err;
+    int idx[$];
+    int errors_seen;
+    int other;
+    writers.delete();
+    since = aw_log.size();
+    since_err = cycle;
+    other = job + 1;
+    add_write(job, 0, 0, 0, 4, 0, ARRAY_VAL, 4, base_bursts * 64, base);
+    // 8 bursts on six streams and 7 on one, so that stream 0's ninth is the 64th
+    for (int s = 1; s < 8; s++) begin
+      add_write(job, s / 4, s % 4, s % 4, 4 + s / 4, (s / 2) % 2, ARRAY_VAL - (s % 2), 4,
+                (s == 7 ? 7 : 8) * 64, wb_base(key, s / 4, s % 4));
+    end
+    add_write(other, 2, 0, 1, 4, 0, ARRAY_VAL, 4, 900, wb_base(key, 2, 0));
+    @(negedge clk);
+    start_job(job, cls, 4'b0011);
+    if (err_last) start_job(other, cls == CLASS_URGENT ? CLASS_NORMAL : CLASS_URGENT, 4'b0100);
+    fork
+      wait_train(job, int'(cls));
+      begin
+        // with the error first, the clean job starts once it is reported
+        if (!err_last) begin
+          while (count_errors(job, DMA_ERR_WRITE, since_err) == 0) @(negedge clk);
+          start_job(other, cls == CLASS_URGENT ? CLASS_NORMAL : CLASS_URGENT, 4'b0100);
+        end
+      end
+    join
+    wait_job(other, 1'b0);
+
+    errors_seen = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= since_err && err_log[i].kind == DMA_ERR_WRITE) begin
+        errors_seen++;
+        if (err_log[i].job != job || err_log[i].addr != err_addr) begin
+          fail($sformatf(
+               "write error of job %0d at %h, expected job %0d at %h",
+               err_log[i].job,
+               err_log[i].addr,
+               job,
+               err_addr
+               ));
+        end
+        if (!err_last) begin
+          $display("MEASURE dma_write_error_first_in_flight=%0d", err_log[i].in_flight);
+          if (err_log[i].in_flight < 50) begin
+            fail($sformatf("%0d bursts in flight at the first burst's error", err_log[i].in_flight
+                 ));
+          end
+        end
+      end
+    end
+    if (errors_seen != 1) fail($sformatf("%0d write errors, expected 1", errors_seen));
+
+    job_aw(job, since, idx);
+    if (idx.size() != 64) fail($sformatf("%0d bursts in the train, expected 64", idx.size()));
+    if (idx.size() != 0) begin
+      int k;
+      k = err_last ? idx[idx.size()-1] : idx[0];
+      if (aw_log[k].addr != err_addr) begin
+        fail($sformatf(
+             "the %s burst of the train is at %h, not at the error address %h",
+             err_last ? "last" : "first",
+             aw_log[k].addr,
+             err_addr
+             ));
+      end
+      if (err_last) begin
+        $display("MEASURE dma_write_error_last_in_flight=%0d", aw_log[k].in_flight);
+        if (aw_log[k].in_flight < 50) begin
+          fail($sformatf("%0d bursts in flight at the last burst", aw_log[k].in_flight));
+        end
+      end
+    end
+    check_writes(job);
+    check_writes(other);
+    check_bursts(job, cls == CLASS_URGENT, since_err);
+    check_bursts(other, cls != CLASS_URGENT, since_err);
+    if (count_errors(other, DMA_ERR_WRITE, since_err) != 0) fail("write error on the clean job");
+    end_jobs(job, 2);
+  endtask
+
+  task automatic phase_write_error_trains();
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    lat_min = 400;
+    lat_max = 400;
+    // SLVERR on the 64th burst, the last of stream 0's nine
+    error_train(1, CLASS_URGENT, B_SLVERR_BASE - 64'h800, 9, B_SLVERR_BASE, 1'b1, 88);
+    // DECERR on a one-beat first burst, the stream's other eight past the window; its response
+    // comes at 500 cycles, because the train fills at one burst in eight cycles only after the
+    // first bursts have drained
+    lat_min = 500;
+    lat_max = 500;
+    error_train(3, CLASS_NORMAL, B_DECERR_BASE + WINDOW_BYTES - 64'h20, 8,
+                B_DECERR_BASE + WINDOW_BYTES - 64'h20, 1'b0, 89);
+    lat_min = 100;
+    lat_max = 400;
+    awready_rate = 80;
+    wready_rate = 80;
+    writer_rate = 60;
+    drain_rate = 70;
+    $display("tb_dma: write error trains done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -2362,10 +2645,14 @@ module tb_dma;
     phase_write_discard();
     phase_write_end_sweep();
     phase_write_urgent();
+    phase_write_latency();
+    phase_write_b_full();
+    phase_write_error_trains();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
     if (rd_q.size() != 0 || aw_q.size() != 0) fail("memory traffic left at the end");
+    $display("tb_dma: %0d cycles", cycle);
     if (errors == 0) begin
       $display("PASS tb_dma");
     end else begin
