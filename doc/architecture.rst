@@ -1723,14 +1723,15 @@ of 64 entries, in address order, and its next address waits while that
 queue is full. An entry holds the burst's job, its beat address and whether
 it is a command write, 48 bits, so a queue is 3,072 bits of registers. It is
 taken when the address is issued and freed by the response. A burst's entry
-is therefore held for the response latency plus the time to send its W beats
-behind the burst ahead of it, about 20 cycles at one beat a cycle. At 400
-cycles of response latency, one beat a cycle needs about 53 bursts of eight
-beats in flight, and 64 entries keep W at one beat a cycle up to about 490
-cycles, for one class alone or shared between both. The classes have their
-own queues, so an urgent address never waits for a normal response. The
-only way a normal response holds an urgent one is a write error waiting to
-be passed on (see below).
+is therefore held for the response latency, from its last W beat to
+``BVALID``, plus about 40 cycles to send its W beats behind the bursts ahead
+of it and to take the response. At 400 cycles of response latency, one beat
+a cycle needs about 56 bursts of eight beats in flight (55 at the memory in
+the DMA unit test, ``dma_w_bursts_in_flight_normal``). The 64 entries keep W
+at one beat a cycle up to about 470 cycles, for one class alone or for both
+classes sharing W. The classes have their own queues, so an urgent address
+never waits for a normal response. The only way a normal response holds an
+urgent one is a write error waiting to be passed on, as described below.
 
 The DMA keeps a count of each job's data bursts waiting for responses, of 8
 bits, enough for both queues full. A job's writes are done when its count is

@@ -613,7 +613,7 @@ in the README, and a test that fails there is listed among the known issues.
        beat a cycle, and no test measured it.
      - high
      - Each class has a response queue of 64 entries, enough for one beat
-       a cycle up to about 490 cycles, and the classes keep their own
+       a cycle up to about 470 cycles, and the classes keep their own
        queues so that urgent addresses never wait for normal responses.
        The interface gives the 64 bursts per ``AWID``.
      - DMA unit test (``dma_w_beats_per_cycle_b400``,
@@ -629,8 +629,9 @@ in the README, and a test that fails there is listed among the known issues.
      - The count has 8 bits, enough for both queues full. A write error on
        the first or last burst of a long train reports that burst's job and
        address, and the later bursts still leave the count.
-     - DMA unit test (SLVERR on the last of 64 bursts in flight, DECERR on
-       the first, job done only after its last response)
+     - DMA unit test (one job with all 64 bursts waiting for responses,
+       SLVERR on the last of a train of 64 bursts, DECERR on the first,
+       each job's writes done only after its last response)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

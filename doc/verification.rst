@@ -436,14 +436,17 @@ Corner cases
        then on three beside an urgent job on its own cluster, with W held
        back and a write error in mid-burst on one job, every other output
        against the model
-   * - Write errors with 50 or more bursts in flight, responses at 400
-       cycles: SLVERR on the last burst of a train of 64 bursts of one
-       job, and DECERR on the first burst of such a train, each beside a
-       clean job of the other class (R8-1, R8-2)
+   * - Write errors with 50 or more bursts in flight: SLVERR on the last
+       burst of a train of 64 bursts of one job with responses at 400
+       cycles, and DECERR on the first burst of such a train with
+       responses at 500 cycles, each beside a clean job of the other class
+       (R8-1, R8-2)
      - DMA unit test: the error's job and address, exactly one error for
-       each train, every later burst written and answered, the job's
-       writes done only after its last response, and the clean job's
-       bytes
+       each train, 50 or more bursts in flight at the last burst's address
+       or at the first burst's error (``dma_write_error_last_in_flight``,
+       ``dma_write_error_first_in_flight``), every later burst written and
+       answered, the job's writes done only after its last response, and
+       the clean job's bytes
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry
@@ -1084,9 +1087,10 @@ Measured targets
        bursts of eight tiles are queued, less the same wait with the DMA
        otherwise idle (``dma_urgent_aw_wait_alone``). The test requires at
        most 18, the 16 beats and one address already on AW. The same wait
-       while the normal class has all 64 entries of its response queue
-       taken, its responses held for 2,000 cycles
-       (``dma_urgent_aw_wait_b_full``), has the same limit
+       while one normal job has all 64 entries of its class's response
+       queue taken (``dma_normal_bursts_held``), its responses held for
+       2,000 cycles (``dma_urgent_aw_wait_b_full``), has the same limit,
+       and that job's writes must not be done before its last response
    * - Gathered SpMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,

@@ -39,7 +39,7 @@ package fb_dma_pkg;
   // write streams
   localparam int unsigned WR_ALL_STREAMS = NUM_CLUSTERS * WR_STREAMS;
   localparam int unsigned WR_STREAM_W = $clog2(WR_ALL_STREAMS);
-  // bursts per class waiting for write responses, one beat a cycle up to about 490 cycles
+  // bursts per class waiting for write responses, one beat a cycle up to about 470 cycles
   localparam int unsigned B_QUEUE_DEPTH = 64;
   localparam int unsigned B_COUNT_W = $clog2(2 * B_QUEUE_DEPTH + 1);
 

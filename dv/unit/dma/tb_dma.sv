@@ -2418,55 +2418,9 @@ module tb_dma;
     report_rate("dma_w_beats_per_cycle_urgent_b400", rate);
     rate_writes(84, 1, 4'b1100, 4000, rate);
     report_rate("dma_w_beats_per_cycle_both_b400", rate);
-    $display("tb_dma: write latency done, at most %0d normal and %0d urgent bursts in flight",
-             b_flight_max[0], b_flight_max[1]);
-  endtask
-
-  // the urgent wait while every normal response entry is taken
-  task automatic phase_write_b_full();
-    int unsigned alone;
-    int unsigned loaded;
-    int unsigned quiet;
-    int unsigned since;
-    writers.delete();
-    lat_min = 100;
-    lat_max = 100;
-    @(negedge clk);
-    urgent_wait(10, 85, alone);
-    end_jobs(10, 1);
-
-    b_hold = '{2000, 0};
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        add_write(1 + c, c, t, t, 4, t % 2, fb_array_e'(t / 2 + 1), 4, 5000, wb_base(86, c, t));
-      end
-    end
-    @(negedge clk);
-    start_job(1, CLASS_NORMAL, 4'b0001);
-    start_job(2, CLASS_NORMAL, 4'b0010);
-    // the normal class stops on AW once its queue is full
-    quiet = 0;
-    since = cycle;
-    while (quiet < 100) begin
-      @(negedge clk);
-      quiet = (awvalid && !awid[0]) ? 0 : quiet + 1;
-      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: normal addresses never stopped");
-    end
-    $display("MEASURE dma_normal_bursts_held=%0d", b_flight[0]);
-    if (b_flight[0] != 64) fail($sformatf("%0d normal bursts await responses", b_flight[0]));
-    urgent_wait(11, 87, loaded);
-    $display("MEASURE dma_urgent_aw_wait_b_full=%0d", loaded);
-    if (loaded > alone + 18) begin
-      fail($sformatf("urgent address waited %0d cycles, %0d alone", loaded, alone));
-    end
-    b_hold = '{0, 0};
-    wait_job(1, 1'b0);
-    wait_job(2, 1'b0);
-    check_writes(1);
-    check_writes(2);
-    end_jobs(1, 2);
-    end_jobs(11, 1);
-    $display("tb_dma: urgent wait behind full normal responses done");
+    $display("MEASURE dma_w_bursts_in_flight_normal=%0d", b_flight_max[0]);
+    $display("MEASURE dma_w_bursts_in_flight_urgent=%0d", b_flight_max[1]);
+    $display("tb_dma: write latency done");
   endtask
 
   // bursts of the job on AW since an index of the address log, in order
@@ -2497,6 +2451,50 @@ module tb_dma;
       @(negedge clk);
       if (cycle - start > PHASE_CYCLES) $fatal(1, "tb_dma: timeout waiting for job %0d", job);
     end
+  endtask
+
+  // the urgent wait while every normal response entry is taken by one job
+  task automatic phase_write_b_full();
+    int unsigned alone;
+    int unsigned loaded;
+    int unsigned quiet;
+    int unsigned since;
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    @(negedge clk);
+    urgent_wait(10, 85, alone);
+    end_jobs(10, 1);
+
+    // one normal job of exactly 64 bursts, all sent and all waiting for their responses
+    b_hold = '{2000, 0};
+    for (int s = 0; s < 8; s++) begin
+      add_write(1, s / 4, s % 4, s % 4, 4 + s / 4, (s / 2) % 2, ARRAY_VAL - (s % 2), 4, 8 * 64,
+                wb_base(86, s / 4, s % 4));
+    end
+    @(negedge clk);
+    since = cycle;
+    start_job(1, CLASS_NORMAL, 4'b0011);
+    quiet = 0;
+    while (quiet < 100) begin
+      @(negedge clk);
+      quiet = (awvalid && !awid[0]) ? 0 : quiet + 1;
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: normal addresses never stopped");
+    end
+    $display("MEASURE dma_normal_bursts_held=%0d", b_flight[0]);
+    if (b_flight[0] != 64) fail($sformatf("%0d normal bursts await responses", b_flight[0]));
+    urgent_wait(11, 87, loaded);
+    $display("MEASURE dma_urgent_aw_wait_b_full=%0d", loaded);
+    if (loaded > alone + 18) begin
+      fail($sformatf("urgent address waited %0d cycles, %0d alone", loaded, alone));
+    end
+    b_hold = '{0, 0};
+    wait_train(1, 0);
+    check_writes(1);
+    check_bursts(1, 1'b0, since);
+    end_jobs(1, 1);
+    end_jobs(11, 1);
+    $display("tb_dma: urgent wait behind full normal responses done");
   endtask
 
   // one write error in a train of 64 bursts of one job on clusters 0 and 1, stream 0 carrying

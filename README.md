@@ -155,6 +155,12 @@ run) unless another target is named.
 | W beats per cycle, four clusters writing back from eight tiles, W always ready | 1 | 1.00 | `make test`, DMA unit test |
 | W beats per cycle, one stream alone, W always ready | | 0.25 | `make test`, DMA unit test |
 | urgent write address after its array is final, alone / behind queued normal writes (cycles) | at most 18 more (16 normal W beats, one address on AW) | 41 / 42 | `make test`, DMA unit test |
+| the same, behind one normal job holding all 64 entries of its class's response queue (cycles) | at most 18 more than alone | 41 | `make test`, DMA unit test |
+| W beats per cycle, eight normal streams on four clusters, W always ready, write responses at 100 / 400 cycles | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
+| the same at 400 cycles, one urgent job on four clusters | 1 | 1.00 | `make test`, DMA unit test |
+| the same, an urgent job on two clusters beside normal jobs on two, responses at 100 / 400 cycles | 1 | 1.00 / 0.99 | `make test`, DMA unit test |
+| write bursts in flight at the memory, most of the normal / urgent class, responses at 400 cycles | | 55 / 55 | `make test`, DMA unit test |
+| write bursts in flight at a SLVERR on the last of 64 bursts (its address) / a DECERR on the first (its report, responses at 500 cycles) | at least 50 | 52 / 54 | `make test`, DMA unit test |
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
@@ -553,11 +559,18 @@ Open items:
   to the urgent class, which normal frees bring about 400 cycles later.
 - The isolation test reads the read engine's tag counts to time its doorbells, because only the
   DMA knows when all 56 normal tags are held.
-- Each class can have at most 16 write bursts waiting for their responses, because its
-  response queue holds 16 entries. That is 128 beats per round trip, so W stays at one beat a
-  cycle only while write responses return within about 128 cycles. The DMA unit test measures
-  the write rate at 100 cycles of latency. At 400 cycles the bound, worked out from the queue
-  depth and not measured, is about a third of a beat a cycle for each class.
+- Each class can have at most 64 write bursts waiting for their responses. The DMA unit test
+  measures W at one beat a cycle with responses at 400 cycles, and 55 bursts in flight. The
+  limit of about 470 cycles for one beat a cycle is worked out from the queue depth and not
+  measured. With 16 entries, before the queues were deepened, the same test gave 0.31 beats a
+  cycle at 400 cycles for one class alone and for both classes together.
+- The write-response queues are 6,144 bits of registers in the write engine. `make synth-unit
+  UNIT=fb_dma_wr` gives the unit 101,699 cells, 24,994 registers and an area of 16,637 um2,
+  against 89,914 cells, 20,517 registers and 14,640 um2 with 16 entries. The table under "Area
+  and timing" is from the whole-block run before that change. The same unit run's layout
+  estimate has a worst slack of -28 ps on the write stream pick's 30-bit subtract, which the
+  change did not touch, against +25 ps before. The longest path from a response queue (its read
+  pointer to `job_active_o`) has +67 ps.
 - One stream alone drains at one word a cycle, a quarter of W, because its tile gives one word a
   cycle. The top-level test `write_bw` checks every output and that four clusters ran at once,
   but it does not measure the write rate.
