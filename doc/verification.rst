@@ -1339,3 +1339,10 @@ flush (primitives test). M96 is waived, because it widens a compare on the
 scanner port's owner index, which never reaches the bound, and its
 equivalence proof did not close.
 
+Rows M135 to M139 were drawn over the write-response path of the DMA's
+write engine when its queues were deepened, three in control and two in
+datapath logic, and were run one at a time against the DMA unit test. All
+five were killed. A copy of the tree with the job's response count at the
+earlier 6 bits, outside the table, failed the same test at the job whose 64
+bursts wait for their responses.
+
