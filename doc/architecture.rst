@@ -1720,9 +1720,13 @@ limit of two bursts with W beats outstanding.
 
 Each class keeps the bursts that wait for their write responses in a queue
 of 64 entries, in address order, and its next address waits while that
-queue is full. An entry holds the burst's job, its beat address and whether
-it is a command write, 48 bits, so a queue is 3,072 bits of registers. It is
-taken when the address is issued and freed by the response. A burst's entry
+queue is full. An entry holds the burst's job and whether it is a command
+write in registers. Its beat address (43 bits) goes to the response address
+RAM, one 128 x 64-bit 1R1W macro that both classes share, at the word of
+the class and the entry (class x 64 + entry). The word is written in the
+cycle after the address is issued, and read only for an error response, in
+the cycle the response is taken. An entry is taken when the address is
+issued and freed by the response. A burst's entry
 is therefore held for the response latency, from its last W beat to
 ``BVALID``, plus about 40 cycles to send its W beats behind the bursts ahead
 of it and to take the response. At 400 cycles of response latency, one beat
@@ -1736,10 +1740,11 @@ urgent one is a write error waiting to be passed on, as described below.
 The DMA keeps a count of each job's data bursts waiting for responses, of 8
 bits, enough for both queues full. A job's writes are done when its count is
 zero and it has no burst in a stream, drain engine or staging buffer. A
-response of SLVERR or DECERR to a data burst is reported with the burst's
-job and address, and no later response is taken until that report has been
-passed on to the job. Later bursts of the job, already issued, complete
-normally and leave the count.
+response of SLVERR or DECERR to a data burst is reported in the next cycle
+with the burst's job and address, the address straight from the RAM's read
+data, which holds until the next error response. No later response is
+taken until that report has been passed on to the job. Later bursts of the
+job, already issued, complete normally and leave the count.
 
 W beats are read from the staging RAM in the order of the addresses, one a
 cycle, into a three-entry queue ahead of the W register, and the read of a

@@ -19,7 +19,7 @@ double-buffered dense rows of the merge-accumulator, the rebuilt write
 engine of the fiber DMA and the deeper inputs of the gather forks were
 reviewed in the same way (R7-1 to R7-9). The write-response tracking of
 the fiber DMA was reviewed when it was sized for 400 cycles of write
-response latency (R8-1 and R8-2).
+response latency (R8-1 to R8-3).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -615,7 +615,9 @@ in the README, and a test that fails there is listed among the known issues.
      - Each class has a response queue of 64 entries, enough for one beat
        a cycle up to about 470 cycles, and the classes keep their own
        queues so that urgent addresses never wait for normal responses.
-       The interface gives the 64 bursts per ``AWID``.
+       The bursts' addresses, 5,504 bits for both classes, are kept in a
+       shared RAM macro that is read only for an error response. The
+       interface gives the 64 bursts per ``AWID``.
      - DMA unit test (``dma_w_beats_per_cycle_b400``,
        ``dma_w_beats_per_cycle_urgent_b400``,
        ``dma_w_beats_per_cycle_both_b400``, ``dma_urgent_aw_wait_b_full``)
@@ -632,6 +634,19 @@ in the README, and a test that fails there is listed among the known issues.
      - DMA unit test (one job with all 64 bursts waiting for responses,
        SLVERR on the last of a train of 64 bursts, DECERR on the first,
        each job's writes done only after its last response)
+   * - R8-3
+     - With the addresses in a RAM, the reported address is the RAM's read
+       data. A second error response read while the first report waits
+       behind a read error would replace the first address, and a read of
+       a word in the cycle it is written would return the old word.
+     - medium
+     - No response is taken while a write error waits, so the read data
+       holds until the report has been passed on. A response can come only
+       after the burst's last W beat, at least three cycles after the word
+       is written, and an assertion checks that no error read meets the
+       word's write.
+     - DMA unit test (read and write errors of one job at once, each write
+       error's address; SLVERR and DECERR trains)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
