@@ -67,6 +67,7 @@ rtl/cmd/fb_cmd_proc.sv
 rtl/models/fb_ram_tile.sv
 rtl/models/fb_ram_rob.sv
 rtl/models/fb_ram_stage.sv
+rtl/models/fb_ram_baddr.sv
 rtl/models/fb_ram_merge.sv
 rtl/models/fb_ram_desc.sv
 rtl/top/fb_ring.sv

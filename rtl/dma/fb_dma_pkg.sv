@@ -41,7 +41,11 @@ package fb_dma_pkg;
   localparam int unsigned WR_STREAM_W = $clog2(WR_ALL_STREAMS);
   // bursts per class waiting for write responses, one beat a cycle up to about 470 cycles
   localparam int unsigned B_QUEUE_DEPTH = 64;
+  localparam int unsigned B_PTR_W = $clog2(B_QUEUE_DEPTH);
   localparam int unsigned B_COUNT_W = $clog2(2 * B_QUEUE_DEPTH + 1);
+  // burst addresses of both classes, read only for an error response
+  localparam int unsigned B_ADDR_WORDS = 2 * B_QUEUE_DEPTH;
+  localparam int unsigned B_ADDR_RAM_W = $clog2(B_ADDR_WORDS);
 
   // write drain: one engine per tile, staging buffers of eight beats per class
   localparam int unsigned DRAIN_ENGINES = FILL_DESTS;
@@ -178,9 +182,8 @@ package fb_dma_pkg;
 
   // write response bookkeeping per class, in address order
   typedef struct packed {
-    logic                   command;
-    logic [JOB_W-1:0]       job;
-    logic [BEAT_ADDR_W-1:0] addr;
+    logic             command;
+    logic [JOB_W-1:0] job;
   } fb_dma_b_entry_t;
 
 endpackage

@@ -233,6 +233,7 @@ module fb_dma_wr
   fb_class_e issue_cls;
   fb_dma_w_entry_t w_entry;
   fb_dma_b_entry_t b_entry;
+  logic [BEAT_ADDR_W-1:0] issue_addr;
 
   assign aw_take = (!aw_valid_q || aw_ready_i) && (w_open_q < W_LIMIT) && w_queue_ready;
 
@@ -272,7 +273,7 @@ module fb_dma_wr
     w_entry.job = issue_command ? '0 : staged[issue_cls].job;
     b_entry.command = issue_command;
     b_entry.job = w_entry.job;
-    b_entry.addr = issue_command ? cmd_addr_q : staged[issue_cls].addr;
+    issue_addr = issue_command ? cmd_addr_q : staged[issue_cls].addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,7 +287,7 @@ module fb_dma_wr
     end else begin
       if (aw_issue) begin
         aw_valid_q <= 1'b1;
-        aw_addr_q <= {b_entry.addr, BEAT_OFFSET_W'(0)};
+        aw_addr_q <= {issue_addr, BEAT_OFFSET_W'(0)};
         aw_beats_q <= w_entry.beats;
         aw_cls_q <= issue_cls;
         aw_job_q <= w_entry.job;
@@ -466,10 +467,11 @@ module fb_dma_wr
   fb_class_e b_cls;
   fb_dma_b_entry_t b_done;
   fb_cmd_wr_rsp_t cmd_rsp_q;
-  fb_dma_err_t wr_err_q;
+  logic wr_err_valid_q;
+  logic [JOB_W-1:0] wr_err_job_q;
 
   // a response waits while an earlier write error has not left yet
-  assign b_ready_o = rst_ni && (!wr_err_q.valid || wr_err_taken_i);
+  assign b_ready_o = rst_ni && (!wr_err_valid_q || wr_err_taken_i);
   assign b_fire = b_valid_i && b_ready_o;
   assign b_cls = fb_class_e'(b_id_i[0]);
   assign b_done = b_head[b_cls];
@@ -496,27 +498,76 @@ module fb_dma_wr
     );
   end
 
+  // burst addresses, at class x 64 + entry, written a cycle after the issue
+  logic [1:0][B_PTR_W-1:0] b_write_ptr_q;
+  logic [1:0][B_PTR_W-1:0] b_read_ptr_q;
+  logic b_write_q;
+  logic [B_ADDR_RAM_W-1:0] b_waddr_q;
+  logic b_addr_read;
+  logic [B_ADDR_RAM_W-1:0] b_raddr;
+  logic [BEAT_ADDR_W-1:0] b_addr_rdata;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_rsp_q <= '0;
-      wr_err_q  <= '0;
+      b_write_ptr_q <= '0;
+      b_read_ptr_q <= '0;
+      b_write_q <= 1'b0;
+      b_waddr_q <= '0;
     end else begin
-      cmd_rsp_q.valid <= b_fire && b_done.command;
-      cmd_rsp_q.cls   <= b_cls;
-      cmd_rsp_q.err   <= b_resp_i[1];
-      if (b_fire && !b_done.command && b_resp_i[1]) begin
-        wr_err_q.valid <= 1'b1;
-        wr_err_q.job   <= b_done.job;
-        wr_err_q.kind  <= DMA_ERR_WRITE;
-        wr_err_q.addr  <= {b_done.addr, BEAT_OFFSET_W'(0)};
-      end else if (wr_err_taken_i) begin
-        wr_err_q.valid <= 1'b0;
+      b_write_q <= aw_issue;
+      if (aw_issue) begin
+        b_waddr_q <= {issue_cls, b_write_ptr_q[issue_cls]};
+        b_write_ptr_q[issue_cls] <= b_write_ptr_q[issue_cls] + 1'b1;
+      end
+      if (b_fire) begin
+        b_read_ptr_q[b_cls] <= b_read_ptr_q[b_cls] + 1'b1;
       end
     end
   end
 
+  assign b_addr_read = b_fire && !b_done.command && b_resp_i[1];
+  assign b_raddr = {b_cls, b_read_ptr_q[b_cls]};
+
+  fb_ram_baddr u_b_addr (
+      .clk_i  (clk_i),
+      .we_i   (b_write_q),
+      .waddr_i(b_waddr_q),
+      .wdata_i(aw_addr_q[AXI_ADDR_W-1:BEAT_OFFSET_W]),
+      .re_i   (b_addr_read),
+      .raddr_i(b_raddr),
+      .rdata_o(b_addr_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_rsp_q <= '0;
+      wr_err_valid_q <= 1'b0;
+      wr_err_job_q <= '0;
+    end else begin
+      cmd_rsp_q.valid <= b_fire && b_done.command;
+      cmd_rsp_q.cls   <= b_cls;
+      cmd_rsp_q.err   <= b_resp_i[1];
+      if (b_addr_read) begin
+        wr_err_valid_q <= 1'b1;
+        wr_err_job_q   <= b_done.job;
+      end else if (wr_err_taken_i) begin
+        wr_err_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // the address is the RAM's read data, which holds while the error waits
+  always_comb begin
+    wr_err_o = '0;
+    wr_err_o.valid = wr_err_valid_q;
+    wr_err_o.job = wr_err_job_q;
+    wr_err_o.kind = DMA_ERR_WRITE;
+    if (wr_err_valid_q) begin
+      wr_err_o.addr = {b_addr_rdata, BEAT_OFFSET_W'(0)};
+    end
+  end
+
   assign cmd_wr_rsp_o = cmd_rsp_q;
-  assign wr_err_o = wr_err_q;
 
   // data write responses outstanding per job
   logic [NUM_JOBS-1:0][B_COUNT_W-1:0] b_count_q;
@@ -569,8 +620,10 @@ module fb_dma_wr
     end
   end
 
+  `FB_ASSERT_INIT(b_queue_whole, B_QUEUE_DEPTH == (1 << B_PTR_W))
   `FB_ASSERT(b_id_class, b_valid_i |-> (32'(b_id_i) < 2))
   `FB_ASSERT(b_expected, b_fire |-> b_queue_valid[b_cls])
+  `FB_ASSERT(b_addr_written, b_addr_read |-> !(b_write_q && (b_waddr_q == b_raddr)))
   `FB_ASSERT(w_open_limit, w_open_q <= W_LIMIT)
   `FB_ASSERT(w_queue_room, read_valid_q |-> 32'(w_queue_count) < W_QUEUE_DEPTH || w_load)
   `FB_ASSERT(cmd_write_aligned, cmd_wr_req_i.valid |-> cmd_wr_req_i.addr[BEAT_OFFSET_W-1:0] == '0)

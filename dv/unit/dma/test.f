@@ -5,6 +5,7 @@ rtl/common/fb_rr_arb.sv
 rtl/models/fb_ram_rob.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/models/fb_ram_stage.sv
+rtl/models/fb_ram_baddr.sv
 rtl/dma/fb_dma_first.sv
 rtl/dma/fb_dma_gather.sv
 rtl/dma/fb_dma_rd_req.sv
