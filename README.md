@@ -564,13 +564,14 @@ Open items:
   limit of about 470 cycles for one beat a cycle is worked out from the queue depth and not
   measured. With 16 entries, before the queues were deepened, the same test gave 0.31 beats a
   cycle at 400 cycles for one class alone and for both classes together.
-- The write-response queues are 6,144 bits of registers in the write engine. `make synth-unit
-  UNIT=fb_dma_wr` gives the unit 101,699 cells, 24,994 registers and an area of 16,637 um2,
-  against 89,914 cells, 20,517 registers and 14,640 um2 with 16 entries. The table under "Area
-  and timing" is from the whole-block run before that change. The same unit run's layout
-  estimate has a worst slack of -28 ps on the write stream pick's 30-bit subtract, which the
-  change did not touch, against +25 ps before. The longest path from a response queue (its read
-  pointer to `job_active_o`) has +67 ps.
+- The write-response queues keep each burst's job and command bit in registers (640 bits) and its
+  address in one 128 x 64-bit RAM macro of both classes. `make synth-unit UNIT=fb_dma_wr` gives
+  the write engine 87,229 cells, 19,477 registers and an area of 14,481 um2 (its nine macros
+  included), against 89,914 cells, 20,517 registers and 14,640 um2 with queues of 16 entries in
+  registers. The table under "Area and timing" is from the whole-block run before that change.
+  The unit run's layout estimate has a worst slack of -11 ps, on the write stream pick's 30-bit
+  subtract, which the change did not touch, against +25 ps on the same path before it. The
+  worst path of a response queue, the push into its registers, has +52 ps, against +5 ps before.
 - One stream alone drains at one word a cycle, a quarter of W, because its tile gives one word a
   cycle. The top-level test `write_bw` checks every output and that four clusters ran at once,
   but it does not measure the write rate.
