@@ -447,6 +447,13 @@ Corner cases
        ``dma_write_error_first_in_flight``), every later burst written and
        answered, the job's writes done only after its last response, and
        the clean job's bytes
+   * - Write errors while read errors hold the error port: SLVERR on all 32
+       bursts of four write streams of one job, and read errors on every
+       burst of two fills of another job started 80 cycles later, responses
+       at 100 cycles (R8-3)
+     - DMA unit test: each write error's address exactly once and no other,
+       and at least one cycle in which a write error waited behind a read
+       error (``dma_write_error_held_cycles``)
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry

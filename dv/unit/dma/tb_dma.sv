@@ -835,11 +835,15 @@ module tb_dma;
     end
   end
 
+  // cycles in which a write error waits behind a read error
+  int unsigned wr_err_held = 0;
+
   always @(posedge clk) begin
     if (rst_n && dma_err.valid) begin
       err_log.push_back('{cycle, int'(dma_err.job), dma_err.kind, 64'(dma_err.addr),
                         b_flight[0] + b_flight[1]});
     end
+    if (rst_n && dut.u_wr.wr_err_o.valid && !dut.u_wr.wr_err_taken_i) wr_err_held++;
   end
 
   // stream set-up
@@ -2610,6 +2614,60 @@ module tb_dma;
     $display("tb_dma: write error trains done");
   endtask
 
+  // write errors on every burst of four streams of job 5, and read errors on every burst of two
+  // fills of job 6, started later so that its first wave of read errors meets the write errors
+  task automatic phase_error_overlap();
+    int unsigned since;
+    int unsigned held;
+    int seen[longint unsigned];
+    writers.delete();
+    since = cycle;
+    held = wr_err_held;
+    lat_min = 100;
+    lat_max = 100;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    fill_rate = 100;
+    add_fill(6, 1, 0, 0, 0, R_SLVERR_BASE + 64'h9000, 16384);
+    add_fill(6, 1, 1, 1, 0, R_DECERR_BASE + 64'h9000, 16384);
+    for (int s = 0; s < 4; s++) begin
+      add_write(5, 0, s, s, 4, s / 2, ARRAY_VAL - (s % 2), 4, 512,
+                B_SLVERR_BASE + 64'h4000 + 64'(s) * 64'h800);
+    end
+    @(negedge clk);
+    start_job(5, CLASS_NORMAL, 4'b0001);
+    repeat (80) @(negedge clk);
+    start_job(6, CLASS_NORMAL, 4'b0010);
+    wait_fills(4'b0010);
+    wait_job(5, 1'b0);
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= since && err_log[i].kind == DMA_ERR_WRITE) begin
+        if (err_log[i].job != 5 || write_resp(err_log[i].addr) == 2'b00) begin
+          fail($sformatf("write error of job %0d at %h", err_log[i].job, err_log[i].addr));
+        end else if (seen.exists(err_log[i].addr)) begin
+          fail($sformatf("second write error at %h", err_log[i].addr));
+        end
+        seen[err_log[i].addr] = 1;
+      end
+    end
+    if (seen.size() != 32) fail($sformatf("%0d write errors, expected 32", seen.size()));
+    $display("MEASURE dma_write_error_held_cycles=%0d", wr_err_held - held);
+    if (wr_err_held == held) fail("no write error waited behind a read error");
+    check_writes(5);
+    check_bursts(5, 1'b0, since);
+    end_jobs(5, 2);
+    lat_min = 100;
+    lat_max = 400;
+    awready_rate = 80;
+    wready_rate = 80;
+    writer_rate = 60;
+    drain_rate = 70;
+    fill_rate = 60;
+    $display("tb_dma: write errors behind read errors done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -2646,6 +2704,7 @@ module tb_dma;
     phase_write_latency();
     phase_write_b_full();
     phase_write_error_trains();
+    phase_error_overlap();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
