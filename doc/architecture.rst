@@ -1720,22 +1720,23 @@ limit of two bursts with W beats outstanding.
 
 Each class keeps the bursts that wait for their write responses in a queue
 of 64 entries, in address order, and its next address waits while that
-queue is full. An entry holds the burst's job and whether it is a command
-write in registers. Its beat address (43 bits) goes to the response address
-RAM, one 128 x 64-bit 1R1W macro that both classes share, at the word of
-the class and the entry (class x 64 + entry). The word is written in the
-cycle after the address is issued, and read only for an error response, in
-the cycle the response is taken. An entry is taken when the address is
-issued and freed by the response. A burst's entry
-is therefore held for the response latency, from its last W beat to
-``BVALID``, plus about 40 cycles to send its W beats behind the bursts ahead
-of it and to take the response. At 400 cycles of response latency, one beat
-a cycle needs about 56 bursts of eight beats in flight (55 at the memory in
-the DMA unit test, ``dma_w_bursts_in_flight_normal``). The 64 entries keep W
-at one beat a cycle up to about 470 cycles, for one class alone or for both
-classes sharing W. The classes have their own queues, so an urgent address
-never waits for a normal response. The only way a normal response holds an
-urgent one is a write error waiting to be passed on, as described below.
+queue is full. An entry is taken when the address is issued and freed by the
+response, so it is held for the response latency, from the burst's last W
+beat to ``BVALID``, plus about 40 cycles to send its W beats behind the
+bursts ahead of it and to take the response. At 400 cycles of response
+latency, one beat a cycle needs about 56 bursts of eight beats in flight (55
+at the memory in the DMA unit test, ``dma_w_bursts_in_flight_normal``). The
+64 entries keep W at one beat a cycle up to about 470 cycles, for one class
+alone or for both classes sharing W. The classes have their own queues, so
+an urgent address never waits for a normal response. The only way a normal
+response holds an urgent one is a write error waiting to be passed on, as
+described below.
+
+An entry holds the burst's job and whether it is a command write in
+registers. Its beat address (43 bits) goes to the response address RAM, one
+128 x 64-bit 1R1W macro that both classes share, at word class x 64 + entry.
+The word is written in the cycle after the address is issued, and read only
+for an error response, in the cycle the response is taken.
 
 The DMA keeps a count of each job's data bursts waiting for responses, of 8
 bits, enough for both queues full. A job's writes are done when its count is
@@ -2371,7 +2372,9 @@ at which an array is mapped to a register-file macro, and the smallest macro
 (128 x 64 bits) would leave more than nine tenths of its bits unused for an
 8 x 64 FIFO while adding its halo to the floorplan. A FIFO also presents its
 head in the cycle it is written, which the one-token-a-cycle handshakes of
-the primitives rely on. The largest users are:
+the primitives rely on. The write engine's response addresses (128 x 43
+bits) are above that size and take one register-file macro, which is read
+only for an error response. The largest users of flops are:
 
 * Scanner word buffers, 96 in all (a command queue of four and a buffer of
   four segment words or eight coordinate or value words per array). With a

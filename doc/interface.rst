@@ -241,8 +241,8 @@ Writes
 ``AWID`` is the class (0 normal, 1 urgent), so the responses of one class
 arrive in order. At most 64 bursts of each ``AWID``, 128 in all, wait for
 their responses at a time. A burst is staged whole before its address is
-issued, and at most two bursts have W beats outstanding at a time, so an urgent burst
-waits behind at most 16 normal W beats. The bursts of one write stream are
+issued, and at most two bursts have W beats outstanding at a time, so an
+urgent burst waits behind at most 16 normal W beats. The bursts of one write stream are
 issued in address order. Between streams of one class the order is free.
 W beats follow the order of the addresses. A burst's first W beat may be sent before, with or after its
 address. ``BREADY`` is high after reset, except that it may fall after an
