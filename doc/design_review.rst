@@ -645,8 +645,9 @@ in the README, and a test that fails there is listed among the known issues.
        after the burst's last W beat, at least three cycles after the word
        is written, and an assertion checks that no error read meets the
        word's write.
-     - DMA unit test (32 write errors while read errors of another job
-       hold the error port, each write error's address once;
+     - DMA unit test (32 write errors returned back to back while read
+       errors of another job hold the error port and urgent bursts pass
+       through the RAM, each write error's address once;
        ``dma_write_error_held_cycles``)
 
 The reviews found these parts sound: the crossbar port counts against the

@@ -448,9 +448,12 @@ Corner cases
        answered, the job's writes done only after its last response, and
        the clean job's bytes
    * - Write errors while read errors hold the error port: SLVERR on all 32
-       bursts of four write streams of one job, and read errors on every
-       burst of two fills of another job started 80 cycles later, responses
-       at 100 cycles (R8-3)
+       bursts of four normal write streams, their responses back to back
+       behind a first one held 600 cycles, 64 urgent bursts through the
+       response address RAM between those bursts' addresses and their
+       responses, and read errors on every burst of two fills of another
+       job whose first wave meets the write errors, responses at 100 cycles
+       (R8-3)
      - DMA unit test: each write error's address exactly once and no other,
        and at least one cycle in which a write error waited behind a read
        error (``dma_write_error_held_cycles``)
@@ -1346,10 +1349,14 @@ flush (primitives test). M96 is waived, because it widens a compare on the
 scanner port's owner index, which never reaches the bound, and its
 equivalence proof did not close.
 
-Rows M135 to M139 were drawn over the write-response path of the DMA's
-write engine when its queues were deepened, three in control and two in
-datapath logic, and were run one at a time against the DMA unit test. All
-five were killed. A copy of the tree with the job's response count at the
-earlier 6 bits, outside the table, failed the same test at the job whose 64
-bursts wait for their responses.
+Rows M135 to M143 were drawn over the write-response path of the DMA's
+write engine when its queues were deepened, M140 to M143 over the response
+address RAM's pointers and the write error register, five in control and
+four in datapath logic. They were run against the DMA unit test, three at a
+time, and all nine were killed. A copy of the tree with the job's response
+count at the earlier 6 bits, outside the table, failed the same test at the
+job whose 64 bursts wait for their responses. Two more copies, one with
+``BREADY`` high while a write error waits and one without the class bit in
+the response address RAM's word, failed it at the write errors behind read
+errors.
 

@@ -476,6 +476,7 @@ module tb_dma;
   int b_flight_max[2] = '{0, 0};
   int unsigned b_last_cycle[2] = '{0, 0};
   int unsigned b_hold[2] = '{0, 0};
+  int unsigned b_hold_once[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -522,8 +523,10 @@ module tb_dma;
           w_beats++;
           w_last_cycle = cycle;
           if (wlast) begin
-            b_q[w.id].push_back('{longint'(cycle) + latency() + longint'(b_hold[w.id]),
-                                write_resp(w.addr)});
+            b_q[w.id].push_back(
+                '{longint'(cycle) + latency() + longint'(b_hold[w.id] + b_hold_once[w.id]),
+                write_resp(w.addr)});
+            b_hold_once[w.id] = 0;
             void'(aw_q.pop_front());
           end
         end
@@ -2614,8 +2617,10 @@ module tb_dma;
     $display("tb_dma: write error trains done");
   endtask
 
-  // write errors on every burst of four streams of job 5, and read errors on every burst of two
-  // fills of job 6, started later so that its first wave of read errors meets the write errors
+  // write errors on every burst of four streams of normal job 5, returned back to back behind a
+  // first response held 600 cycles; urgent job 7 writes 64 clean bursts through the same address
+  // RAM after job 5's addresses and before their responses, and normal job 6 gets read errors on
+  // every burst of two fills, started so that its first wave of read errors meets the write errors
   task automatic phase_error_overlap();
     int unsigned since;
     int unsigned held;
@@ -2630,18 +2635,23 @@ module tb_dma;
     writer_rate = 100;
     drain_rate = 100;
     fill_rate = 100;
-    add_fill(6, 1, 0, 0, 0, R_SLVERR_BASE + 64'h9000, 16384);
-    add_fill(6, 1, 1, 1, 0, R_DECERR_BASE + 64'h9000, 16384);
     for (int s = 0; s < 4; s++) begin
       add_write(5, 0, s, s, 4, s / 2, ARRAY_VAL - (s % 2), 4, 512,
                 B_SLVERR_BASE + 64'h4000 + 64'(s) * 64'h800);
+      add_write(7, 2, s, s, 4, s / 2, ARRAY_VAL - (s % 2), 4, 1024, wb_base(90, 2, s));
     end
+    add_fill(6, 1, 0, 0, 0, R_SLVERR_BASE + 64'h9000, 16384);
+    add_fill(6, 1, 1, 1, 0, R_DECERR_BASE + 64'h9000, 16384);
     @(negedge clk);
+    b_hold_once[0] = 600;
     start_job(5, CLASS_NORMAL, 4'b0001);
-    repeat (80) @(negedge clk);
+    repeat (300) @(negedge clk);
+    start_job(7, CLASS_URGENT, 4'b0100);
+    repeat (350) @(negedge clk);
     start_job(6, CLASS_NORMAL, 4'b0010);
     wait_fills(4'b0010);
     wait_job(5, 1'b0);
+    wait_job(7, 1'b0);
     foreach (err_log[i]) begin
       if (err_log[i].cycle >= since && err_log[i].kind == DMA_ERR_WRITE) begin
         if (err_log[i].job != 5 || write_resp(err_log[i].addr) == 2'b00) begin
@@ -2656,8 +2666,10 @@ module tb_dma;
     $display("MEASURE dma_write_error_held_cycles=%0d", wr_err_held - held);
     if (wr_err_held == held) fail("no write error waited behind a read error");
     check_writes(5);
+    check_writes(7);
     check_bursts(5, 1'b0, since);
-    end_jobs(5, 2);
+    check_bursts(7, 1'b1, since);
+    end_jobs(5, 3);
     lat_min = 100;
     lat_max = 400;
     awready_rate = 80;
