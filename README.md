@@ -161,7 +161,7 @@ run) unless another target is named.
 | the same, an urgent job on two clusters beside normal jobs on two, responses at 100 / 400 cycles | 1 | 1.00 / 0.99 | `make test`, DMA unit test |
 | write bursts in flight at the memory, most of the normal / urgent class, responses at 400 cycles | | 55 / 55 | `make test`, DMA unit test |
 | write bursts in flight at a SLVERR on the last of 64 bursts (its address) / a DECERR on the first (its report, responses at 500 cycles) | at least 50 | 52 / 54 | `make test`, DMA unit test |
-| cycles in which a write error waited behind read errors, 32 write errors returned back to back beside read errors of another job | at least 1 | 13 | `make test`, DMA unit test |
+| cycles in which a write error waited behind read errors, 32 write errors returned back to back beside read errors of another job | at least 1 | 13 (simulator), 15 (Verilator) | `make test`, DMA unit test |
 | tags held by one gather stream, cluster held | at most 16 | 16 | `make test`, DMA unit test |
 | scanner GATHER values per cycle, long rows present, 16-bit / 32-bit values | | 0.998 / 0.998 | `make test`, scanner unit test |
 | the same, beside a second reader on the tile | | 0.998 / 0.996 | `make test`, scanner unit test |
