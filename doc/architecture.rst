@@ -73,6 +73,108 @@ Block
 The block runs on one clock at 533 MHz in the reference flow, and all unit
 outputs are registered.
 
+Unit boundaries
+---------------
+
+The command processor, the fiber DMA, the four clusters and the ring links
+are placed apart, so a signal between two of them is given a cycle of its
+own. It leaves a register in the sending unit and meets a register in the
+receiving unit. Between the two registers there is at most shallow logic (a
+gate, a two-way select, the decode of a few register bits), and never an
+arbiter, an adder, a priority pick or a wide compare. A valid/ready pair
+meets the rule when valid and data leave registers, ready leaves a register,
+and each side takes the transfer with a plain AND of valid and ready into
+its registers. The rule holds for every port between these units.
+
+The command processor drives flush, start, job number and the configuration
+port from its own registers. Each cluster takes them into an input register
+and copies flush and start into one register for each unit, so every unit
+of the cluster sees them in the same cycle. The ring links take the flush
+through two registers of their own, and the DMA takes the discard through
+two registers and the job start through three. For an event held in the
+command processor's output register in cycle C, the receivers act in these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Signal
+     - Receiver
+     - Cycle
+   * - Flush
+     - Every unit of the cluster (configuration, crossbar, ring stop,
+       tiles, gather front ends, primitives, error register), and the ring
+       links that arrive at or leave the cluster
+     - C + 2
+   * - Start, configuration write, shadow clear, link bit
+     - Configuration of the cluster, and the gather front ends for the start
+     - C + 2
+   * - Job number
+     - Tiles of the cluster, through a further copy in each tile
+     - C + 3
+   * - Discard
+     - Fiber DMA
+     - C + 2
+   * - Job start
+     - Fiber DMA, which copies the stream tables in the next cycle
+     - C + 3, tables in C + 4
+
+Flush, start and configuration writes keep their order and spacing on the
+way, so every unit sees them as the command processor issued them, and the
+DMA discards a job in the same cycle as its clusters are flushed. The DMA
+takes the start one cycle after the clusters, because it copies the stream
+tables from the active configuration through its own input register.
+
+Status flows back the same way. The table gives, for a change in cycle t of
+the condition named, the cycle in which the receiver acts on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Signal
+     - Registers on the way
+     - Cycle
+   * - Sinks done
+     - Cluster output register, command processor input register
+     - t + 2
+   * - Shadow finding
+     - Cluster output register, command processor input register
+     - t + 2
+   * - Stream error, crossbar activity
+     - Cluster error or activity register, command processor input register
+     - t + 2
+   * - Array counts
+     - Writer count register, command processor or DMA input register
+     - t + 1 after the writer's register
+   * - Job idle, writes done, job activity, DMA error
+     - DMA status register, command processor input register
+     - t + 2
+   * - Lane modes and link bit of a neighbour
+     - Neighbour's shadow register, cluster input register
+     - t + 1 after the neighbour's register
+
+The round trips that follow from the two tables are given once here and used
+by the command processor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Round trip
+     - Cycles
+   * - Last configuration write or clear issued in C, check sampled
+     - The shadow takes it in C + 2, the finding is final in C + 44 and
+       reaches the command processor in C + 46. The check stage samples in
+       C + 47
+   * - Start issued in C, end conditions and cluster errors first used
+     - The active copy changes at the end of C + 2. Sinks done of the new
+       configuration and the DMA's writes-done reach the command processor
+       in C + 5, the fifth cycle after the start
+   * - Crossbar or AXI activity in t, seen by the watchdog
+     - t + 2
+
 Streams
 =======
 
@@ -1608,6 +1710,58 @@ job a cycle. The watchdogs run per running job. A completion engine takes
 ended jobs from the two pending buffers, urgent first, and writes summaries
 and records.
 
+Ends and starts against the boundary latency
+--------------------------------------------
+
+The job controller decides ends and starts in its own cycles. A job that
+ends in cycle E has its flush and discard in the output registers in cycle
+E + 1, and they act at the clusters, the ring links and the DMA in cycle
+E + 3. The clusters are free for the controller in the cycle after the end,
+so a loaded job can start on them with its start in the output register in
+cycle E + 2, which acts at the clusters in E + 4 and at the DMA in E + 5.
+The controller does not look at the end conditions or the stream errors of
+a started job before the fifth cycle after its start, because until then
+its inputs can still show the flushed job or the idle configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A loaded job starts one cycle after the flush of its clusters
+     - The units see the flush and then the start in consecutive cycles, as
+       the controller issued them. The DMA discards the old job with the
+       flush and takes the new start two cycles later
+   * - Abort of a job of two or more clusters
+     - One flush mask leaves the controller, and every cluster of the run
+       and the links between them are flushed in the same cycle, with the
+       discard at the DMA
+   * - The first fill of a new job while the old job's flush travels
+     - Cannot arrive first. The old flush acts at the tiles at least one
+       cycle before the new start, the tiles take the new job number one
+       cycle after the start, and the DMA loads the new streams one cycle
+       after that
+   * - A fill of the ended job after the flush
+     - The DMA drops the job's fill entries in the flush cycle and never
+       issues more, and the tile drops any fill without its current job
+       number, as before
+   * - Stream error or sinks done of the flushed job still travelling when
+       the next job starts
+     - Ignored, because the controller reads them only from the fifth
+       cycle after the start. A stream error of the new job stays in the
+       cluster's error register until then
+   * - Watchdog
+     - The counter sees activity two cycles after it happens. It counts the
+       same run of idle cycles, and the job ends within four cycles of the
+       limit as before
+   * - Completion that waits for AXI traffic
+     - The DMA counts the job busy from its start until its discard and
+       while any of its reads or sent bursts is outstanding, so the older
+       view of the controller can only delay the completion. Read bursts of
+       the job granted up to the discard cycle may still reach AR one cycle
+       later, and their data is dropped
+
 Urgent doorbell to first read
 -----------------------------
 
@@ -1983,6 +2137,9 @@ job survives. A start copies shadow to active in one cycle in all clusters
 of the job. A flush resets the active copy, each unit, FIFO, crossbar
 stage, tile client, region pointer, ring stop and ring link of the job's
 clusters in one cycle, and leaves the shadow copy and its check alone.
+The cycles of this section count from the cycle in which a write, clear,
+start or flush reaches the units, two cycles after the command processor
+issued it (see `Unit boundaries`_).
 
 The address of each write is checked as it arrives (code 1). The other
 checks of *Finback-SpTA interface*, "Configuration checks", are made by a
@@ -2075,7 +2232,8 @@ write restarts the walk, a finding never mixes two versions of the copy.
 The ring checks of code 14 compare the lane modes of a cluster with
 those of its neighbours continuously and take the routed eject sources
 from the walk, so they too are final 42 cycles after the cluster's last
-write or clear and two cycles after a neighbour's.
+write or clear and three cycles after a neighbour's, counted where the
+write reaches the shadow copy.
 
 Level-buffer tile
 -----------------
@@ -2108,9 +2266,10 @@ belongs to the merge-accumulator, which reads and writes it at any offset
 inside the region. Its pointers are not used.
 
 Each tile compares the job number of a fill with its own registered copy of
-the cluster's job number, which takes a new job one cycle after its start.
-No fill of the new job can arrive sooner, because the DMA starts the job's
-streams in the cycle after the start and a fill waits for its read data.
+the cluster's job number, which takes a new job one cycle after the start
+reaches the cluster's units. No fill of the new job can arrive sooner,
+because the DMA takes the start in that same cycle, starts the job's streams
+one cycle later and a fill waits for its read data.
 
 Scanner rate
 ------------
@@ -2240,7 +2399,7 @@ the stops and links of other jobs keep their tokens and keep moving.
 
 The ring checks compare the shadow copies of neighbouring clusters. Like a
 cluster's own checks they are final 42 cycles after its last write or
-clear, and two cycles after a write to a neighbour's lanes (see
+clear, and three cycles after a write to a neighbour's lanes (see
 `Configuration`_).
 
 Largest job shapes

@@ -886,26 +886,32 @@ of the class on other clusters can start before it.
    configuration check after the last entry, rejects the job with
    STATUS_DESCRIPTOR. The shadow copies are released unused and the ring
    goes on. The findings of a cluster, the ring checks (code 14) included,
-   become final at the time given in `Configuration checks`_. The check
-   stage waits 43 cycles after the last entry is written, or after the
-   clear for a descriptor without entries, one cycle past that time, and
-   then samples every cluster of the job once. A job therefore
+   become final at the time given in `Configuration checks`_, counted from
+   the cycle in which the write reaches the cluster. The check stage waits
+   47 cycles after it issues the last entry, or the clear for a descriptor
+   without entries, one cycle past the time at which the findings reach
+   it (*Finback-SpTA architecture*, "Unit boundaries"), and then samples
+   every cluster of the job once. A job therefore
    never starts on a shadow copy whose check has not finished, and a last
    entry that fails any check rejects it.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
    configuration becomes active in all of them in one cycle and the job's
-   DMA streams start. Starts are taken one a cycle, urgent first, then the
+   DMA streams start. The start reaches the clusters two cycles after it
+   is taken and the DMA three cycles after. Starts are taken one a cycle, urgent first, then the
    job with the lower base cluster.
 #. **Run.**
 #. **End.** A job ends when all enabled sinks of its clusters have seen done
    and all its write streams have written their arrays with all write
-   responses received, or at its first error, or at the watchdog limit. In the
-   cycle it ends, its clusters are flushed and its DMA requests not yet issued
-   and its reads still in flight are discarded. One read burst of the job
-   granted in that same cycle may still appear on AR in the next cycle. Its
-   data is dropped like that of any discarded read and never reaches a tile.
-   The clusters are free from the next cycle. This is the same for every end, normal or not. The end
-   conditions are evaluated from the fourth cycle after the start. A cluster
+   responses received, or at its first error, or at the watchdog limit. Two
+   cycles after the cycle it ends, its clusters are flushed and its DMA
+   requests not yet issued and its reads still in flight are discarded, in
+   the same cycle. Read bursts of the job granted up to that cycle may still
+   appear on AR one cycle later. Their data is dropped like that of any
+   discarded read and never reaches a tile. The clusters are free for
+   the next job from the cycle after the end, and its start reaches them
+   after the flush. This is the same for every end, normal or not. The end
+   conditions and the stream errors of the clusters are evaluated from the
+   fifth cycle after the start. A cluster
    with no enabled sink counts as done, so a job without sinks (a descriptor
    with no entries, for example) ends at that point.
 #. **Completion.** When the job's discarded reads have all returned and
@@ -956,7 +962,7 @@ Watchdog
 A running job has one watchdog counter. It counts the cycles in which no token
 moves through the crossbar of any of the job's clusters and no address or data
 beat of the job moves on the AXI master, and returns to 0 in any cycle in
-which one does. It stops counting, and never ends the job, once all sinks of
+which one does, seeing that movement two cycles after it happens. It stops counting, and never ends the job, once all sinks of
 the job have seen done and its writes are done, so a finished job whose end is
 held (see `Completion and pending buffers`_) is never timed out. When the
 counter reaches WDOG_LIMIT the job ends with STATUS_TIMEOUT within four
@@ -1394,13 +1400,15 @@ order given in `Check findings`_.
 A write to an address outside the configuration map (code 1) is found as
 it is written, and the first one is kept until the next clear. Every other
 check is made by a walk over the shadow copy that starts again after each
-write and each clear of the copy. For a write or clear in cycle W, the
-findings are final in cycle W + 42 and hold until the next write or clear.
+write and each clear of the copy. For a write or clear that reaches the
+cluster's shadow copy in cycle W, two cycles after the command processor
+issues it, the findings are final in cycle W + 42 and hold until the next
+write or clear.
 In cycles W + 1 to W + 41 the cluster reports no finding, code 1 included.
 This holds for every item, whichever step of the walk checks it. The ring
 checks use the lane modes of the neighbouring clusters as they stand, so a
-write to a neighbour's lanes reaches them within two cycles, without a new
-walk.
+write to a neighbour's lanes reaches them within three cycles, without a
+new walk.
 
 A new walk keeps nothing of the walk that it replaces. A clear at the start
 of a new load therefore drops all findings of the earlier one. A reset leaves the idle image with
@@ -1687,7 +1695,20 @@ Where requests meet
        for any other job
    * - Job end (flush) and the start of a loaded job on the same cluster
      - The flush comes first. The loaded job starts in the next cycle at the
-       earliest, and none of the ended job's reads reaches its regions
+       earliest, and none of the ended job's reads reaches its regions.
+       Flush and start reach the clusters two cycles later in the same
+       order and spacing, so the units see the start one cycle after the
+       flush at the earliest
+   * - A loaded job's first fill and the flush of the job that ended on
+       its clusters
+     - The flush acts first. The DMA takes the new job's start one cycle
+       after the clusters, in the cycle the tiles take its job number, so
+       no fill of the new job meets a tile that has not been flushed
+   * - A stream error or sinks done of an ended job still on its way to
+       the command processor when the next job starts on its clusters
+     - Ignored. The new job's end conditions and stream errors are read
+       from the fifth cycle after its start, when they show its own
+       configuration
    * - Two jobs reach their end in the same cycle
      - They end in consecutive cycles, the urgent job first, then the job
        with the lower base cluster. A rejection from a front end ends after
