@@ -39,6 +39,71 @@ module fb_cluster
 
   localparam int unsigned STREAM_UNITS = NUM_SCANNERS + NUM_WRITERS + NUM_ISECTS + NUM_REPEATS
       + NUM_DROPS + NUM_VALUES + NUM_REDUCERS + NUM_MERGES;
+
+  // flush copies, one per unit
+  localparam int unsigned FLUSH_CFG = 0;
+  localparam int unsigned FLUSH_XBAR = 1;
+  localparam int unsigned FLUSH_RING = 2;
+  localparam int unsigned FLUSH_ERR = 3;
+  localparam int unsigned FLUSH_TILE = 4;
+  localparam int unsigned FLUSH_GATHER = FLUSH_TILE + NUM_TILES;
+  localparam int unsigned FLUSH_SCANNER = FLUSH_GATHER + NUM_GATHERS;
+  localparam int unsigned FLUSH_WRITER = FLUSH_SCANNER + NUM_SCANNERS;
+  localparam int unsigned FLUSH_ISECT = FLUSH_WRITER + NUM_WRITERS;
+  localparam int unsigned FLUSH_REPEAT = FLUSH_ISECT + NUM_ISECTS;
+  localparam int unsigned FLUSH_DROP = FLUSH_REPEAT + NUM_REPEATS;
+  localparam int unsigned FLUSH_VALUE = FLUSH_DROP + NUM_DROPS;
+  localparam int unsigned FLUSH_REDUCER = FLUSH_VALUE + NUM_VALUES;
+  localparam int unsigned FLUSH_MERGE = FLUSH_REDUCER + NUM_REDUCERS;
+  localparam int unsigned FLUSH_COPIES = FLUSH_MERGE + NUM_MERGES;
+
+  // start copies
+  localparam int unsigned START_CFG = 0;
+  localparam int unsigned START_GATHER = 1;
+  localparam int unsigned START_COPIES = START_GATHER + NUM_GATHERS;
+
+  // control tree
+  fb_cfg_wr_t cfg_wr;
+  logic cfg_clear;
+  logic link_up;
+  logic [START_COPIES-1:0] start;
+  logic [FLUSH_COPIES-1:0] flush;
+  logic [JOB_W-1:0] job;
+
+  fb_cluster_ctl #(
+      .FLUSH_COPIES(FLUSH_COPIES),
+      .START_COPIES(START_COPIES)
+  ) u_ctl (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_wr_i (cfg_wr_i),
+      .clear_i  (cfg_clear_i),
+      .start_i  (cfg_start_i),
+      .flush_i  (flush_i),
+      .job_i    (job_i),
+      .link_up_i(link_up_i),
+      .cfg_wr_o (cfg_wr),
+      .clear_o  (cfg_clear),
+      .start_o  (start),
+      .flush_o  (flush),
+      .job_o    (job),
+      .link_up_o(link_up)
+  );
+
+  // neighbour lane modes
+  fb_ring_shadow_t ring_below_q;
+  fb_ring_shadow_t ring_above_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_below_q <= '0;
+      ring_above_q <= '0;
+    end else begin
+      ring_below_q <= ring_below_i;
+      ring_above_q <= ring_above_i;
+    end
+  end
+
   // configuration
   fb_scanner_cfg_t [NUM_SCANNERS-1:0]                  scanner_cfg;
   fb_writer_cfg_t  [ NUM_WRITERS-1:0]                  writer_cfg;
@@ -53,18 +118,20 @@ module fb_cluster
   fb_cluster_cfg_t                                     cluster_cfg;
   fb_lane_mode_e   [  RING_LANES-1:0]                  ring_mode;
 
+  fb_cluster_err_t shadow_err;
+
   fb_cluster_cfg u_cfg (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cfg_wr_i     (cfg_wr_i),
-      .clear_i      (cfg_clear_i),
-      .start_i      (cfg_start_i),
-      .flush_i      (flush_i),
-      .link_up_i    (link_up_i),
-      .ring_below_i (ring_below_i),
-      .ring_above_i (ring_above_i),
+      .cfg_wr_i     (cfg_wr),
+      .clear_i      (cfg_clear),
+      .start_i      (start[START_CFG]),
+      .flush_i      (flush[FLUSH_CFG]),
+      .link_up_i    (link_up),
+      .ring_below_i (ring_below_q),
+      .ring_above_i (ring_above_q),
       .ring_shadow_o(ring_shadow_o),
-      .shadow_err_o (shadow_err_o),
+      .shadow_err_o (shadow_err),
       .scanner_cfg_o(scanner_cfg),
       .writer_cfg_o (writer_cfg),
       .isect_cfg_o  (isect_cfg),
@@ -92,7 +159,7 @@ module fb_cluster
   fb_xbar u_xbar (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
+      .flush_i    (flush[FLUSH_XBAR]),
       .sel_i      (xbar_sel),
       .src_valid_i(src_valid),
       .src_token_i(src_token),
@@ -107,7 +174,7 @@ module fb_cluster
   fb_ring_stop u_ring_stop (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
+      .flush_i       (flush[FLUSH_RING]),
       .mode_i        (ring_mode),
       .arrive_valid_i(arrive_valid_i),
       .arrive_token_i(arrive_token_i),
@@ -165,23 +232,23 @@ module fb_cluster
   logic [NUM_TILES-1:0][NUM_REGIONS-1:0] tile_gather_free;
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
-    // Each tile takes the job number a cycle late from a copy of its own, to
-    // keep the late job input off the arbiter. No fill of a job arrives in
-    // its start cycle.
+    // Each tile takes the job number a cycle after the start from a copy of
+    // its own, to keep the job number off the arbiter. The DMA takes the
+    // start in that same cycle, so no fill of the job arrives sooner.
     logic [JOB_W-1:0] job_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         job_q <= '0;
       end else begin
-        job_q <= job_i;
+        job_q <= job;
       end
     end
 
     fb_lb_tile u_tile (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .flush_i (flush_i),
+        .flush_i (flush[FLUSH_TILE+t]),
         .job_i   (job_q),
         .region_i(region_cfg[t]),
         .req_i   (tile_req[t]),
@@ -201,8 +268,8 @@ module fb_cluster
     ) u_gather (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .start_i    (cfg_start_i),
+        .flush_i    (flush[FLUSH_GATHER+g]),
+        .start_i    (start[START_GATHER+g]),
         .rd_stream_i(rd_stream_o),
         .region_i   (region_cfg),
         .free_i     (tile_gather_free),
@@ -225,7 +292,7 @@ module fb_cluster
     fb_scanner u_scanner (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (flush[FLUSH_SCANNER+u]),
         .cfg_i      (scanner_cfg[u]),
         .in_valid_i (dst_valid[DST_SCANNER+u]),
         .in_token_i (dst_token[DST_SCANNER+u]),
@@ -249,7 +316,7 @@ module fb_cluster
     ) u_writer (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .flush_i   (flush_i),
+        .flush_i   (flush[FLUSH_WRITER+w]),
         .cfg_i     (writer_cfg[w]),
         .in_valid_i(dst_valid[DST_WRITER+2*w+:2]),
         .in_token_i(dst_token[DST_WRITER+2*w+:2]),
@@ -268,7 +335,7 @@ module fb_cluster
     fb_isect u_isect (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (flush[FLUSH_ISECT+u]),
         .cfg_i      (isect_cfg[u]),
         .in_valid_i (dst_valid[DST_ISECT+4*u+:4]),
         .in_token_i (dst_token[DST_ISECT+4*u+:4]),
@@ -287,7 +354,7 @@ module fb_cluster
     ) u_repeat (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (flush[FLUSH_REPEAT+u]),
         .cfg_i      (repeat_cfg[u]),
         .in_valid_i (dst_valid[DST_REPEAT+2*u+:2]),
         .in_token_i (dst_token[DST_REPEAT+2*u+:2]),
@@ -303,7 +370,7 @@ module fb_cluster
   fb_crd_drop u_drop (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
+      .flush_i    (flush[FLUSH_DROP]),
       .cfg_i      (drop_cfg),
       .in_valid_i (dst_valid[DST_DROP+:2]),
       .in_token_i (dst_token[DST_DROP+:2]),
@@ -321,7 +388,7 @@ module fb_cluster
     ) u_value (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (flush[FLUSH_VALUE+u]),
         .cfg_i      (value_cfg[u]),
         .in_valid_i (dst_valid[DST_VALUE+2*u+:2]),
         .in_token_i (dst_token[DST_VALUE+2*u+:2]),
@@ -338,7 +405,7 @@ module fb_cluster
     fb_reducer u_reducer (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
+        .flush_i    (flush[FLUSH_REDUCER+u]),
         .cfg_i      (reducer_cfg[u]),
         .in_valid_i (dst_valid[DST_REDUCER+u]),
         .in_token_i (dst_token[DST_REDUCER+u]),
@@ -354,7 +421,7 @@ module fb_cluster
   fb_merge_acc u_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (flush[FLUSH_MERGE]),
       .cfg_i       (merge_cfg),
       .spill_size_i(region_cfg[merge_cfg.spill.tile][merge_cfg.spill.region].size),
       .in_valid_i  (dst_valid[DST_MERGE+:2]),
@@ -398,7 +465,7 @@ module fb_cluster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush[FLUSH_ERR]) begin
       err_q <= '0;
     end else begin
       err_q <= err_d;
@@ -423,17 +490,32 @@ module fb_cluster
   end
 
   // a cluster without a sink of its own (one that only feeds others) counts as done
-  assign sinks_done_o = ((writer_sink & ~writer_done) == '0)
-      && (!gather_sink || ((gather_routed & ~gather_done) == '0));
+  logic sinks_done_q;
+  fb_cluster_err_t shadow_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sinks_done_q <= 1'b1;
+      shadow_err_q <= '0;
+    end else begin
+      sinks_done_q <= ((writer_sink & ~writer_done) == '0)
+          && (!gather_sink || ((gather_routed & ~gather_done) == '0));
+      shadow_err_q <= shadow_err;
+    end
+  end
+
+  assign sinks_done_o = sinks_done_q;
+  assign shadow_err_o = shadow_err_q;
 
   // assertions
 `ifdef FB_ASSERTIONS_ON
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
-  `FB_ASSERT(err_sticky, err_q.valid && !flush_i |=> $stable(err_q))
-  `FB_ASSERT(flush_clears_err, flush_i |=> !err_q.valid)
+  `FB_ASSERT(err_sticky, err_q.valid && !flush[FLUSH_ERR] |=> $stable(err_q))
+  `FB_ASSERT(flush_clears_err, flush[FLUSH_ERR] |=> !err_q.valid)
+  `FB_ASSERT(flush_reaches_units, flush_i |-> ##CTL_LATENCY (&flush))
   for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_gather_assert
     `FB_ASSERT(gather_stable,
-               gather_valid_o[g] && !gather_ready_i[g] && !flush_i |=> gather_valid_o[g] && $stable(
+               gather_valid_o[g] && !gather_ready_i[g] && !flush[FLUSH_GATHER+g] |=> gather_valid_o[g] && $stable(
                    gather_req_o[g]
                ))
   end

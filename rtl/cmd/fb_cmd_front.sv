@@ -60,7 +60,8 @@ module fb_cmd_front
   localparam int unsigned DESC_BEATS_W = 11;
   localparam int unsigned OUT_W = BUFFER_COUNT_W + 1;
   // the checks of the last cluster written are final one cycle before the sample
-  localparam int unsigned CHECK_WAIT = SHADOW_CHECK_CYCLES + 1;
+  // the writes reach the shadow and the findings come back through the boundary registers
+  localparam int unsigned CHECK_WAIT = CTL_LATENCY + SHADOW_CHECK_CYCLES + STATUS_LATENCY + 1;
   localparam int unsigned CHECK_WAIT_W = $clog2(CHECK_WAIT + 1);
   localparam int unsigned ENTRY_SLOTS = 4;
   localparam int unsigned SLOT_COUNT_W = $clog2(ENTRY_SLOTS + 1);

@@ -55,8 +55,10 @@ module fb_cmd_jobs
     output logic                   [             1:0] class_busy_o
 );
 
-  // end is not looked at until the swap and the stream start have settled
-  localparam int unsigned GUARD_CYCLES = 4;
+  // Ends and stream errors are not looked at until the start has reached the
+  // clusters and the DMA and their status has come back, since until then the
+  // inputs can still show the flushed job or the idle configuration.
+  localparam int unsigned GUARD_CYCLES = CTL_LATENCY + 1 + STATUS_LATENCY;
   localparam int unsigned GUARD_W = 3;
 
   logic [NUM_CLUSTERS-1:0] owned_q;
@@ -173,7 +175,7 @@ module fb_cmd_jobs
       new_err[b].status = STATUS_OK;
       found = 1'b0;
       for (int l = 0; l < NUM_CLUSTERS; l++) begin
-        if (!found && CLUSTER_COUNT_W'(l) < run_job_q[b].count &&
+        if (!found && guard_q[b] == '0 && CLUSTER_COUNT_W'(l) < run_job_q[b].count &&
             cluster_err_i[run_job_q[b].base + CLUSTER_W'(l)].valid) begin
           found = 1'b1;
           new_err[b].status = cluster_err_i[run_job_q[b].base+CLUSTER_W'(l)].status;
@@ -371,6 +373,13 @@ module fb_cmd_jobs
   `FB_ASSERT(alloc_free, alloc_gnt_o[0] |-> (alloc_mask_o[0] & owned_q) == '0)
   `FB_ASSERT(alloc_free_urgent, alloc_gnt_o[1] |-> (alloc_mask_o[1] & owned_q) == '0)
   `FB_ASSERT(start_on_idle, |start_q |-> (start_q & flush_q) == '0)
+  `FB_ASSERT_INIT(guard_fits, GUARD_CYCLES < (1 << GUARD_W))
+  for (genvar b = 0; b < NUM_CLUSTERS; b++) begin : g_guard_assert
+    `FB_ASSERT(no_end_in_guard, end_pick[b] |-> guard_q[b] == '0)
+    `FB_ASSERT(no_cluster_err_in_guard,
+               run_q[b] && guard_q[b] != '0 && run_err_q[b].status == STATUS_OK |=>
+               run_err_q[b].status == STATUS_OK || $past(dma_err_i.valid) || $past(timeout[b]))
+  end
   `FB_ASSERT(release_owned, ((release_i[0] | release_i[1]) & ~owned_q) == '0)
 
 endmodule

@@ -114,6 +114,41 @@ module fb_cmd_proc
   fb_cmd_end_t end_job;
   logic [1:0] end_ready;
 
+  // status from the clusters and the DMA, registered at the boundary
+  fb_cluster_err_t [NUM_CLUSTERS-1:0] shadow_err_q;
+  logic [NUM_CLUSTERS-1:0] sinks_done_q;
+  fb_cluster_err_t [NUM_CLUSTERS-1:0] cluster_err_q;
+  logic [NUM_CLUSTERS-1:0] cluster_active_q;
+  fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_q;
+  logic [NUM_JOBS-1:0] job_idle_q;
+  logic [NUM_JOBS-1:0] job_writes_done_q;
+  logic [NUM_JOBS-1:0] job_active_q;
+  fb_dma_err_t dma_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_err_q <= '0;
+      sinks_done_q <= '1;
+      cluster_err_q <= '0;
+      cluster_active_q <= '0;
+      array_count_q <= '0;
+      job_idle_q <= '1;
+      job_writes_done_q <= '1;
+      job_active_q <= '0;
+      dma_err_q <= '0;
+    end else begin
+      shadow_err_q <= shadow_err_i;
+      sinks_done_q <= sinks_done_i;
+      cluster_err_q <= cluster_err_i;
+      cluster_active_q <= cluster_active_i;
+      array_count_q <= array_count_i;
+      job_idle_q <= job_idle_i;
+      job_writes_done_q <= job_writes_done_i;
+      job_active_q <= job_active_i;
+      dma_err_q <= dma_err_i;
+    end
+  end
+
   fb_cmd_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -195,7 +230,7 @@ module fb_cmd_proc
         .alloc_mask_i (alloc_mask[k]),
         .cfg_clear_o  (front_clear[k]),
         .cfg_wr_o     (front_wr[k]),
-        .shadow_err_i (shadow_err_i),
+        .shadow_err_i (shadow_err_q),
         .load_valid_o (load_valid[k]),
         .load_job_o   (load_job[k]),
         .release_o    (release_mask[k]),
@@ -238,19 +273,19 @@ module fb_cmd_proc
       .fail_job_i       (fail_job),
       .fail_err_i       (fail_err),
       .fail_ready_o     (fail_ready),
-      .sinks_done_i     (sinks_done_i),
-      .cluster_err_i    (cluster_err_i),
-      .cluster_active_i (cluster_active_i),
-      .array_count_i    (array_count_i),
+      .sinks_done_i     (sinks_done_q),
+      .cluster_err_i    (cluster_err_q),
+      .cluster_active_i (cluster_active_q),
+      .array_count_i    (array_count_q),
       .cfg_start_o      (cfg_start_o),
       .flush_o          (flush_o),
       .cluster_job_o    (cluster_job_o),
       .job_start_o      (job_start_o),
       .job_discard_o    (job_discard_o),
       .job_discard_job_o(job_discard_job_o),
-      .job_writes_done_i(job_writes_done_i),
-      .job_active_i     (job_active_i),
-      .dma_err_i        (dma_err_i),
+      .job_writes_done_i(job_writes_done_q),
+      .job_active_i     (job_active_q),
+      .dma_err_i        (dma_err_q),
       .end_ready_i      (end_ready),
       .end_valid_o      (end_valid),
       .end_o            (end_job),
@@ -271,7 +306,7 @@ module fb_cmd_proc
       .wr_req_o      (cmd_wr_req_o),
       .wr_ready_i    (cmd_wr_ready_i),
       .wr_rsp_i      (cmd_wr_rsp_i),
-      .job_idle_i    (job_idle_i),
+      .job_idle_i    (job_idle_q),
       .job_free_o    (job_free),
       .job_free_num_o(job_free_num),
       .int_set_o     (int_set),

@@ -75,6 +75,66 @@ module fb_dma
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam int unsigned DISCARD_STAGES = CTL_LATENCY;
+  localparam int unsigned START_STAGES = CTL_LATENCY + 1;
+
+  // boundary registers; the discard reaches the DMA with the cluster flush,
+  // the start one cycle after the clusters, once their tables can be copied
+  fb_job_start_t [START_STAGES-1:0] start_pipe_q;
+  logic [DISCARD_STAGES-1:0] discard_pipe_q;
+  logic [DISCARD_STAGES-1:0][JOB_W-1:0] discard_job_pipe_q;
+  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream_q;
+  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream_q;
+  fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pipe_q <= '0;
+      discard_pipe_q <= '0;
+      discard_job_pipe_q <= '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        rd_stream_q[c] <= '0;
+        wr_stream_q[c] <= '0;
+        array_count_q[c] <= '0;
+      end
+    end else begin
+      start_pipe_q[0] <= job_start_i;
+      discard_pipe_q[0] <= job_discard_i;
+      discard_job_pipe_q[0] <= job_discard_job_i;
+      for (int i = 1; i < START_STAGES; i++) begin
+        start_pipe_q[i] <= start_pipe_q[i-1];
+      end
+      for (int i = 1; i < DISCARD_STAGES; i++) begin
+        discard_pipe_q[i] <= discard_pipe_q[i-1];
+        discard_job_pipe_q[i] <= discard_job_pipe_q[i-1];
+      end
+      // the gather source and stride stay with the cluster's gather front end
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int r = 0; r < RD_STREAMS; r++) begin
+          rd_stream_q[c][r] <= rd_stream_i[c][r];
+          rd_stream_q[c][r].gather_src <= '0;
+          rd_stream_q[c][r].stride <= '0;
+        end
+      end
+      wr_stream_q <= wr_stream_i;
+      array_count_q <= array_count_i;
+    end
+  end
+
+  fb_job_start_t job_start;
+  logic discard;
+  logic [JOB_W-1:0] discard_job;
+  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
+  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
+  fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
+
+  assign job_start = start_pipe_q[START_STAGES-1];
+  assign discard = discard_pipe_q[DISCARD_STAGES-1];
+  assign discard_job = discard_job_pipe_q[DISCARD_STAGES-1];
+  assign rd_stream = rd_stream_q;
+  assign wr_stream = wr_stream_q;
+  assign array_count = array_count_q;
+
   // clusters and their jobs
   logic [NUM_CLUSTERS-1:0] run_q;
   logic [NUM_CLUSTERS-1:0][JOB_W-1:0] cluster_job_q;
@@ -90,10 +150,10 @@ module fb_dma
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      cluster_discard[c] = job_discard_i && run_q[c] && (cluster_job_q[c] == job_discard_job_i);
+      cluster_discard[c] = discard && run_q[c] && (cluster_job_q[c] == discard_job);
       // stream tables are read a cycle after the start, once the clusters have swapped them in
       load[c] = start_valid_q && start_clusters_q[c] &&
-          !(job_discard_i && (start_job_q == job_discard_job_i));
+          !(discard && (start_job_q == discard_job));
       for (int t = 0; t < NUM_TILES; t++) begin
         fill_flush[c*NUM_TILES+t] = cluster_discard[c];
       end
@@ -111,19 +171,19 @@ module fb_dma
       discard_late_q <= 1'b0;
       discard_late_job_q <= '0;
     end else begin
-      discard_late_q <= job_discard_i;
-      discard_late_job_q <= job_discard_job_i;
-      start_valid_q <= job_start_i.valid;
-      start_job_q <= job_start_i.job;
-      start_clusters_q <= job_start_i.clusters;
+      discard_late_q <= discard;
+      discard_late_job_q <= discard_job;
+      start_valid_q <= job_start.valid;
+      start_job_q <= job_start.job;
+      start_clusters_q <= job_start.clusters;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (cluster_discard[c]) begin
           run_q[c] <= 1'b0;
         end
-        if (job_start_i.valid && job_start_i.clusters[c]) begin
+        if (job_start.valid && job_start.clusters[c]) begin
           run_q[c] <= 1'b1;
-          cluster_job_q[c] <= job_start_i.job;
-          cluster_cls_q[c] <= job_start_i.cls;
+          cluster_job_q[c] <= job_start.job;
+          cluster_cls_q[c] <= job_start.cls;
         end
       end
     end
@@ -151,7 +211,7 @@ module fb_dma
       .run_i         (run_q),
       .load_i        (load),
       .discard_i     (cluster_discard),
-      .rd_stream_i   (rd_stream_i),
+      .rd_stream_i   (rd_stream),
       .gather_valid_i(gather_valid_i),
       .gather_req_i  (gather_req_i),
       .gather_ready_o(gather_ready_o),
@@ -167,13 +227,13 @@ module fb_dma
       .load_i         (load),
       .cluster_job_i  (cluster_job_q),
       .cluster_cls_i  (cluster_cls_q),
-      .rd_stream_i    (rd_stream_i),
+      .rd_stream_i    (rd_stream),
       .row_idle_o     (row_idle),
       .row_take_i     (row_take),
       .row_addr_i     (row_addr),
       .row_beats_i    (row_beats),
-      .discard_i      (job_discard_i),
-      .discard_job_i  (job_discard_job_i),
+      .discard_i      (discard),
+      .discard_job_i  (discard_job),
       .cmd_rd_req_i   (cmd_rd_req_i),
       .cmd_rd_ready_o (cmd_rd_ready_o),
       .free_found_i   (free_found),
@@ -231,8 +291,8 @@ module fb_dma
       .free_found_o   (free_found),
       .free_tag_o     (free_tag),
       .purge_i        (purge),
-      .discard_i      (job_discard_i),
-      .discard_job_i  (job_discard_job_i),
+      .discard_i      (discard),
+      .discard_job_i  (discard_job),
       .late_discard_i (discard_late_q),
       .late_job_i     (discard_late_job_q),
       .rx_valid_i     (rx_valid),
@@ -288,8 +348,8 @@ module fb_dma
       .fill_pop_i     (fill_pop),
       .fill_flush_i   (fill_flush),
       .cmd_rd_beat_o  (cmd_rd_beat_o),
-      .discard_i      (job_discard_i),
-      .discard_job_i  (job_discard_job_i),
+      .discard_i      (discard),
+      .discard_job_i  (discard_job),
       .late_discard_i (discard_late_q),
       .late_job_i     (discard_late_job_q)
   );
@@ -323,10 +383,10 @@ module fb_dma
       .load_i        (load),
       .cluster_job_i (cluster_job_q),
       .cluster_cls_i (cluster_cls_q),
-      .wr_stream_i   (wr_stream_i),
-      .array_count_i (array_count_i),
-      .discard_i     (job_discard_i),
-      .discard_job_i (job_discard_job_i),
+      .wr_stream_i   (wr_stream),
+      .array_count_i (array_count),
+      .discard_i     (discard),
+      .discard_job_i (discard_job),
       .drain_req_o   (drain_req_o),
       .drain_gnt_i   (drain_gnt_i),
       .drain_rsp_i   (drain_rsp_i),
@@ -387,8 +447,11 @@ module fb_dma
     job_starting = '0;
     job_running  = '0;
     fill_active  = '0;
-    if (job_start_i.valid) begin
-      job_starting[job_start_i.job] = 1'b1;
+    // a start still on its way already holds its job open
+    for (int i = 0; i < START_STAGES; i++) begin
+      if (start_pipe_q[i].valid) begin
+        job_starting[start_pipe_q[i].job] = 1'b1;
+      end
     end
     if (start_valid_q) begin
       job_starting[start_job_q] = 1'b1;
@@ -427,9 +490,13 @@ module fb_dma
   assign job_writes_done_o = job_writes_done_q;
   assign job_active_o = job_active_q;
 
-  `FB_ASSERT(start_on_idle_clusters, job_start_i.valid |-> (job_start_i.clusters & run_q) == '0)
+  `FB_ASSERT(discard_latency, job_discard_i |-> ##DISCARD_STAGES discard &&
+                                 discard_job == $past(job_discard_job_i, DISCARD_STAGES))
+  `FB_ASSERT(start_latency, job_start_i.valid |-> ##START_STAGES job_start == $past(job_start_i,
+                                                                                   START_STAGES))
+  `FB_ASSERT(start_on_idle_clusters, job_start.valid |-> (job_start.clusters & run_q) == '0)
   `FB_ASSERT(start_not_discarded,
-             job_start_i.valid && job_discard_i |-> job_start_i.job != job_discard_job_i)
+             job_start.valid && discard |-> job_start.job != discard_job)
   `FB_ASSERT_KNOWN(axi_valid_known, {m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o,
                                      m_axi_bready_o, m_axi_rready_o})
 

@@ -80,6 +80,7 @@ module fb_dma_rd_req
   logic [1:0][BEAT_ADDR_W-1:0] cmd_addr_d;
   logic [1:0][7:0] cmd_left_q;
   logic [1:0][7:0] cmd_left_d;
+  logic [1:0] cmd_idle_q;
   // ring-entry reads wait in a slot of their own, so a descriptor burst waiting for a tag
   // never holds them up
   logic [1:0] entry_valid_q;
@@ -399,6 +400,7 @@ module fb_dma_rd_req
       dst_q <= '0;
       cmd_addr_q <= '0;
       cmd_left_q <= '0;
+      cmd_idle_q <= '1;
       entry_valid_q <= '0;
       entry_addr_q <= '0;
       count_q <= '0;
@@ -422,6 +424,9 @@ module fb_dma_rd_req
       dst_q <= dst_d;
       cmd_addr_q <= cmd_addr_d;
       cmd_left_q <= cmd_left_d;
+      for (int c = 0; c < 2; c++) begin
+        cmd_idle_q[c] <= cmd_left_d[c] == '0;
+      end
       entry_valid_q <= entry_valid_d;
       entry_addr_q <= entry_addr_d;
       count_q <= count_d;
@@ -449,7 +454,8 @@ module fb_dma_rd_req
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      cmd_rd_ready_o[c] = cmd_rd_req_i[c].entry ? !entry_valid_q[c] : (cmd_left_q[c] == '0);
+      // both terms are flops, the request's entry bit only selects
+      cmd_rd_ready_o[c] = cmd_rd_req_i[c].entry ? !entry_valid_q[c] : cmd_idle_q[c];
     end
   end
 
@@ -482,6 +488,7 @@ module fb_dma_rd_req
       burst_in_block,
       ar_valid_o |-> ((32'(ar_beat_q[BEAT_INDEX_W-1:0]) + 32'(ar_beats_q)) <= BURST_BEATS) && (ar_beats_q != '0))
   `FB_ASSERT_STABLE(ar_stable, ar_valid_o, ar_ready_i, {ar_id_o, ar_addr_o, ar_len_o, ar_qos_o})
+  `FB_ASSERT(cmd_idle_flop, cmd_idle_q == {cmd_left_q[1] == '0, cmd_left_q[0] == '0})
   `FB_ASSERT(cmd_beats_nonzero, cmd_rd_req_i[0].valid |-> cmd_rd_req_i[0].beats != '0)
   `FB_ASSERT(cmd_urgent_beats_nonzero, cmd_rd_req_i[1].valid |-> cmd_rd_req_i[1].beats != '0)
   `FB_ASSERT(entry_one_beat,

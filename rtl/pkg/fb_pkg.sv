@@ -506,6 +506,11 @@ package fb_pkg;
   // cycles from the last write or clear of a shadow copy until its checks are final
   localparam int unsigned SHADOW_CHECK_CYCLES = 42;
 
+  // cycles from the command processor's registers to the units of a cluster
+  localparam int unsigned CTL_LATENCY = 2;
+  // cycles from a cluster or DMA condition to the command processor's logic
+  localparam int unsigned STATUS_LATENCY = 2;
+
   // job status and errors
   typedef enum logic [3:0] {
     STATUS_OK         = 4'd0,

@@ -17,13 +17,27 @@ module fb_ring
   localparam int unsigned UP = 0;
   localparam int unsigned DOWN = NUM_RING_LANES;
 
+  // the flush reaches the links with the cluster units
+  logic [NUM_CLUSTERS-1:0] flush_in_q;
+  logic [NUM_CLUSTERS-1:0] flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_in_q <= '0;
+      flush_q <= '0;
+    end else begin
+      flush_in_q <= flush_i;
+      flush_q <= flush_in_q;
+    end
+  end
+
   // the links between c and c + 1, one per direction; the ring closes from cluster 3 to 0
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_pair
     localparam int unsigned ABOVE = (c + 1) % NUM_CLUSTERS;
 
     // a link is emptied by a flush of either end
     logic flush;
-    assign flush = flush_i[c] || flush_i[ABOVE];
+    assign flush = flush_q[c] || flush_q[ABOVE];
 
     fb_ring_link #(
       .LANES(NUM_RING_LANES)
@@ -57,6 +71,7 @@ module fb_ring
 `ifdef FB_ASSERTIONS_ON
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
   `FB_ASSERT_KNOWN(flush_known, flush_i)
+  `FB_ASSERT(flush_latency, ##CTL_LATENCY flush_q == $past(flush_i, CTL_LATENCY))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -3,6 +3,8 @@ module tb_cluster;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned JOB_CYCLES = 20000;
+  // a write at the port to the finding at the port: control tree, walk, output register
+  localparam int unsigned SHADOW_PORT_CYCLES = CTL_LATENCY + SHADOW_CHECK_CYCLES + 1;
   localparam int unsigned IN_LINES = 16;
   localparam int unsigned OUT_LINES = 16;
   localparam int unsigned OUT_BASE = 64;
@@ -298,6 +300,25 @@ module tb_cluster;
   int unsigned               moved;
   int unsigned               last_change;
 
+  // flush and start as the units and the DMA see them, after the cluster's control tree
+  logic [CTL_LATENCY-1:0] flush_pipe;
+  logic [CTL_LATENCY-1:0] start_pipe;
+  logic                   flush_unit;
+  logic                   start_unit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pipe <= '0;
+      start_pipe <= '0;
+    end else begin
+      flush_pipe <= {flush_pipe[CTL_LATENCY-2:0], flush};
+      start_pipe <= {start_pipe[CTL_LATENCY-2:0], cfg_start};
+    end
+  end
+
+  assign flush_unit = flush_pipe[CTL_LATENCY-1];
+  assign start_unit = start_pipe[CTL_LATENCY-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
@@ -317,7 +338,7 @@ module tb_cluster;
         end
       end
       // the dma drops a flushed job's queued fills
-      if (flush) begin
+      if (flush_unit) begin
         for (int t = 0; t < NUM_TILES; t++) fill_queue[t].delete();
       end
     end
@@ -352,7 +373,7 @@ module tb_cluster;
 
   always @(posedge clk) begin
     for (int g = 0; g < NUM_GATHERS; g++) begin
-      if (cfg_start) begin
+      if (start_unit) begin
         gather_takes[g] <= 0;
       end else if (dut.dst_valid[DST_GATHER+g] && dut.dst_ready[DST_GATHER+g]) begin
         if (gather_takes[g] == 0) gather_first_take[g] <= cycle;
@@ -372,7 +393,7 @@ module tb_cluster;
           gather_accepted[g] <= gather_accepted[g] + 1;
         end
       end
-      if (flush) begin
+      if (flush_unit) begin
         for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
       end
     end
@@ -386,7 +407,7 @@ module tb_cluster;
     end else begin
       automatic logic [NUM_TILES-1:0][NUM_REGIONS-1:0] next_event = '0;
       for (int g = 0; g < NUM_GATHERS; g++) begin
-        if (flush) begin
+        if (flush_unit) begin
           gather_freed[g] <= 0;
         end else if (gather_freed[g] < gather_accepted[g] && gather_freed[g] < free_limit[g]
                      && $urandom_range(
@@ -434,8 +455,9 @@ module tb_cluster;
   task automatic expect_shadow(string name, logic valid, int unsigned unit, int unsigned code,
                                int unsigned second, int unsigned first);
     @(negedge clk);
-    while (cycle < last_change + SHADOW_CHECK_CYCLES) begin
-      if (shadow_err.valid !== 1'b0) begin
+    while (cycle < last_change + SHADOW_PORT_CYCLES) begin
+      // the earlier finding stays at the port until the write has passed the control tree
+      if (cycle > last_change + CTL_LATENCY + 1 && shadow_err.valid !== 1'b0) begin
         $error("tb_cluster: %s: shadow error %0b %0d cycles after the last write", name,
                shadow_err.valid, cycle - last_change);
         errors++;
@@ -452,8 +474,9 @@ module tb_cluster;
     end
   endtask
 
-  // a write or clear in cycle W shows nothing in cycle W + 41 and the final finding in W + 42
-  localparam int unsigned FINDINGS_FINAL = 42;
+  // A write or clear at the shadow in cycle W shows nothing in cycle W + 41 and the final
+  // finding in W + 42. The ports add the control tree before and the output register after.
+  localparam int unsigned FINDINGS_FINAL = CTL_LATENCY + 42 + 1;
 
   task automatic expect_final_cycle(string name, int unsigned unit, int unsigned code,
                                     int unsigned second, int unsigned first);
@@ -685,12 +708,14 @@ module tb_cluster;
     end
   endtask
 
+  // back once the tables are active, the tiles hold the job number and sinks done is current
   task automatic start_job(logic [JOB_W-1:0] number);
     @(negedge clk);
     cfg_start = 1'b1;
     job = number;
     @(negedge clk);
     cfg_start = 1'b0;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
   endtask
 
   // gather jobs
@@ -1346,6 +1371,7 @@ module tb_cluster;
     job = 3;
     @(negedge clk);
     cfg_start = 1'b0;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
     if (err.valid || sinks_done) begin
       $error("tb_cluster: state left after the flush");
       errors++;
@@ -1410,6 +1436,7 @@ module tb_cluster;
 
     // a flush with rows reserved leaves the next job the whole region
     pulse(flush);
+    repeat (CTL_LATENCY) @(negedge clk);
     if (gather_valid != '0) begin
       $error("tb_cluster: gather request left after the flush");
       errors++;

@@ -295,8 +295,10 @@ module tb_cmd;
     if (!rst_n) begin
       discarded <= '0;
     end else begin
+      // a started job is busy in the DMA until its discard has drained
       if (job_start.valid) begin
         writes_done_at[job_start.job] = cycle + 20;
+        idle_until[job_start.job] = '1;
         discarded[job_start.job] <= 1'b0;
         if (job_start.clusters != dut.u_jobs.cfg_start_o) begin
           fail("job start and cluster start disagree");
@@ -345,6 +347,51 @@ module tb_cmd;
   int unsigned cfg_log_count[NUM_CLUSTERS];
   int unsigned starts_seen[NUM_CLUSTERS];
 
+  // the cluster stand-ins see the command processor's outputs after the control tree, and
+  // register sinks done and the shadow finding at their outputs
+  fb_cfg_wr_t [CTL_LATENCY:0][NUM_CLUSTERS-1:0] wr_pipe;
+  logic [CTL_LATENCY:0][NUM_CLUSTERS-1:0] clear_pipe;
+  logic [CTL_LATENCY:0][NUM_CLUSTERS-1:0] start_pipe;
+  logic [CTL_LATENCY:0][NUM_CLUSTERS-1:0] flush_pipe;
+  fb_cfg_wr_t [NUM_CLUSTERS-1:0] unit_wr;
+  logic [NUM_CLUSTERS-1:0] unit_clear;
+  logic [NUM_CLUSTERS-1:0] unit_start;
+  logic [NUM_CLUSTERS-1:0] unit_flush;
+  fb_cluster_err_t [NUM_CLUSTERS-1:0] shadow_err_unit;
+  logic [NUM_CLUSTERS-1:0] sinks_done_unit;
+
+  assign wr_pipe[0] = cfg_wr;
+  assign clear_pipe[0] = cfg_clear;
+  assign start_pipe[0] = cfg_start;
+  assign flush_pipe[0] = flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 1; i <= CTL_LATENCY; i++) begin
+        wr_pipe[i] <= '0;
+        clear_pipe[i] <= '0;
+        start_pipe[i] <= '0;
+        flush_pipe[i] <= '0;
+      end
+      shadow_err <= '0;
+      sinks_done <= '1;
+    end else begin
+      for (int i = 1; i <= CTL_LATENCY; i++) begin
+        wr_pipe[i] <= wr_pipe[i-1];
+        clear_pipe[i] <= clear_pipe[i-1];
+        start_pipe[i] <= start_pipe[i-1];
+        flush_pipe[i] <= flush_pipe[i-1];
+      end
+      shadow_err <= shadow_err_unit;
+      sinks_done <= sinks_done_unit;
+    end
+  end
+
+  assign unit_wr = wr_pipe[CTL_LATENCY];
+  assign unit_clear = clear_pipe[CTL_LATENCY];
+  assign unit_start = start_pipe[CTL_LATENCY];
+  assign unit_flush = flush_pipe[CTL_LATENCY];
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -359,7 +406,7 @@ module tb_cmd;
         cfg_log_count[c] <= 0;
       end else begin
         // every ring write stands for a lane that leaves the run, found as the ring check is
-        ring_pending[c] <= cfg_wr[c].valid && cfg_wr[c].addr[15:10] == UNIT_RING;
+        ring_pending[c] <= unit_wr[c].valid && unit_wr[c].addr[15:10] == UNIT_RING;
         if (ring_pending[c] && !shadow_found[c].valid) begin
           shadow_found[c].valid  <= 1'b1;
           shadow_found[c].status <= STATUS_DESCRIPTOR;
@@ -368,33 +415,33 @@ module tb_cmd;
         end
 
         // findings show only once the walk after the last write or clear has ended
-        if (cfg_wr[c].valid || cfg_clear[c]) begin
+        if (unit_wr[c].valid || unit_clear[c]) begin
           walk_left[c] <= SHADOW_CHECK_CYCLES - 1;
         end else if (walk_left[c] != 0) begin
           walk_left[c] <= walk_left[c] - 1;
         end
-        if (cfg_clear[c]) begin
+        if (unit_clear[c]) begin
           shadow_bad[c] <= 1'b0;
           shadow_found[c] <= '0;
           ring_pending[c] <= 1'b0;
           cleared[c] <= 1'b1;
           cfg_log_count[c] <= 0;
         end
-        if (cfg_wr[c].valid) begin
+        if (unit_wr[c].valid) begin
           if (!cleared[c]) begin
             fail("configuration write before the shadow clear");
           end
-          cfg_log_addr[c][cfg_log_count[c]%LOG_DEPTH] <= cfg_wr[c].addr;
-          cfg_log_data[c][cfg_log_count[c]%LOG_DEPTH] <= cfg_wr[c].data;
+          cfg_log_addr[c][cfg_log_count[c]%LOG_DEPTH] <= unit_wr[c].addr;
+          cfg_log_data[c][cfg_log_count[c]%LOG_DEPTH] <= unit_wr[c].data;
           cfg_log_count[c] <= cfg_log_count[c] + 1;
-          if (cfg_wr[c].addr[15:10] >= CFG_UNIT_W'(NUM_CFG_UNITS)) begin
+          if (unit_wr[c].addr[15:10] >= CFG_UNIT_W'(NUM_CFG_UNITS)) begin
             shadow_found[c].valid  <= 1'b1;
             shadow_found[c].status <= STATUS_DESCRIPTOR;
-            shadow_found[c].unit   <= cfg_wr[c].addr[15:10];
-            shadow_found[c].info   <= 32'(cfg_wr[c].addr);
+            shadow_found[c].unit   <= unit_wr[c].addr[15:10];
+            shadow_found[c].info   <= 32'(unit_wr[c].addr);
           end
         end
-        if (cfg_start[c]) begin
+        if (unit_start[c]) begin
           if (running[c]) begin
             fail("start on a cluster that still runs a job");
           end
@@ -417,20 +464,20 @@ module tb_cmd;
           cluster_err[c].unit   <= 6'd6;
           cluster_err[c].info   <= 32'(SERR_STOP);
         end
-        if (flush[c]) begin
+        if (unit_flush[c]) begin
           running[c] <= 1'b0;
           cluster_err[c] <= '0;
         end
       end
     end
 
-    assign shadow_err[c] = walk_left[c] == 0 ? shadow_found[c] : '0;
-    assign sinks_done[c] = running[c] && countdown[c] == 0 && !hang[c];
+    assign shadow_err_unit[c] = walk_left[c] == 0 ? shadow_found[c] : '0;
+    assign sinks_done_unit[c] = running[c] && countdown[c] == 0 && !hang[c];
     assign cluster_active[c] = running[c] && countdown[c] != 0 && !hang[c];
 
     for (genvar w = 0; w < NUM_WRITERS; w++) begin : g_writer
       for (genvar a = 0; a < 3; a++) begin : g_array
-        assign array_count[c][w][a].final_count = sinks_done[c];
+        assign array_count[c][w][a].final_count = sinks_done_unit[c];
         assign array_count[c][w][a].elements = {8'hA0 + 8'(c), 8'(cluster_job[c]), 8'(w), 8'(a)};
         assign array_count[c][w][a].elem_bytes = 3'd4;
       end

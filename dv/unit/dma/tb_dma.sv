@@ -115,6 +115,11 @@ module tb_dma;
   fb_job_start_t job_start;
   logic job_discard;
   logic [JOB_W-1:0] job_discard_job;
+  // the discard as the clusters see it, with their flush, after the control latency
+  logic [CTL_LATENCY-1:0] discard_pipe;
+  logic [CTL_LATENCY-1:0][JOB_W-1:0] discard_job_pipe;
+  logic flush_discard;
+  logic [JOB_W-1:0] flush_discard_job;
   logic [NUM_JOBS-1:0] job_idle;
   logic [NUM_JOBS-1:0] job_writes_done;
   logic [NUM_JOBS-1:0] job_active;
@@ -197,6 +202,19 @@ module tb_dma;
       .gather_ready_o   (gather_ready),
       .urgent_clusters_i(URGENT_CLUSTERS_RESET)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_pipe <= '0;
+      discard_job_pipe <= '0;
+    end else begin
+      discard_pipe <= {discard_pipe[CTL_LATENCY-2:0], job_discard};
+      discard_job_pipe <= {discard_job_pipe[CTL_LATENCY-2:0], job_discard_job};
+    end
+  end
+
+  assign flush_discard = discard_pipe[CTL_LATENCY-1];
+  assign flush_discard_job = discard_job_pipe[CTL_LATENCY-1];
 
   // memory model settings, changed per phase
   int unsigned lat_min = 100;
@@ -611,9 +629,9 @@ module tb_dma;
       end
 
       // a discard flushes the cluster: its expected words go, later appends are stale
-      if (job_discard) begin
+      if (flush_discard) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          if (cluster_job[c] == int'(job_discard_job)) begin
+          if (cluster_job[c] == int'(flush_discard_job)) begin
             for (int t = 0; t < NUM_TILES; t++) begin
               for (int r = 0; r < NUM_REGIONS; r++) begin
                 expect_q[region_index(c, t, r)].delete();
@@ -695,7 +713,7 @@ module tb_dma;
             int idx;
             idx = region_index(c, t, int'(drain_req[c][t].region));
             if (drain_req[c][t].op != TILE_POP) fail("drain request is not a pop");
-            if (!job_discard && int'(drain_req[c][t].job) != cluster_job[c]) begin
+            if (!flush_discard && int'(drain_req[c][t].job) != cluster_job[c]) begin
               fail("pop of a stale job");
             end
             drain_pipe[c][t].valid <= 1'b1;
@@ -723,9 +741,9 @@ module tb_dma;
         end
       end
 
-      if (job_discard) begin
+      if (flush_discard) begin
         foreach (writers[i]) begin
-          if (writers[i].active && writers[i].job == int'(job_discard_job)) begin
+          if (writers[i].active && writers[i].job == int'(flush_discard_job)) begin
             writers[i].active = 1'b0;
             for (int t = 0; t < NUM_TILES; t++) begin
               for (int r = 0; r < NUM_REGIONS; r++) begin
@@ -982,7 +1000,8 @@ module tb_dma;
     end
   endtask
 
-  // called at a falling edge; the tables appear a cycle after the start, as after a swap
+  // called at a falling edge; the tables appear a cycle after the start, earlier than after a
+  // swap, which the DMA's later copy allows
   task automatic start_job(input int job, input fb_class_e cls, input logic [3:0] clusters);
     job_start = '0;
     job_start.valid = 1'b1;
@@ -1005,14 +1024,44 @@ module tb_dma;
     foreach (writers[i]) begin
       if (writers[i].job == job && clusters[writers[i].c]) writers[i].active = 1'b1;
     end
+    // no gather row reaches the DMA before it has taken the start and copied the tables
+    repeat (CTL_LATENCY + 1) @(negedge clk);
   endtask
 
-  // called at a falling edge; returns at the next one with the cluster tables cleared
+  // The sweep below must end a job in the exact cycle of a pick it has just seen, which the
+  // port cannot do behind its boundary registers. It drives the discard where the registers
+  // deliver it, for the DMA and the cluster stand-ins alike.
+  task automatic discard_job_now(input int job);
+    force dut.discard = 1'b1;
+    force dut.discard_job = JOB_W'(job);
+    force flush_discard = 1'b1;
+    force flush_discard_job = JOB_W'(job);
+    @(negedge clk);
+    release dut.discard;
+    release dut.discard_job;
+    release flush_discard;
+    release flush_discard_job;
+    foreach (gather_live[k]) begin
+      if (k / 100 == job) begin
+        gather_live[k] = 1'b0;
+        burst_expect[k].delete();
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (cluster_job[c] == -1) begin
+        rd_stream[c] = '0;
+        wr_stream[c] = '0;
+      end
+    end
+  endtask
+
+  // called at a falling edge; returns once the discard has reached the DMA and the clusters
   task automatic discard_job(input int job);
     job_discard = 1'b1;
     job_discard_job = JOB_W'(job);
     @(negedge clk);
     job_discard = 1'b0;
+    repeat (CTL_LATENCY) @(negedge clk);
     foreach (gather_live[k]) begin
       if (k / 100 == job) begin
         gather_live[k] = 1'b0;
@@ -2169,13 +2218,13 @@ module tb_dma;
         dut.u_wr.u_stage.write_q.job == JOB_W'(1)) begin
       sweep_last_write = cycle;
     end
-    if (rst_n && job_discard) begin
+    if (rst_n && flush_discard) begin
       if (dut.u_wr.u_pick.burst_o[CLASS_NORMAL].valid &&
-          dut.u_wr.u_pick.burst_o[CLASS_NORMAL].job == job_discard_job) begin
+          dut.u_wr.u_pick.burst_o[CLASS_NORMAL].job == flush_discard_job) begin
         end_at_pick++;
       end
       if (dut.u_wr.u_stage.write_valid_q && dut.u_wr.u_stage.write_q.last &&
-          dut.u_wr.u_stage.write_q.job == job_discard_job) begin
+          dut.u_wr.u_stage.write_q.job == flush_discard_job) begin
         end_at_last_write++;
       end
     end
@@ -2215,7 +2264,7 @@ module tb_dma;
       end
       sweep_last_write = 0;
       repeat (k) @(negedge clk);
-      discard_job(1);
+      discard_job_now(1);
       gone = cycle;
       if (sweep_last_write != 0 && sweep_last_write < gone - 1) end_after_staged++;
       add_write(3, 0, 0, 0, 4, 0, ARRAY_VAL, 4, 300, wb_base(20 + k, 0, 1));
@@ -2389,9 +2438,9 @@ module tb_dma;
             rows_taken++;
           end
           hold = gather_valid[c][g] && !gather_ready[c][g];
-          if (job_discard) begin
+          if (flush_discard) begin
             for (int i = row_q[c][g].size() - 1; i >= 0; i--) begin
-              if (row_q[c][g][i].job == int'(job_discard_job)) begin
+              if (row_q[c][g][i].job == int'(flush_discard_job)) begin
                 row_q[c][g].delete(i);
                 hold = 1'b0;
               end

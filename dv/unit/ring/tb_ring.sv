@@ -19,6 +19,9 @@ module tb_ring;
 
   // stops and links
   logic          [NUM_CLUSTERS-1:0]                 flush;
+  // the stops sit in the clusters, which see the flush through their control tree
+  logic          [NUM_CLUSTERS-1:0]                 flush_in;
+  logic          [NUM_CLUSTERS-1:0]                 flush_unit;
   fb_lane_mode_e [NUM_CLUSTERS-1:0][RING_LANES-1:0] mode;
   logic          [NUM_CLUSTERS-1:0][RING_LANES-1:0] inject_valid;
   fb_token_t     [NUM_CLUSTERS-1:0][RING_LANES-1:0] inject_token;
@@ -37,7 +40,7 @@ module tb_ring;
     fb_ring_stop u_stop (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .flush_i       (flush[c]),
+      .flush_i       (flush_unit[c]),
       .mode_i        (mode[c]),
       .arrive_valid_i(arrive_valid[c]),
       .arrive_token_i(arrive_token[c]),
@@ -187,13 +190,23 @@ module tb_ring;
 
       // a flushed stop drops its lanes, and the tokens in flight on them are gone
       for (int l = 0; l < RING_LANES; l++) begin
-        if (inject_at[l] != NOWHERE && (flush[inject_at[l]] || flush[eject_at[l]])) begin
+        if (inject_at[l] != NOWHERE && (flush_unit[inject_at[l]] || flush_unit[eject_at[l]])) begin
           expected[l].delete();
           sent_cycle[l].delete();
           to_send[l].delete();
           held[l] <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_in <= '0;
+      flush_unit <= '0;
+    end else begin
+      flush_in <= flush;
+      flush_unit <= flush_in;
     end
   end
 
@@ -374,6 +387,7 @@ module tb_ring;
     flush_next = 4'b0011;
     @(posedge clk);
     flush_next = '0;
+    repeat (CTL_LATENCY) @(posedge clk);
     @(negedge clk);
     lane_off(0);
     lane_off(4);
