@@ -17,7 +17,9 @@ merge-accumulator was reviewed in the same way (R6-1 to R6-4). The
 configuration check when it became a walk over the shadow copy, the
 double-buffered dense rows of the merge-accumulator, the rebuilt write
 engine of the fiber DMA and the deeper inputs of the gather forks were
-reviewed in the same way (R7-1 to R7-9).
+reviewed in the same way (R7-1 to R7-9), and the registered boundaries
+between the command processor, the DMA, the clusters and the ring links
+(R8-1 to R8-8).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -603,6 +605,94 @@ in the README, and a test that fails there is listed among the known issues.
        the skewed mask of ``gather_measure`` under 1%.
      - Top-level ``gather_mask_rows`` (K = 32, four, five and eight
        nonzeros in every mask row)
+   * - R8-1
+     - A loaded job starts one cycle after the flush of its clusters. If
+       the start took a shorter way than the flush, the units would take
+       the new configuration before the old job's flush. If the DMA took
+       the start with the clusters, it would copy the stream tables before
+       the active copy holds them, and a DMA start before the tiles take
+       the job number would drop the new job's first fill.
+     - high
+     - Flush, start, clear and configuration writes pass the same two
+       registers into every unit. The DMA takes the discard with the flush
+       and the start one cycle after the clusters, in the cycle the tiles
+       take the job number.
+     - Cluster unit test (flush and start in consecutive cycles, late fills
+       dropped). Top-level ``abort_kinds`` (the next job waits for the
+       aborted one), ``ring_abort``
+   * - R8-2
+     - Abort of a two-cluster job. With the ring links flushed straight
+       from the command processor, a link would be emptied two cycles
+       before its stops, and a stop could send a token of the ended job
+       into the emptied link.
+     - high
+     - The ring links take the flush through two registers, so the stops
+       and links of the run are flushed in one cycle with the units.
+     - Ring unit test (clusters 0 and 1 flushed in mid-stream beside a
+       running job). Top-level ``ring_abort``
+   * - R8-3
+     - The stream error of a flushed job reaches the command processor's
+       input until three cycles after the flush acts. A job started in the
+       cycle after the end would read it in its own first cycles and end
+       with the old job's error.
+     - high
+     - The command processor reads the stream errors of a job from the
+       fifth cycle after its start. The cluster's error register is
+       sticky, so an error of the new job is still read then.
+     - Command processor unit test (stream error, then the loaded job on
+       the same cluster). Top-level ``abort_kinds``
+   * - R8-4
+     - With the end conditions read from the fourth cycle after the start,
+       a job would see sinks done from the idle configuration and writes
+       done from a DMA that has not taken its start, and end at once with
+       nothing done.
+     - high
+     - The end conditions are read from the fifth cycle after the start,
+       when sinks done of the new configuration and the DMA's writes done
+       have come back. The DMA also counts a start that is still in its
+       boundary registers as busy, which alone keeps writes done low from
+       the third cycle. Each measure closes the case by itself.
+     - Command processor unit test (stand-ins with the boundary latency,
+       an idle cluster reporting sinks done). Every top-level test. The
+       unit test does not tell a guard of four cycles from five, because
+       its DMA stand-in reports a started job busy at once
+   * - R8-5
+     - The check stage sampled the findings 43 cycles after the last
+       entry, four cycles before they now reach it, so a descriptor whose
+       last entry fails a check would start.
+     - high
+     - The check stage waits 47 cycles.
+     - Top-level ``closure_cfg_interrupt`` (the last of 4,096 entries
+       fails), ``closure_cfg_pairs``. Command processor unit test
+   * - R8-6
+     - The DMA copies the stream tables two cycles after the clusters
+       start, so a gather request sent sooner would find no gather stream.
+     - low
+     - None needed. The first request of a gather front end needs a
+       reference through a scanner's tile read, the crossbar, the
+       three-stage multiply and the request register, at least eight
+       cycles after the start. The DMA's assertions check it.
+     - Top-level ``gather_abort`` and the gather tests
+   * - R8-7
+     - The command processor sees the DMA's job idle two cycles late, so
+       the completion of an ended job could use a value from before the
+       discard reached the DMA.
+     - medium
+     - None needed in the command processor. The DMA holds a job busy from
+       its start until its discard and while any of its reads or sent
+       bursts is outstanding, so an older value only says busy. The
+       command processor unit test's DMA stand-in had reported a running
+       job idle and was corrected.
+     - Top-level ``fill_in_flight``, ``axi_err``. Command processor unit
+       test
+   * - R8-8
+     - The DMA's command-read ready was formed from a compare of the burst
+       count, not a register.
+     - low
+     - The count's zero test is registered, and the request's entry bit
+       only selects between two flops.
+     - DMA unit test. Top-level ``urgent`` and ``isolation`` (first urgent
+       read within 40 cycles of the doorbell)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -285,6 +285,21 @@ module tb_cmd;
     end
   end
 
+  // cycles from a flush to the next start on the same clusters
+  logic [NUM_CLUSTERS-1:0] restart_flush;
+  int unsigned restart_flush_cycle;
+  int unsigned restart_gap;
+
+  always @(posedge clk) begin
+    if (rst_n && flush != '0) begin
+      restart_flush <= flush;
+      restart_flush_cycle <= cycle;
+    end
+    if (rst_n && (cfg_start & restart_flush) != '0 && restart_gap == 0) begin
+      restart_gap <= cycle - restart_flush_cycle;
+    end
+  end
+
   // DMA stand-in: job state
   int unsigned idle_until[NUM_JOBS];
   int unsigned writes_done_at[NUM_JOBS];
@@ -472,7 +487,8 @@ module tb_cmd;
     end
 
     assign shadow_err_unit[c] = walk_left[c] == 0 ? shadow_found[c] : '0;
-    assign sinks_done_unit[c] = running[c] && countdown[c] == 0 && !hang[c];
+    // the idle configuration of a flushed cluster has no sink, which counts as done
+    assign sinks_done_unit[c] = !running[c] || (countdown[c] == 0 && !hang[c]);
     assign cluster_active[c] = running[c] && countdown[c] != 0 && !hang[c];
 
     for (genvar w = 0; w < NUM_WRITERS; w++) begin : g_writer
@@ -1608,6 +1624,42 @@ module tb_cmd;
     wait_tail((records + 3) % 8);
     records += 3;
     for (int d = 0; d < 3; d++) check_record(32'h470 + 32'(d), STATUS_OK, CLASS_NORMAL);
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // A stream error ends a job while the next one is loaded behind it on the same
+    // cluster. The next job starts in the cycle after the end, while the old error is
+    // still on its way back, and must not take it as its own.
+    $display("tb_cmd: cycle %0d: a stream error, then the loaded job at once", cycle);
+    clear_records();
+    run_cycles = 2000;
+    descs[0] = desc_default(48'h1_F000, 1, 3);
+    descs[1] = desc_default(48'h1_F800, 1, 3);
+    write_desc(descs[0]);
+    write_desc(descs[1]);
+    ring_normal(descs[0], 32'h510);
+    ring_normal(descs[1], 32'h511);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    while (job_start.valid !== 1'b1) begin
+      @(negedge clk);
+    end
+    restart_flush = '0;
+    restart_gap = 0;
+    while (dut.u_jobs.loaded_q == '0) begin
+      @(negedge clk);
+    end
+    run_cycles = 400;
+    inject_err = '1;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
+    inject_err = '0;
+    wait_tail((records + 2) % 8);
+    records += 2;
+    check_record(32'h510, STATUS_STREAM, CLASS_NORMAL);
+    check_record(32'h511, STATUS_OK, CLASS_NORMAL);
+    if (restart_gap != 1) begin
+      fail($sformatf("the loaded job started %0d cycles after the flush, expected 1",
+                     restart_gap));
+    end
+    run_cycles = 40;
     reg_write(REG_INT_STATUS, 32'hF);
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
