@@ -340,6 +340,12 @@ Corner cases
      - Top-level ``region_edge`` and ``rand``. Scanner unit test.
        Merge-accumulator unit test (a spill that ends at the SPILL region's
        last word, and one that wraps)
+   * - A stream error whose report is still on its way to the command
+       processor when the loaded job starts on the same cluster in the
+       next cycle (R8-3)
+     - Command processor unit test: the first job ends with STATUS_STREAM,
+       the loaded one starts one cycle after the flush and ends with
+       STATUS_OK
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``abort_kinds``: a fill read error, a write error and a
        watchdog abort, each on cluster 0 with the next normal job waiting
