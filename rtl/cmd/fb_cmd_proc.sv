@@ -124,6 +124,7 @@ module fb_cmd_proc
   logic [NUM_JOBS-1:0] job_writes_done_q;
   logic [NUM_JOBS-1:0] job_active_q;
   fb_dma_err_t dma_err_q;
+  fb_cmd_rd_beat_t [1:0] cmd_rd_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,6 +137,7 @@ module fb_cmd_proc
       job_writes_done_q <= '1;
       job_active_q <= '0;
       dma_err_q <= '0;
+      cmd_rd_beat_q <= '0;
     end else begin
       shadow_err_q <= shadow_err_i;
       sinks_done_q <= sinks_done_i;
@@ -146,6 +148,8 @@ module fb_cmd_proc
       job_writes_done_q <= job_writes_done_i;
       job_active_q <= job_active_i;
       dma_err_q <= dma_err_i;
+      // the front end checks a ring entry's length on arrival, so its beats are registered first
+      cmd_rd_beat_q <= cmd_rd_beat_i;
     end
   end
 
@@ -221,7 +225,7 @@ module fb_cmd_proc
         .job_i        (id_job),
         .rd_req_o     (cmd_rd_req_o[k]),
         .rd_ready_i   (cmd_rd_ready_i[k]),
-        .rd_beat_i    (cmd_rd_beat_i[k]),
+        .rd_beat_i    (cmd_rd_beat_q[k]),
         .max_run_i    (max_run[k]),
         .alloc_req_o  (alloc_req[k]),
         .alloc_count_o(alloc_count[k]),
