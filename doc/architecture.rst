@@ -120,6 +120,12 @@ cycles:
      - Fiber DMA, which copies the stream tables in the next cycle
      - C + 3, tables in C + 4
 
+The command reads and writes between the command processor and the DMA
+are valid/ready pairs that meet the rule as they stand. Their beats and
+responses leave registers, and the command processor registers the read
+beats once more before it checks a ring entry's length, which adds one
+cycle to every command read and none to the urgent budget below.
+
 Flush, start and configuration writes keep their order and spacing on the
 way, so every unit sees them as the command processor issued them, and the
 DMA discards a job in the same cycle as its clusters are flushed. The DMA
