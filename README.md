@@ -381,8 +381,10 @@ Open items:
   four streams each way across one link. No mapping of the specification needs more.
 - The configuration checks of a cluster are made by a walk of 40 steps that starts again after
   every write or clear of its shadow copy, and its findings, the ring checks included, are final
-  42 cycles after the last one (*Finback-SpTA interface*, "Configuration checks"). The check stage
-  waits 43 cycles after a job's last entry, so every job starts about 40 cycles later than it did
+  42 cycles after the last one reaches the shadow copy (*Finback-SpTA interface*, "Configuration
+  checks"). The check stage waits 47 cycles after a job's last entry, because the writes reach the
+  clusters and the findings return through the boundary registers between the units
+  (*Finback-SpTA architecture*, "Unit boundaries"), so every job starts about 44 cycles later than it did
   when the checks were evaluated continuously and sampled three cycles after the last entry. The
   urgent run times of `isolation` moved by -180 to +100 cycles with it, because the later starts
   also change how its jobs interleave with the normal traffic. The earlier figures were 3233 /
