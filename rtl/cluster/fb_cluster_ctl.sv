@@ -85,7 +85,9 @@ module fb_cluster_ctl
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
   `FB_ASSERT(flush_latency, flush_i |-> ##CTL_LATENCY (&flush_o))
   `FB_ASSERT(no_flush_latency, !flush_i |-> ##CTL_LATENCY (flush_o == '0))
+  `FB_ASSERT(flush_from_port, |flush_o |-> $past(flush_i, CTL_LATENCY))
   `FB_ASSERT(start_latency, start_i |-> ##CTL_LATENCY (&start_o))
+  `FB_ASSERT(start_from_port, |start_o |-> $past(start_i, CTL_LATENCY))
   `FB_ASSERT(no_start_latency, !start_i |-> ##CTL_LATENCY (start_o == '0))
   `FB_ASSERT(write_latency, cfg_wr_i.valid |-> ##CTL_LATENCY cfg_wr_o == $past(cfg_wr_i, CTL_LATENCY))
   `FB_ASSERT(clear_latency, clear_i |-> ##CTL_LATENCY clear_o)

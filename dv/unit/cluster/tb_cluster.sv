@@ -235,6 +235,8 @@ module tb_cluster;
   fb_cfg_wr_t                               cfg_wr;
   logic                                     cfg_clear;
   logic                                     cfg_start;
+  logic                                     link_up;
+  fb_ring_shadow_t                          ring_above;
   logic                                     flush;
   logic              [      JOB_W-1:0]      job;
   fb_cluster_err_t                          shadow_err;
@@ -276,9 +278,9 @@ module tb_cluster;
       .gather_valid_o(gather_valid),
       .gather_req_o  (gather_req),
       .gather_ready_i(gather_ready),
-      .link_up_i     (1'b0),
+      .link_up_i     (link_up),
       .ring_below_i  ('0),
-      .ring_above_i  ('0),
+      .ring_above_i  (ring_above),
       .ring_shadow_o (),
       .arrive_valid_i('0),
       .arrive_token_i('0),
@@ -988,6 +990,8 @@ module tb_cluster;
     cfg_clear = 1'b0;
     cfg_start = 1'b0;
     flush = 1'b0;
+    link_up = 1'b0;
+    ring_above = '0;
     job = '0;
     ready_random = 1'b0;
     for (int g = 0; g < NUM_GATHERS; g++) free_limit[g] = 0;
@@ -996,6 +1000,11 @@ module tb_cluster;
     second = new(7, 6, 16, 60);
     third  = new(6, 5, 14, 35);
     repeat (4) @(negedge clk);
+    // the idle configuration counts as done already in reset
+    if (sinks_done !== 1'b1) begin
+      $error("tb_cluster: sinks done %b in reset", sinks_done);
+      errors++;
+    end
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
@@ -1111,6 +1120,23 @@ module tb_cluster;
     pulse(cfg_clear);
     @(negedge clk);
     expect_shadow("clear after ring writes", 1'b0, 0, 0, 0, 0);
+
+    // the link up lies in the run and the neighbour above ejects lane 2, as its registered
+    // copy of that neighbour's lanes must show
+    ring_above.lane[2] = LANE_EJECT;
+    link_up = 1'b1;
+    pulse(cfg_clear);
+    link_up = 1'b0;
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    cfg_write(UNIT_RING, 2, LANE_INJECT);
+    expect_shadow("inject to the neighbour above", 1'b0, 0, 0, 0, 0);
+    // input register, ring check register, output register
+    ring_above = '0;
+    repeat (3) @(negedge clk);
+    expect_shadow("neighbour above stops ejecting", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
+    pulse(cfg_clear);
+    @(negedge clk);
+    expect_shadow("clear after the neighbour test", 1'b0, 0, 0, 0, 0);
 
     // gathered SpMM and SDDMM pass, and each gather case on top of them fails with code 10
     load_gathered_spmm();
