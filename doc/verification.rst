@@ -1318,3 +1318,14 @@ flush (primitives test). M96 is waived, because it widens a compare on the
 scanner port's owner index, which never reaches the bound, and its
 equivalence proof did not close.
 
+Rows M135 to M142 were drawn over the lines added for the registered
+boundaries (the cluster's control tree and status registers, the DMA's
+start and discard registers, the command processor's end guard), all eight
+in control logic because none of those lines is datapath, and were run one
+at a time against their unit tests. Four were killed at once. The other four
+are killed by new checks: M135 by a neighbour's lanes seen through the
+cluster's input register (an INJECT lane toward a neighbour that ejects
+passes, and fails once the neighbour stops), M141 by sinks done read in
+reset, and M137 and M142, which make the unit copies of flush and start
+rise after reset, by assertions that those copies follow the port.
+
