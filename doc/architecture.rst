@@ -175,9 +175,11 @@ by the command processor:
        reaches the command processor in C + 46. The check stage samples in
        C + 47
    * - Start issued in C, end conditions and cluster errors first used
-     - The active copy changes at the end of C + 2. Sinks done of the new
-       configuration and the DMA's writes-done reach the command processor
-       in C + 5, the fifth cycle after the start
+     - The active copy changes at the end of C + 2, and sinks done of the
+       new configuration reaches the command processor in C + 5, the fifth
+       cycle after the start. The DMA counts the job busy from the cycle
+       its boundary register takes the start, so the job's writes done is
+       low there from C + 3
    * - Crossbar or AXI activity in t, seen by the watchdog
      - t + 2
 
