@@ -340,6 +340,12 @@ Corner cases
      - Top-level ``region_edge`` and ``rand``. Scanner unit test.
        Merge-accumulator unit test (a spill that ends at the SPILL region's
        last word, and one that wraps)
+   * - A stream error whose report is still on its way to the command
+       processor when the loaded job starts on the same cluster in the
+       next cycle (R9-3)
+     - Command processor unit test: the first job ends with STATUS_STREAM,
+       the loaded one starts one cycle after the flush and ends with
+       STATUS_OK
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``abort_kinds``: a fill read error, a write error and a
        watchdog abort, each on cluster 0 with the next normal job waiting
@@ -1359,4 +1365,14 @@ job whose 64 bursts wait for their responses. Two more copies, one with
 ``BREADY`` high while a write error waits and one without the class bit in
 the response address RAM's word, failed it at the write errors behind read
 errors.
+Rows M144 to M151 were drawn over the lines added for the registered
+boundaries (the cluster's control tree and status registers, the DMA's
+start and discard registers, the command processor's end guard), all eight
+in control logic because none of those lines is datapath, and were run one
+at a time against their unit tests. Four were killed at once. The other four
+are killed by new checks: M144 by a neighbour's lanes seen through the
+cluster's input register (an INJECT lane toward a neighbour that ejects
+passes, and fails once the neighbour stops), M150 by sinks done read in
+reset, and M146 and M151, which make the unit copies of flush and start
+rise after reset, by assertions that those copies follow the port.
 

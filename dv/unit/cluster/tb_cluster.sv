@@ -3,6 +3,8 @@ module tb_cluster;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned JOB_CYCLES = 20000;
+  // a write at the port to the finding at the port: control tree, walk, output register
+  localparam int unsigned SHADOW_PORT_CYCLES = CTL_LATENCY + SHADOW_CHECK_CYCLES + 1;
   localparam int unsigned IN_LINES = 16;
   localparam int unsigned OUT_LINES = 16;
   localparam int unsigned OUT_BASE = 64;
@@ -233,6 +235,8 @@ module tb_cluster;
   fb_cfg_wr_t                               cfg_wr;
   logic                                     cfg_clear;
   logic                                     cfg_start;
+  logic                                     link_up;
+  fb_ring_shadow_t                          ring_above;
   logic                                     flush;
   logic              [      JOB_W-1:0]      job;
   fb_cluster_err_t                          shadow_err;
@@ -274,9 +278,9 @@ module tb_cluster;
       .gather_valid_o(gather_valid),
       .gather_req_o  (gather_req),
       .gather_ready_i(gather_ready),
-      .link_up_i     (1'b0),
+      .link_up_i     (link_up),
       .ring_below_i  ('0),
-      .ring_above_i  ('0),
+      .ring_above_i  (ring_above),
       .ring_shadow_o (),
       .arrive_valid_i('0),
       .arrive_token_i('0),
@@ -298,6 +302,25 @@ module tb_cluster;
   int unsigned               moved;
   int unsigned               last_change;
 
+  // flush and start as the units and the DMA see them, after the cluster's control tree
+  logic [CTL_LATENCY-1:0] flush_pipe;
+  logic [CTL_LATENCY-1:0] start_pipe;
+  logic                   flush_unit;
+  logic                   start_unit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pipe <= '0;
+      start_pipe <= '0;
+    end else begin
+      flush_pipe <= {flush_pipe[CTL_LATENCY-2:0], flush};
+      start_pipe <= {start_pipe[CTL_LATENCY-2:0], cfg_start};
+    end
+  end
+
+  assign flush_unit = flush_pipe[CTL_LATENCY-1];
+  assign start_unit = start_pipe[CTL_LATENCY-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
@@ -317,7 +340,7 @@ module tb_cluster;
         end
       end
       // the dma drops a flushed job's queued fills
-      if (flush) begin
+      if (flush_unit) begin
         for (int t = 0; t < NUM_TILES; t++) fill_queue[t].delete();
       end
     end
@@ -352,7 +375,7 @@ module tb_cluster;
 
   always @(posedge clk) begin
     for (int g = 0; g < NUM_GATHERS; g++) begin
-      if (cfg_start) begin
+      if (start_unit) begin
         gather_takes[g] <= 0;
       end else if (dut.dst_valid[DST_GATHER+g] && dut.dst_ready[DST_GATHER+g]) begin
         if (gather_takes[g] == 0) gather_first_take[g] <= cycle;
@@ -372,7 +395,7 @@ module tb_cluster;
           gather_accepted[g] <= gather_accepted[g] + 1;
         end
       end
-      if (flush) begin
+      if (flush_unit) begin
         for (int g = 0; g < NUM_GATHERS; g++) gather_accepted[g] <= 0;
       end
     end
@@ -386,7 +409,7 @@ module tb_cluster;
     end else begin
       automatic logic [NUM_TILES-1:0][NUM_REGIONS-1:0] next_event = '0;
       for (int g = 0; g < NUM_GATHERS; g++) begin
-        if (flush) begin
+        if (flush_unit) begin
           gather_freed[g] <= 0;
         end else if (gather_freed[g] < gather_accepted[g] && gather_freed[g] < free_limit[g]
                      && $urandom_range(
@@ -434,8 +457,9 @@ module tb_cluster;
   task automatic expect_shadow(string name, logic valid, int unsigned unit, int unsigned code,
                                int unsigned second, int unsigned first);
     @(negedge clk);
-    while (cycle < last_change + SHADOW_CHECK_CYCLES) begin
-      if (shadow_err.valid !== 1'b0) begin
+    while (cycle < last_change + SHADOW_PORT_CYCLES) begin
+      // the earlier finding stays at the port until the write has passed the control tree
+      if (cycle > last_change + CTL_LATENCY + 1 && shadow_err.valid !== 1'b0) begin
         $error("tb_cluster: %s: shadow error %0b %0d cycles after the last write", name,
                shadow_err.valid, cycle - last_change);
         errors++;
@@ -452,8 +476,9 @@ module tb_cluster;
     end
   endtask
 
-  // a write or clear in cycle W shows nothing in cycle W + 41 and the final finding in W + 42
-  localparam int unsigned FINDINGS_FINAL = 42;
+  // A write or clear at the shadow in cycle W shows nothing in cycle W + 41 and the final
+  // finding in W + 42. The ports add the control tree before and the output register after.
+  localparam int unsigned FINDINGS_FINAL = CTL_LATENCY + 42 + 1;
 
   task automatic expect_final_cycle(string name, int unsigned unit, int unsigned code,
                                     int unsigned second, int unsigned first);
@@ -685,12 +710,14 @@ module tb_cluster;
     end
   endtask
 
+  // back once the tables are active, the tiles hold the job number and sinks done is current
   task automatic start_job(logic [JOB_W-1:0] number);
     @(negedge clk);
     cfg_start = 1'b1;
     job = number;
     @(negedge clk);
     cfg_start = 1'b0;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
   endtask
 
   // gather jobs
@@ -963,6 +990,8 @@ module tb_cluster;
     cfg_clear = 1'b0;
     cfg_start = 1'b0;
     flush = 1'b0;
+    link_up = 1'b0;
+    ring_above = '0;
     job = '0;
     ready_random = 1'b0;
     for (int g = 0; g < NUM_GATHERS; g++) free_limit[g] = 0;
@@ -971,6 +1000,11 @@ module tb_cluster;
     second = new(7, 6, 16, 60);
     third  = new(6, 5, 14, 35);
     repeat (4) @(negedge clk);
+    // the idle configuration counts as done already in reset
+    if (sinks_done !== 1'b1) begin
+      $error("tb_cluster: sinks done %b in reset", sinks_done);
+      errors++;
+    end
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
@@ -1086,6 +1120,23 @@ module tb_cluster;
     pulse(cfg_clear);
     @(negedge clk);
     expect_shadow("clear after ring writes", 1'b0, 0, 0, 0, 0);
+
+    // the link up lies in the run and the neighbour above ejects lane 2, as its registered
+    // copy of that neighbour's lanes must show
+    ring_above.lane[2] = LANE_EJECT;
+    link_up = 1'b1;
+    pulse(cfg_clear);
+    link_up = 1'b0;
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    cfg_write(UNIT_RING, 2, LANE_INJECT);
+    expect_shadow("inject to the neighbour above", 1'b0, 0, 0, 0, 0);
+    // input register, ring check register, output register
+    ring_above = '0;
+    repeat (3) @(negedge clk);
+    expect_shadow("neighbour above stops ejecting", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
+    pulse(cfg_clear);
+    @(negedge clk);
+    expect_shadow("clear after the neighbour test", 1'b0, 0, 0, 0, 0);
 
     // gathered SpMM and SDDMM pass, and each gather case on top of them fails with code 10
     load_gathered_spmm();
@@ -1346,6 +1397,7 @@ module tb_cluster;
     job = 3;
     @(negedge clk);
     cfg_start = 1'b0;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
     if (err.valid || sinks_done) begin
       $error("tb_cluster: state left after the flush");
       errors++;
@@ -1410,6 +1462,7 @@ module tb_cluster;
 
     // a flush with rows reserved leaves the next job the whole region
     pulse(flush);
+    repeat (CTL_LATENCY) @(negedge clk);
     if (gather_valid != '0) begin
       $error("tb_cluster: gather request left after the flush");
       errors++;
