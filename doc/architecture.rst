@@ -1018,6 +1018,32 @@ unrouted). Writer 0 writes X level i, and writer 1 writes N values for each
 stored row i, zeros for a stored row of B that is empty. While C sits in the
 level buffer, it must fit one region (see `Largest job shapes`_).
 
+X's value array is placed in a tile other than C's (the tile of C's value
+array, or of its GATHER region in the gathered form). Writer 1 appends the
+N/2 words of a row of FP32 or INT32 values there and the drain pops them
+again, N accesses in a row that takes at least N + 2 cycles. In C's tile the
+N/4 words of each row of C that scanner 2 reads would share the port as
+well, 1.25 N accesses for a row of B with one nonzero, and such a row would
+take at least 1.25 N cycles (80 instead of 66 at N = 64).
+
+With C in the level buffer, a row of B with n nonzeros takes at least
+n (N + 1) + 1 cycles, because scanner 2 emits N values and an S0 for each
+nonzero and one S1 for the row, and the merge takes one input pair a cycle.
+The job adds the fill of C, which starts after the read latency L and runs
+at one word a cycle into C's tile, K N / 4 cycles for 16-bit values (2,048
+at K = 128 and N = 64). A row of B waits until its row of C has been
+filled, so with k spread evenly over C nearly every row waits for the whole
+fill. After the last row has left the merge (N + 1 cycles), the job waits
+for the write response of its last burst, W cycles. A job with r stored
+rows of B and z nonzeros therefore takes about
+T = L + K N / 4 + z (N + 1) + r + N + 1 + W cycles and runs at z N / T
+multiplies a cycle. At L = W = 400, K = 128 and N = 64, 205 nonzeros in
+204, 191 or 124 stored rows give T = 16,442, 16,429 or 16,362 cycles, that
+is 0.798, 0.799 or 0.802 multiplies a cycle. A row whose row of C arrives
+early runs during the fill, so a job can end somewhat sooner than T. In
+the first of these jobs the fill and the two latencies make up 17% of T
+and the stops 2.5%.
+
 In the gathered form C stays in memory. K is limited by the stream's
 32-bit length, which bounds K times the row stride to 4 GB (K up to
 4,194,303 for N = 512 BF16 rows packed at a 1,024-byte stride). Scanner 2
