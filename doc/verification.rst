@@ -1037,7 +1037,8 @@ Measured targets
        with K = 4,096, B at 0.01 %, 0.1 % and 1 % density with about 205
        nonzeros at uniform places and only non-empty rows stored, one job at
        a time. The figure is nonzeros of B times N over the cycles of the
-       job's record, at 400 cycles of read latency
+       job's record, at 400 cycles of read latency. *Finback-SpTA
+       architecture*, "SpMM", gives the bound for C in the level buffer
    * - Reads in flight
      - 64
      - Top-level ``reads_64`` (``reads_64_in_flight_max``), counted by the

@@ -331,7 +331,8 @@ package fb_tb_pkg;
     int unsigned out_lines = 16;
     bit          exact = 0;
     bit          shuffle = 0;
-    // an array given the last tile to itself, for a dense operand that fills a region
+    // an array given the last tile to itself, for a dense operand that fills a region or for
+    // SpMM's output values
     int          alone = -1;
 
     function new();
@@ -455,6 +456,9 @@ package fb_tb_pkg;
         cap[a] = out_elems[o] + cap_slack;
         place.need_bytes[a] = cap[a] * 4;
       end
+
+      // X's values of SpMM in a tile of their own, away from C's reads
+      if (data.kernel == KERNEL_SPMM && place.alone < 0 && !place.shuffle) place.alone = A_X_VAL;
       place.place(data);
 
       // inputs in memory
