@@ -163,7 +163,7 @@ run) unless another target is named.
 | gathered SDDMM multiplies per cycle, BF16, 10% masks, 400-cycle latency, K = 64 / 32 | | 0.916 / 0.895 | 0.918 / 0.895
 | the same at K = 32, 4 / 5 / 8 nonzeros in every mask row | | 0.895 / 0.899 / 0.898 | 0.896 / 0.899 / 0.900
 | fused MTTKRP multiplies per cycle, BF16, jobs 0 to 3 of the test (against merge 0's dense-mode time of 1,348 / 7,869 / 8,892 / 6,085 cycles) | | 0.522 / 0.826 / 0.573 / 0.835 | 0.572 / 1.004 / 0.865 / 1.049
-| SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1% | | 0.660 / 0.687 / 0.724 | 0.675 / 0.690 / 0.776
+| SpMM multiplies per cycle, BF16, N = 64, C in the level buffer (K 128), B at 0.01% / 0.1% / 1%, against 0.798 / 0.799 / 0.802 from the row bound, the fill of C and the latencies in *Finback-SpTA architecture*, "SpMM" | | 0.811 / 0.796 / 0.803 | `make test`, top-level test `spmm_measure` |
 | the same with C gathered (K 4,096, 400-cycle latency) | | 0.544 / 0.734 / 0.801 | 0.878 / 0.887 / 0.891
 | urgent doorbell to first AR beside gathered normal jobs | at most 40 cycles | 4 | `make test`, top-level test `gather_urgent` |
 | AXI read bursts in flight: normal fills on 56 tags, an urgent job's fills, four urgent ring entries behind one doorbell | 64 | 64 (simulator and Verilator) | `make test`, top-level test `reads_64` |
@@ -391,16 +391,21 @@ Open items:
   takes about k cycles.
 - The merge-accumulator's dense rows are double-buffered, and back-to-back groups of one fiber
   of N elements take N + 2 cycles each in its unit test (66.00 at N = 64 and 514.00 at N = 512,
-  where the same test gave 136.00 and 1,032.00 on the single-row design). SpMM with one or two
-  nonzeros a row of B with C in the level buffer still runs well below one multiply a cycle at the
-  top level (`spmm_measure`): 0.675 at 0.01% density of B (0.42 on the single-row design), 0.690 at
-  0.1% (0.43) and 0.776 at 1% (0.50). With C gathered (`spmm_measure_gather`) the same densities
-  give 0.878, 0.887 and 0.891 (0.47, 0.67 and 0.79 before the double buffer and the deeper fork
-  inputs). Handshake counts taken once at the merge-accumulator's ports by a probe that is not kept
-  in the repository, in the 0.01% job with C in the level buffer on the double-buffered design
-  before the fork inputs were deepened, showed its value output held by writer 1 for 3,610 of the
-  job's 19,892 cycles (about 18 cycles a row) and an input empty for 3,825, so the rest of the gap
-  lies outside the merge. It has not been traced further.
+  where the same test gave 136.00 and 1,032.00 on the single-row design). SpMM with C in the
+  level buffer (`spmm_measure`) runs at 0.811, 0.796 and 0.803 multiplies a cycle at 0.01%, 0.1%
+  and 1% density of B, against 0.798 to 0.802 that *Finback-SpTA architecture*, "SpMM", derives
+  for these jobs. A row of B with n nonzeros takes at least n (N + 1) + 1 cycles there, and the
+  fill of C at one word a cycle (2,048 cycles) and the read and write latencies make up the rest
+  of a job. Rows whose row of C arrives early run during the fill, which puts the 0.01% job above
+  its figure. The same jobs ran at 0.675, 0.690 and 0.776 while the testbench placed X's
+  values in C's tile: the port monitor (`+port_stats`) showed writer 1 holding the merge's value
+  output for about 16 cycles a row there, because its appends and the drain's pops shared one
+  tile port with scanner 2's reads of C. A trace of each row's cycles at the crossbar, run by
+  hand and not kept in the repository, showed in the 0.01% job 66 cycles for every row with one
+  nonzero and 131 for the row with two once the values had a tile of their own, apart from three
+  rows at the start that waited for the fill.
+  With C gathered (`spmm_measure_gather`) the same densities give 0.878, 0.887 and 0.891 (0.47,
+  0.67 and 0.79 before the double buffer and the deeper fork inputs).
 - Whole-block synthesis misses 533 MHz at the ASAP7 slow corner by 27 ps by the synthesis tool's
   estimate of the layout (`make synth`, see "Area and timing"), after two rounds of RTL cuts in
   this release. The first cut the paths that the run before it named: the configuration check's
