@@ -1672,8 +1672,9 @@ beat a cycle. Each stream keeps its tags in issue order and delivers beats
 in that order. One beat a cycle leaves the buffer, chosen as described under
 `Tag classes`_, and round robin over streams whose destination has room
 within a class, so one full fill queue blocks no other stream. Each tile has
-a fill queue that writes the four words of a beat through the tile arbiter,
-one word a cycle.
+a fill queue of two beats, which sends the four words of a beat to the
+tile's fill port, lowest word first, one word a cycle while it holds a
+credit (see `Tile ports`_).
 
 Each tag, fill-queue entry and staged write burst carries the number of the
 job that issued it. At a job end, in the same cycle as the cluster flush,
@@ -1687,7 +1688,7 @@ Write bursts are staged whole before their addresses are issued. A burst
 runs to the next 256-byte boundary, or ends short only at the end of an
 array, once the writer's count is final. The last beat of an array carries
 the strobes of the array's end, and its strobed-off bytes are driven as
-zero. The fill queue of a tile holds two beats.
+zero.
 
 Each class picks at most one burst a cycle, round robin over its write
 streams whose region holds the burst's words, whose tile's drain engine has
@@ -1697,11 +1698,14 @@ updated in that cycle. The burst takes one of its class's 16 staging
 buffers of eight beats and joins the queue of its tile's drain engine.
 
 Each of the 16 tiles has its own drain engine, so streams in different
-tiles drain in parallel. An engine queues two bursts and pops its tile's
-output regions one word a cycle, burst after burst without a gap, in the
-order it took them. The returning words are assembled into beats in two
-beat registers, and a pop that starts a beat is issued only while one of
-them is free. The staging buffers of both classes are one 256 x 256-bit
+tiles drain in parallel. An engine queues two bursts and sends pops for its
+tile's output regions to the tile's drain port, one a cycle while it holds a
+credit, burst after burst without a gap, in the order it took them. The
+returning words are assembled into beats in three beat registers, and a pop
+that starts a beat is sent only while one of them is free. A beat holds its
+register from its first pop until it is written to the staging RAM, about 11
+cycles, and the next beat starts four cycles after the one before, so three
+registers keep one word a cycle. The staging buffers of both classes are one 256 x 256-bit
 1R1W RAM, written one beat a cycle. When several engines have a beat in the
 same cycle, urgent engines go first, then round robin. A burst is staged
 when its last beat has been written, and it then joins its class's staged
@@ -1735,8 +1739,8 @@ own register in its turn.
      - Cycles
    * - Pick, buffer and drain engine queue
      - 1, from the stream's burst being ready
-   * - Pop to word at the engine
-     - 3 at the tile (the tile's response latency)
+   * - Pop on the drain port to word in the engine's response register
+     - 5, more while other clients hold the tile (`Tile ports`_)
    * - Beat register to staging RAM
      - 1, more while other engines hold the write port
    * - Last beat written to ``AWVALID``
@@ -1747,8 +1751,9 @@ own register in its turn.
 
 At a job end, in the same cycle as the cluster flush, the bursts of the
 job in drain engines are dropped and their buffers freed. An engine that
-held them ignores its tile's responses for four cycles, because pops
-granted before the flush can still answer. The job's staged bursts without
+held them ignores its tile's responses for four cycles, because a pop
+granted before the flush can still answer in the cycle after it, and its
+drain credits are whole again from the next cycle (`Tile ports`_). The job's staged bursts without
 an address are dropped. Their buffers are freed when their entries reach
 the head of the staged queue, so a later burst in the same buffer is never
 issued out of its turn. Bursts whose address has been issued are sent
@@ -1806,8 +1811,8 @@ end, its reserved count and the region's pointers.
 
 A 512-column BF16 row is 32 beats and feeds 512 multiply cycles, so one
 gather stream needs about 0.06 beats a cycle. A row is reserved only after
-an older row is freed, and it lands about T = 425 cycles later at 400 cycles
-of memory latency (the front end, the DMA and the fill add about 25). A
+an older row is freed, and it lands about T = 427 cycles later at 400 cycles
+of memory latency (the front end, the DMA and the fill add about 27). A
 scanner that takes R cycles a row therefore runs at full rate when its
 region holds ceil(T / R) + 1 rows or more.
 
@@ -2084,8 +2089,10 @@ A tile is one 4096 x 64 single-port SRAM with a table of eight regions
 (base, size, fill or producer pointer, consumer pointer). Bases and sizes
 are counted in lines of four words (32 bytes). Nine clients share the port:
 four scanners, two writers, the merge-accumulator, the DMA fill and the DMA
-drain. A round-robin arbiter grants one eligible request a cycle, and read
-data returns three cycles after the grant, in order per client.
+drain. The fill and drain clients are the heads of two queues in the tile,
+which the DMA loads through its ports (`Tile ports`_). A round-robin
+arbiter grants one eligible request a cycle, and read data returns three
+cycles after the grant, in order per client.
 
 A read of an input region is eligible only below the region's fill pointer,
 so a job starts while its inputs load. A GATHER region is circular: the
@@ -2111,6 +2118,104 @@ Each tile compares the job number of a fill with its own registered copy of
 the cluster's job number, which takes a new job one cycle after its start.
 No fill of the new job can arrive sooner, because the DMA starts the job's
 streams in the cycle after the start and a fill waits for its read data.
+
+Tile ports
+----------
+
+The DMA sits apart from the clusters, so each tile reaches it through ports
+that follow the block's boundary rule: every signal leaves a register on one
+side and meets a register on the other, with at most an AND or a
+multiplexer select between them. No arbiter, adder, priority pick or wide
+compare lies between a port and the first register on either side. The
+DMA therefore does not request the tile arbiter itself. It loads the tile's
+fill and drain queues against credits, and the arbiter sees the head of a
+local queue.
+
+.. list-table:: Ports of one tile
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Port
+     - Direction
+     - Contents
+   * - Fill
+     - DMA to tile
+     - Valid, region, 64-bit word, job number
+   * - Fill credit
+     - Tile to DMA
+     - One pulse for each fill word granted
+   * - Drain
+     - DMA to tile
+     - Valid, region, job number of one pop
+   * - Drain credit
+     - Tile to DMA
+     - One pulse for each pop granted
+   * - Drain response
+     - Tile to DMA
+     - Valid and the popped word
+
+.. list-table:: Queues and credits of one tile
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Item
+     - Fill
+     - Drain
+   * - Entries of the tile queue
+     - 4 words
+     - 4 pops
+   * - Credits held by the DMA at reset and after a flush
+     - 4
+     - 4
+   * - Port to grant, tile free
+     - 1 cycle
+     - 1 cycle
+   * - Credit round trip
+     - 4 cycles
+     - 4 cycles
+
+The DMA sends a word or pop only while it holds a credit, and spends the
+credit as it loads its port register. A word on the fill port in cycle t is
+written into the tile queue at the end of t and can be granted as the
+queue's head in t + 1. The grant sets the tile's credit register, so the
+credit is on its port in t + 2 and counted by the DMA at the end of that
+cycle, and the DMA can send on it again in t + 3, so that the word sent is on
+the port in t + 4. Four credits therefore keep one word a cycle flowing, and
+each queue has as many entries as the DMA has credits, so a word or pop
+never finds its queue full. The drain port behaves the same way with pops.
+The counter takes a returned credit as the select between its count and the
+count plus one, both formed from its own register.
+
+A pop granted in cycle g has its word in the tile's drain response register
+in g + 3, as for every client, and in the drain engine's response register
+in g + 4. A pop on the drain port in cycle t therefore returns its word to
+the engine in t + 5 at the earliest. Each entry of both queues carries its
+job number. A fill word at the head whose job number differs from the
+tile's copy is granted and dropped, as described under `Level-buffer
+tile`_, and returns its credit like any other.
+
+At a job end the cluster flush empties both queues of each tile of the
+job's clusters, holds back the grant of that cycle and clears the tile's
+credit registers. A word or pop on a port in that cycle is dropped, so no
+queued fill of the job writes the tile. In the same cycle the DMA empties
+the fill queues and fill port registers of those tiles, sets their fill
+credits to 4 and ignores a credit that arrives in that cycle. A drain engine
+that holds bursts of the job clears its port register and sets its drain
+credits to 4 in the same cycle. An engine without bursts of the job already
+holds its four credits, because a burst leaves the engine only after its
+last word, and every credit returns before the word of its pop. From the
+next cycle every tile queue of the job's clusters is empty, no word, pop or
+credit of the job is on a port, and every count is at 4, whatever was in
+flight. A pop granted three cycles before the end still answers on the drain
+response port in the end cycle, and the engine ignores it (see `Fiber
+DMA`_). Both sides act in the same cycle, because the cluster flush and the
+DMA's end of the job come from the same register of the command processor.
+
+The gather request port (see `Gather streams`_) already meets the rule.
+Valid and the row leave the front end's request register, ready leaves the
+DMA's register of that input, and a row passes when valid and ready are
+both high, into the DMA's input register and out of the front end's
+register.
 
 Scanner rate
 ------------
@@ -2364,6 +2469,9 @@ the primitives rely on. The largest users are:
 * The DMA's fill buffers, two beats of 256 bits per tile. A beat is written
   into its tile as four words over four cycles while the next one arrives, so
   one beat a cycle across four tiles needs two a tile.
+* The queues of the tile ports, four fill words and four pops in each tile,
+  and the third beat register of each drain engine. Their sizes follow from
+  the four-cycle credit round trip of `Tile ports`_.
 
 Features not yet built
 ======================

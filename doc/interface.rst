@@ -1729,6 +1729,25 @@ Where requests meet
    * - Two clients request one tile in the same cycle
      - One access a cycle, round robin. A client that stays eligible is
        granted within eight cycles
+   * - A job end while fill words of the job are queued in a tile or on its
+       fill port
+     - Dropped, and none is written. From the next cycle the tile's fill
+       queue is empty and the DMA holds the tile's four fill credits, so a
+       job started on the cluster in that cycle fills at the full rate
+   * - A job end while pops of the job are queued in a tile, on its drain
+       port or answering
+     - Dropped. The drain engine ignores its tile's responses for four
+       cycles and takes no burst in them. It holds its four drain credits
+       from the next cycle
+   * - A credit returns to the DMA in the cycle it sends on the same port
+     - Both take effect, and the count is unchanged
+   * - A credit returns to the DMA in the cycle of a job end on the cluster
+     - It is ignored, and the count is set to four
+   * - A pop at the head of a tile's drain queue while its output region is
+       empty
+     - The pop waits at the head until the region holds a word. The pops
+       behind it wait too, and the engine sends no more once its credits
+       are spent
    * - A reader reaches an input region's fill pointer
      - The reader stalls until the word has been filled
    * - A GATHER scanner reaches a row not yet filled
