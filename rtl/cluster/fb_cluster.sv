@@ -17,10 +17,10 @@ module fb_cluster
     output fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream_o,
     output fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream_o,
     output fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count_o,
-    input  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req_i,
-    output logic              [  NUM_TILES-1:0]      fill_gnt_o,
-    input  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req_i,
-    output logic              [  NUM_TILES-1:0]      drain_gnt_o,
+    input  fb_tile_fill_t     [  NUM_TILES-1:0]      fill_i,
+    output logic              [  NUM_TILES-1:0]      fill_credit_o,
+    input  fb_tile_pop_t      [  NUM_TILES-1:0]      drain_i,
+    output logic              [  NUM_TILES-1:0]      drain_credit_o,
     output fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp_o,
     output logic              [NUM_GATHERS-1:0]      gather_valid_o,
     output fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req_o,
@@ -133,11 +133,9 @@ module fb_cluster
   fb_tile_req_t [   NUM_TILES-1:0]                   merge_req;
   logic         [   NUM_TILES-1:0]                   merge_gnt;
   fb_tile_rsp_t [   NUM_TILES-1:0]                   merge_rsp;
-  fb_tile_req_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_req;
-  /* verilator lint_off UNUSEDSIGNAL */  // fill responses have no taker
-  logic         [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_gnt;
-  fb_tile_rsp_t [   NUM_TILES-1:0][TILE_CLIENTS-1:0] tile_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  fb_tile_req_t [   NUM_TILES-1:0][TILE_LOCAL_CLIENTS-1:0] tile_req;
+  logic         [   NUM_TILES-1:0][TILE_LOCAL_CLIENTS-1:0] tile_gnt;
+  fb_tile_rsp_t [   NUM_TILES-1:0][TILE_LOCAL_CLIENTS-1:0] tile_rsp;
 
   always_comb begin
     for (int t = 0; t < NUM_TILES; t++) begin
@@ -154,11 +152,6 @@ module fb_cluster
       tile_req[t][CLIENT_MERGE] = merge_req[t];
       merge_gnt[t] = tile_gnt[t][CLIENT_MERGE];
       merge_rsp[t] = tile_rsp[t][CLIENT_MERGE];
-      tile_req[t][CLIENT_FILL] = fill_req_i[t];
-      tile_req[t][CLIENT_DRAIN] = drain_req_i[t];
-      fill_gnt_o[t] = tile_gnt[t][CLIENT_FILL];
-      drain_gnt_o[t] = tile_gnt[t][CLIENT_DRAIN];
-      drain_rsp_o[t] = tile_rsp[t][CLIENT_DRAIN];
     end
   end
 
@@ -187,6 +180,11 @@ module fb_cluster
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
+        .fill_i  (fill_i[t]),
+        .fill_credit_o(fill_credit_o[t]),
+        .drain_i (drain_i[t]),
+        .drain_credit_o(drain_credit_o[t]),
+        .drain_rsp_o(drain_rsp_o[t]),
         .gather_free_o(tile_gather_free[t])
     );
   end

@@ -10,10 +10,15 @@ module fb_lb_tile
     input  logic                              flush_i,
     input  logic           [       JOB_W-1:0] job_i,
     input  fb_region_cfg_t [ NUM_REGIONS-1:0] region_i,
-    input  fb_tile_req_t   [TILE_CLIENTS-1:0] req_i,
-    output logic           [TILE_CLIENTS-1:0] gnt_o,
-    output fb_tile_rsp_t   [TILE_CLIENTS-1:0] rsp_o,
-    output logic           [ NUM_REGIONS-1:0] gather_free_o
+    input  fb_tile_req_t   [TILE_LOCAL_CLIENTS-1:0] req_i,
+    output logic           [TILE_LOCAL_CLIENTS-1:0] gnt_o,
+    output fb_tile_rsp_t   [TILE_LOCAL_CLIENTS-1:0] rsp_o,
+    input  fb_tile_fill_t                           fill_i,
+    output logic                                    fill_credit_o,
+    input  fb_tile_pop_t                            drain_i,
+    output logic                                    drain_credit_o,
+    output fb_tile_rsp_t                            drain_rsp_o,
+    output logic           [       NUM_REGIONS-1:0] gather_free_o
 );
 
   // pointers count words and reach the full region size
@@ -35,6 +40,8 @@ module fb_lb_tile
   logic [NUM_REGIONS-1:0][PTR_W-1:0] used_inc;
   logic [NUM_REGIONS-1:0][PTR_W-1:0] used_dec;
 
+  fb_tile_req_t [TILE_CLIENTS-1:0] client_req;
+  logic [TILE_CLIENTS-1:0] client_gnt;
   logic [TILE_CLIENTS-1:0] eligible;
   logic [TILE_CLIENTS-1:0] request;
   logic [TILE_CLIENTS-1:0] grant;
@@ -90,6 +97,74 @@ module fb_lb_tile
   logic [CLIENT_W-1:0] rsp_client_q;
   logic [WORD_W-1:0] rsp_rdata_q;
 
+  // dma port queues
+  logic fill_room;
+  logic fill_head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the valid bit of its own
+  fb_tile_fill_t fill_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fill_credit_q;
+  logic drain_room;
+  logic drain_head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue keeps the valid bit of its own
+  fb_tile_pop_t drain_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drain_credit_q;
+  logic drain_rsp_valid_q;
+
+  fb_fifo #(
+      .WIDTH($bits(fb_tile_fill_t)),
+      .DEPTH(TILE_PORT_DEPTH)
+  ) u_fill_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (fill_i.valid),
+      .in_data_i  (fill_i),
+      .in_ready_o (fill_room),
+      .out_valid_o(fill_head_valid),
+      .out_data_o (fill_head),
+      .out_ready_i(client_gnt[CLIENT_FILL]),
+      /* verilator lint_off PINCONNECTEMPTY */  // the dma's credits track the level
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  fb_fifo #(
+      .WIDTH($bits(fb_tile_pop_t)),
+      .DEPTH(TILE_PORT_DEPTH)
+  ) u_drain_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (drain_i.valid),
+      .in_data_i  (drain_i),
+      .in_ready_o (drain_room),
+      .out_valid_o(drain_head_valid),
+      .out_data_o (drain_head),
+      .out_ready_i(client_gnt[CLIENT_DRAIN]),
+      /* verilator lint_off PINCONNECTEMPTY */  // the dma's credits track the level
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // arbiter clients: the local ones, then the two queue heads
+  always_comb begin
+    client_req = '0;
+    for (int c = 0; c < TILE_LOCAL_CLIENTS; c++) begin
+      client_req[c] = req_i[c];
+    end
+    client_req[CLIENT_FILL].valid = fill_head_valid;
+    client_req[CLIENT_FILL].op = TILE_APPEND;
+    client_req[CLIENT_FILL].region = fill_head.region;
+    client_req[CLIENT_FILL].wdata = fill_head.wdata;
+    client_req[CLIENT_FILL].job = fill_head.job;
+    client_req[CLIENT_DRAIN].valid = drain_head_valid;
+    client_req[CLIENT_DRAIN].op = TILE_POP;
+    client_req[CLIENT_DRAIN].region = drain_head.region;
+    client_req[CLIENT_DRAIN].job = drain_head.job;
+  end
+
   // region state
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region
     assign limit[r] = {region_i[r].size, 2'b00};
@@ -113,16 +188,16 @@ module fb_lb_tile
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       logic [REGION_W-1:0] region;
       logic in_range;
-      region = req_i[c].region;
-      in_range = {1'b0, req_i[c].offset} < limit[region];
+      region = client_req[c].region;
+      in_range = {1'b0, client_req[c].offset} < limit[region];
 
       // decoded ahead of the grant, which then only selects
       req_kind[c] = region_i[region].kind;
       req_in_range[c] = in_range;
-      req_fill_ok[c] = req_i[c].job == job_i && head_q[region] != limit[region];
-      req_below_bound[c] = {1'b0, req_i[c].offset} < read_bound[region];
+      req_fill_ok[c] = client_req[c].job == job_i && head_q[region] != limit[region];
+      req_below_bound[c] = {1'b0, client_req[c].offset} < read_bound[region];
 
-      unique case (req_i[c].op)
+      unique case (client_req[c].op)
         TILE_READ: begin
           if (region_i[region].kind inside {REGION_INPUT, REGION_GATHER}) begin
             eligible[c] = !in_range || req_below_bound[c];
@@ -137,7 +212,7 @@ module fb_lb_tile
             // A fill of a discarded job is granted and dropped. The job compare
             // stands alone here, to keep the pointer compare of req_fill_ok
             // off the arbiter's inputs.
-            eligible[c] = !full[region] || req_i[c].job != job_i;
+            eligible[c] = !full[region] || client_req[c].job != job_i;
           end else begin
             eligible[c] = 1'b1;
           end
@@ -164,17 +239,17 @@ module fb_lb_tile
       logic [REGION_W-1:0] region;
       logic [PTR_W-1:0] sum;
       logic [PTR_W:0] over;
-      region = req_i[c].region;
-      sum = tail_q[region] + {1'b0, req_i[c].offset} + PTR_W'(req_i[c].op == TILE_POP);
+      region = client_req[c].region;
+      sum = tail_q[region] + {1'b0, client_req[c].offset} + PTR_W'(client_req[c].op == TILE_POP);
       over = {1'b0, sum} - {1'b0, limit[region]};
       req_gather_offset[c] = over[PTR_W] ? sum : over[PTR_W-1:0];
-      req_gather_used[c] = used_q[region] + ~{1'b0, req_i[c].offset};
+      req_gather_used[c] = used_q[region] + ~{1'b0, client_req[c].offset};
     end
   end
 
   // the flush cycle's grant is held back at the end, off the arbiter's inputs
   for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_request
-    assign request[c] = req_i[c].valid && eligible[c];
+    assign request[c] = client_req[c].valid && eligible[c];
   end
 
   fb_rr_arb #(
@@ -187,7 +262,22 @@ module fb_lb_tile
       .take_i((|grant) && !flush_i)
   );
 
-  assign gnt_o = flush_i ? '0 : grant;
+  assign client_gnt = flush_i ? '0 : grant;
+  assign gnt_o = client_gnt[TILE_LOCAL_CLIENTS-1:0];
+
+  // credits, one cycle after the grant of a queue head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_credit_q  <= 1'b0;
+      drain_credit_q <= 1'b0;
+    end else begin
+      fill_credit_q  <= client_gnt[CLIENT_FILL];
+      drain_credit_q <= client_gnt[CLIENT_DRAIN];
+    end
+  end
+
+  assign fill_credit_o  = fill_credit_q;
+  assign drain_credit_o = drain_credit_q;
 
   // granted request, an and-or of the one-hot grant
   always_comb begin
@@ -202,7 +292,7 @@ module fb_lb_tile
       if (grant[c]) begin
         grant_client = CLIENT_W'(c);
       end
-      grant_req = grant_req | (req_i[c] & {$bits(fb_tile_req_t) {grant[c]}});
+      grant_req = grant_req | (client_req[c] & {$bits(fb_tile_req_t) {grant[c]}});
       grant_kind =
           fb_region_kind_e'(grant_kind | (req_kind[c] & {$bits(fb_region_kind_e) {grant[c]}}));
       grant_in_range = grant_in_range | (req_in_range[c] & grant[c]);
@@ -222,22 +312,22 @@ module fb_lb_tile
     gather_pop_en = '0;
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       logic [REGION_W-1:0] region;
-      region = req_i[c].region;
-      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_INPUT
+      region = client_req[c].region;
+      if (grant[c] && client_req[c].op == TILE_APPEND && req_kind[c] == REGION_INPUT
           && req_fill_ok[c]) begin
         fill_en[region] = 1'b1;
       end
-      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_OUTPUT) begin
+      if (grant[c] && client_req[c].op == TILE_APPEND && req_kind[c] == REGION_OUTPUT) begin
         append_en[region] = 1'b1;
       end
-      if (grant[c] && req_i[c].op == TILE_APPEND && req_kind[c] == REGION_GATHER
+      if (grant[c] && client_req[c].op == TILE_APPEND && req_kind[c] == REGION_GATHER
           && req_fill_ok[c]) begin
         append_en[region] = 1'b1;
       end
-      if (grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_OUTPUT) begin
+      if (grant[c] && client_req[c].op == TILE_POP && req_kind[c] == REGION_OUTPUT) begin
         pop_en[region] = 1'b1;
       end
-      if (grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_GATHER
+      if (grant[c] && client_req[c].op == TILE_POP && req_kind[c] == REGION_GATHER
           && req_in_range[c]) begin
         gather_pop_en[region] = 1'b1;
       end
@@ -396,6 +486,7 @@ module fb_lb_tile
       rsp_valid_q <= 1'b0;
       rsp_error_q <= 1'b0;
       rsp_client_q <= '0;
+      drain_rsp_valid_q <= 1'b0;
     end else begin
       read_respond_q <= respond_q && !flush_i;
       read_error_q <= error_q;
@@ -403,6 +494,8 @@ module fb_lb_tile
       rsp_valid_q <= read_respond_q && !flush_i;
       rsp_error_q <= read_error_q;
       rsp_client_q <= read_client_q;
+      // the drain's valid has a register of its own, so no decode lies on its port
+      drain_rsp_valid_q <= read_respond_q && !flush_i && (read_client_q == CLIENT_W'(CLIENT_DRAIN));
     end
   end
 
@@ -413,22 +506,39 @@ module fb_lb_tile
   end
 
   // responses, three cycles after the grant
-  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_rsp
+  for (genvar c = 0; c < TILE_LOCAL_CLIENTS; c++) begin : gen_rsp
     assign rsp_o[c].valid = rsp_valid_q && (rsp_client_q == CLIENT_W'(c));
     assign rsp_o[c].err   = rsp_error_q;
     assign rsp_o[c].rdata = rsp_rdata_q;
   end
+
+  assign drain_rsp_o.valid = drain_rsp_valid_q;
+  assign drain_rsp_o.err   = rsp_error_q;
+  assign drain_rsp_o.rdata = rsp_rdata_q;
 
   // assertions
   `FB_ASSERT_ONEHOT0(grant_onehot, grant)
   `FB_ASSERT(grant_eligible, (grant & ~(request)) == '0)
   `FB_ASSERT(access_in_tile, access_q |-> !$isunknown(ram_addr))
 
-  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_client_assert
+  // the dma sends only against a credit, so its queue always has room
+  `FB_ASSERT(fill_has_room, fill_i.valid |-> fill_room)
+  `FB_ASSERT(drain_has_room, drain_i.valid |-> drain_room)
+  `FB_ASSERT_KNOWN(port_valid_known, {fill_i.valid, drain_i.valid})
+  `FB_ASSERT(flush_returns_no_credit, flush_i |=> !fill_credit_o && !drain_credit_o)
+  `FB_ASSERT(flush_empties_queues, flush_i |=> !fill_head_valid && !drain_head_valid)
+  `FB_ASSERT(drain_rsp_after_pop,
+             drain_rsp_o.valid |-> $past(client_gnt[CLIENT_DRAIN], 3) && !$past(flush_i, 1)
+                 && !$past(flush_i, 2))
+
+  for (genvar c = 0; c < TILE_LOCAL_CLIENTS; c++) begin : gen_local_assert
     `FB_ASSERT_STABLE(req_held, req_i[c].valid, gnt_o[c] || flush_i, req_i[c])
+  end
+
+  for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_client_assert
     `FB_ASSERT(gather_pop_held,
-               grant[c] && req_i[c].op == TILE_POP && req_kind[c] == REGION_GATHER
-               |-> !req_in_range[c] || {1'b0, req_i[c].offset} < used_q[req_i[c].region])
+               grant[c] && client_req[c].op == TILE_POP && req_kind[c] == REGION_GATHER
+               |-> !req_in_range[c] || {1'b0, client_req[c].offset} < used_q[client_req[c].region])
   end
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : gen_region_assert

@@ -62,10 +62,10 @@ module fb_dma
     input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][ RD_STREAMS-1:0]      rd_stream_i,
     input  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][ WR_STREAMS-1:0]      wr_stream_i,
     input  fb_array_count_t   [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_i,
-    output fb_tile_req_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_req_o,
-    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_gnt_i,
-    output fb_tile_req_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_req_o,
-    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_gnt_i,
+    output fb_tile_fill_t     [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_o,
+    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_credit_i,
+    output fb_tile_pop_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_o,
+    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_credit_i,
     input  fb_tile_rsp_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_rsp_i,
     input  logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_valid_i,
     input  fb_gather_req_t    [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0]      gather_req_i,
@@ -298,14 +298,14 @@ module fb_dma
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_cluster
     for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
       fb_dma_fill u_fill (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .flush_i   (fill_flush[c*NUM_TILES+t]),
-          .push_i    (fill_push[c*NUM_TILES+t]),
-          .entry_i   (fill_entry),
-          .pop_o     (fill_pop[c*NUM_TILES+t]),
-          .fill_req_o(fill_req_o[c][t]),
-          .fill_gnt_i(fill_gnt_i[c][t])
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .flush_i (fill_flush[c*NUM_TILES+t]),
+          .push_i  (fill_push[c*NUM_TILES+t]),
+          .entry_i (fill_entry),
+          .pop_o   (fill_pop[c*NUM_TILES+t]),
+          .fill_o  (fill_o[c][t]),
+          .credit_i(fill_credit_i[c][t])
       );
     end
   end
@@ -327,8 +327,8 @@ module fb_dma
       .array_count_i (array_count_i),
       .discard_i     (job_discard_i),
       .discard_job_i (job_discard_job_i),
-      .drain_req_o   (drain_req_o),
-      .drain_gnt_i   (drain_gnt_i),
+      .drain_o       (drain_o),
+      .drain_credit_i(drain_credit_i),
       .drain_rsp_i   (drain_rsp_i),
       .cmd_wr_req_i  (cmd_wr_req_i),
       .cmd_wr_ready_o(cmd_wr_ready_o),
@@ -398,8 +398,8 @@ module fb_dma
         job_running[cluster_job_q[c]] = 1'b1;
       end
       for (int t = 0; t < NUM_TILES; t++) begin
-        if (fill_req_o[c][t].valid && fill_gnt_i[c][t]) begin
-          fill_active[fill_req_o[c][t].job] = 1'b1;
+        if (fill_o[c][t].valid) begin
+          fill_active[fill_o[c][t].job] = 1'b1;
         end
       end
     end

@@ -46,7 +46,7 @@ package fb_dma_pkg;
   localparam int unsigned DRAIN_ENGINES = FILL_DESTS;
   localparam int unsigned ENGINE_W = $clog2(DRAIN_ENGINES);
   localparam int unsigned DRAIN_QUEUE = 2;
-  localparam int unsigned DRAIN_BEATS = 2;
+  localparam int unsigned DRAIN_BEATS = 3;
   localparam int unsigned DRAIN_QUIET_CYCLES = 4;
   localparam int unsigned STAGE_BUFFERS = 16;
   localparam int unsigned STAGE_BUFFER_W = $clog2(STAGE_BUFFERS);

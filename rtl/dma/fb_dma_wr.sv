@@ -13,8 +13,8 @@ module fb_dma_wr
     input  fb_array_count_t   [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_i,
     input  logic                                                       discard_i,
     input  logic              [       JOB_W-1:0]                       discard_job_i,
-    output fb_tile_req_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_req_o,
-    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_gnt_i,
+    output fb_tile_pop_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_o,
+    input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_credit_i,
     input  fb_tile_rsp_t      [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      drain_rsp_i,
     input  fb_cmd_wr_req_t                                             cmd_wr_req_i,
     output logic                                                       cmd_wr_ready_o,
@@ -159,8 +159,8 @@ module fb_dma_wr
         .take_i       (take),
         .entry_i      (entry),
         .room_o       (engine_room[e]),
-        .drain_req_o  (drain_req_o[CLUSTER][TILE]),
-        .drain_gnt_i  (drain_gnt_i[CLUSTER][TILE]),
+        .drain_o      (drain_o[CLUSTER][TILE]),
+        .credit_i     (drain_credit_i[CLUSTER][TILE]),
         .drain_rsp_i  (drain_rsp_i[CLUSTER][TILE]),
         .beat_valid_o (beat_valid[e]),
         .beat_o       (beat[e]),
@@ -169,8 +169,8 @@ module fb_dma_wr
         .discard_job_i(discard_job_i)
     );
 
-    assign engine_pop[e] = drain_req_o[CLUSTER][TILE].valid && drain_gnt_i[CLUSTER][TILE];
-    assign engine_pop_job[e] = drain_req_o[CLUSTER][TILE].job;
+    assign engine_pop[e] = drain_o[CLUSTER][TILE].valid;
+    assign engine_pop_job[e] = drain_o[CLUSTER][TILE].job;
   end
 
   // command write, one beat

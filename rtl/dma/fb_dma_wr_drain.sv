@@ -11,8 +11,8 @@ module fb_dma_wr_drain
     input  logic                            take_i,
     input  fb_dma_drain_entry_t             entry_i,
     output logic                            room_o,
-    output fb_tile_req_t                    drain_req_o,
-    input  logic                            drain_gnt_i,
+    output fb_tile_pop_t                    drain_o,
+    input  logic                            credit_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a pop never reports an error
     input  fb_tile_rsp_t                    drain_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,6 +29,8 @@ module fb_dma_wr_drain
   localparam int unsigned SLOT_W = $clog2(DRAIN_BEATS);
   localparam int unsigned SLOT_COUNT_W = $clog2(DRAIN_BEATS + 1);
   localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(DRAIN_BEATS - 1);
+  localparam logic [TILE_CREDIT_W-1:0] FULL_CREDIT = TILE_CREDIT_W'(TILE_PORT_DEPTH);
 
   // burst queue, walked by the pop side and then by the response side
   fb_dma_drain_entry_t [DRAIN_QUEUE-1:0] entry_q;
@@ -41,6 +43,15 @@ module fb_dma_wr_drain
   logic [BURST_WORD_W-1:0] received_q;
   logic [JOB_W-1:0] job_q;
   logic [QUIET_W-1:0] quiet_q;
+
+  // tile port: pops sent against credits, words taken into a register first
+  logic [TILE_CREDIT_W-1:0] credit_q;
+  logic [TILE_CREDIT_W-1:0] credit_d;
+  logic [TILE_CREDIT_W-1:0] credit_kept;
+  logic [TILE_CREDIT_W-1:0] credit_back;
+  fb_tile_pop_t port_q;
+  logic rsp_valid_q;
+  logic [WORD_W-1:0] rsp_rdata_q;
 
   // two beat registers, filled and emptied in turn
   logic [DRAIN_BEATS-1:0][AXI_DATA_W-1:0] beat_data_q;
@@ -68,20 +79,40 @@ module fb_dma_wr_drain
   // pops; one that starts a beat needs a free beat register
   assign starts_beat = popped_q[WORD_SEL_W-1:0] == '0;
 
-  always_comb begin
-    drain_req_o = '0;
-    drain_req_o.valid = (unpopped_q != '0) && !quiet &&
-        (!starts_beat || (reserved_q != SLOT_COUNT_W'(DRAIN_BEATS)));
-    drain_req_o.op = TILE_POP;
-    drain_req_o.region = entry_q[pop_ptr_q].region;
-    drain_req_o.job = entry_q[pop_ptr_q].job;
-  end
-
-  assign pop = drain_req_o.valid && drain_gnt_i;
+  assign pop = (unpopped_q != '0) && !quiet && (credit_q != '0) &&
+      (!starts_beat || (reserved_q != SLOT_COUNT_W'(DRAIN_BEATS)));
   assign pop_last = (popped_q + 1'b1) == entry_q[pop_ptr_q].words;
 
+  // the returned credit only selects, so no adder follows the port
+  assign credit_kept = pop ? credit_q - 1'b1 : credit_q;
+  assign credit_back = pop ? credit_q : credit_q + 1'b1;
+  assign credit_d = credit_i ? credit_back : credit_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= FULL_CREDIT;
+      port_q <= '0;
+      rsp_valid_q <= 1'b0;
+    end else begin
+      // the tile's flush in this cycle drops the queued pops and their credits
+      credit_q <= kill ? FULL_CREDIT : credit_d;
+      port_q.valid <= pop && !kill;
+      if (pop) begin
+        port_q.region <= entry_q[pop_ptr_q].region;
+        port_q.job <= entry_q[pop_ptr_q].job;
+      end
+      rsp_valid_q <= drain_rsp_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_rdata_q <= drain_rsp_i.rdata;
+  end
+
+  assign drain_o = port_q;
+
   // responses
-  assign word = drain_rsp_i.valid && !quiet && (queued_q != '0);
+  assign word = rsp_valid_q && !quiet && (queued_q != '0);
   assign word_last = (received_q + 1'b1) == entry_q[rsp_ptr_q].words;
   assign word_lane = received_q[WORD_SEL_W-1:0];
   assign beat_done = word && (word_last || (word_lane == WORD_SEL_W'(WORDS_PER_BEAT - 1)));
@@ -154,7 +185,7 @@ module fb_dma_wr_drain
       reserved_q <= reserved_q + SLOT_COUNT_W'(pop && starts_beat) - SLOT_COUNT_W'(beat_take_i);
       if (beat_take_i) begin
         beat_full_q[out_slot_q] <= 1'b0;
-        out_slot_q <= out_slot_q + 1'b1;
+        out_slot_q <= (out_slot_q == LAST_SLOT) ? '0 : out_slot_q + 1'b1;
       end
       if (word) begin
         beat_meta_q[fill_slot_q].cls <= entry_q[rsp_ptr_q].cls;
@@ -165,14 +196,14 @@ module fb_dma_wr_drain
       end
       if (beat_done) begin
         beat_full_q[fill_slot_q] <= 1'b1;
-        fill_slot_q <= fill_slot_q + 1'b1;
+        fill_slot_q <= (fill_slot_q == LAST_SLOT) ? '0 : fill_slot_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (word) begin
-      beat_data_q[fill_slot_q][word_lane*WORD_W+:WORD_W] <= drain_rsp_i.rdata;
+      beat_data_q[fill_slot_q][word_lane*WORD_W+:WORD_W] <= rsp_rdata_q;
     end
   end
 
@@ -186,11 +217,15 @@ module fb_dma_wr_drain
   `FB_ASSERT(take_with_room, take_i |-> room_o && !kill)
   `FB_ASSERT(take_nonempty, take_i |-> entry_i.words != '0)
   `FB_ASSERT(take_one_job, take_i && (queued_q != '0) |-> entry_i.job == job_q)
-  `FB_ASSERT(word_expected, drain_rsp_i.valid && !quiet |-> queued_q != '0)
+  `FB_ASSERT(word_expected, rsp_valid_q && !quiet |-> queued_q != '0)
   `FB_ASSERT(beat_take_full, beat_take_i |-> beat_valid_o)
-  `FB_ASSERT(reserved_bounded, reserved_q <= SLOT_COUNT_W'(DRAIN_BEATS))
+  `FB_ASSERT(reserved_bounded, pop && starts_beat |-> reserved_q < SLOT_COUNT_W'(DRAIN_BEATS))
   `FB_ASSERT(word_has_slot, word |-> !beat_full_q[fill_slot_q])
-  `FB_ASSERT(pop_held, drain_req_o.valid && !drain_gnt_i && !kill |=> drain_req_o.valid && $stable
-                       (drain_req_o))
+  `FB_ASSERT(credit_bounded, credit_q <= FULL_CREDIT)
+  `FB_ASSERT(credit_not_over, credit_i && !kill |-> credit_q != FULL_CREDIT)
+  `FB_ASSERT(kill_restores_credit, kill |=> credit_q == FULL_CREDIT && !drain_o.valid)
+  `FB_ASSERT(idle_credit_whole, queued_q == '0 |-> credit_q == FULL_CREDIT)
+  `FB_ASSERT(slot_in_range, fill_slot_q <= LAST_SLOT && out_slot_q <= LAST_SLOT)
+  `FB_ASSERT_KNOWN(credit_known, credit_i)
 
 endmodule

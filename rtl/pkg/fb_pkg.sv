@@ -104,6 +104,24 @@ package fb_pkg;
     logic [WORD_W-1:0] rdata;
   } fb_tile_rsp_t;
 
+  // dma ports of a tile: queued in the tile against credits held by the dma
+  localparam int unsigned TILE_LOCAL_CLIENTS = CLIENT_FILL;
+  localparam int unsigned TILE_PORT_DEPTH = 4;
+  localparam int unsigned TILE_CREDIT_W = $clog2(TILE_PORT_DEPTH + 1);
+
+  typedef struct packed {
+    logic                valid;
+    logic [REGION_W-1:0] region;
+    logic [WORD_W-1:0]   wdata;
+    logic [JOB_W-1:0]    job;
+  } fb_tile_fill_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [REGION_W-1:0] region;
+    logic [JOB_W-1:0]    job;
+  } fb_tile_pop_t;
+
   typedef struct packed {
     fb_region_kind_e        kind;
     logic [LINE_ADDR_W-1:0] base;

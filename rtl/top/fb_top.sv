@@ -103,10 +103,10 @@ module fb_top
   fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
   fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
-  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_req;
-  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_gnt;
-  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_req;
-  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_gnt;
+  fb_tile_fill_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_credit;
+  fb_tile_pop_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_credit;
   fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_rsp;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid;
   fb_gather_req_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req;
@@ -231,10 +231,10 @@ module fb_top
       .rd_stream_i      (rd_stream),
       .wr_stream_i      (wr_stream),
       .array_count_i    (array_count),
-      .fill_req_o       (fill_req),
-      .fill_gnt_i       (fill_gnt),
-      .drain_req_o      (drain_req),
-      .drain_gnt_i      (drain_gnt),
+      .fill_o           (fill),
+      .fill_credit_i    (fill_credit),
+      .drain_o          (drain),
+      .drain_credit_i   (drain_credit),
       .drain_rsp_i      (drain_rsp),
       .gather_valid_i   (gather_valid),
       .gather_req_i     (gather_req),
@@ -258,10 +258,10 @@ module fb_top
         .rd_stream_o   (rd_stream[c]),
         .wr_stream_o   (wr_stream[c]),
         .array_count_o (array_count[c]),
-        .fill_req_i    (fill_req[c]),
-        .fill_gnt_o    (fill_gnt[c]),
-        .drain_req_i   (drain_req[c]),
-        .drain_gnt_o   (drain_gnt[c]),
+        .fill_i        (fill[c]),
+        .fill_credit_o (fill_credit[c]),
+        .drain_i       (drain[c]),
+        .drain_credit_o(drain_credit[c]),
         .drain_rsp_o   (drain_rsp[c]),
         .gather_valid_o(gather_valid[c]),
         .gather_req_o  (gather_req[c]),
@@ -302,5 +302,40 @@ module fb_top
 
   `FB_ASSERT(slave_quiet_in_reset, !rst_n |-> !slave_offer, clk_i, 1'b1)
   `FB_ASSERT(master_quiet_in_reset, !rst_n |-> !master_offer, clk_i, 1'b1)
+
+`ifdef FB_ASSERTIONS_ON
+  // Words and pops sent to a tile and not yet given back as credits never
+  // exceed its queue, and a flush leaves none of them.
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_port_check
+    for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile_check
+      logic [TILE_CREDIT_W:0] fill_out_q;
+      logic [TILE_CREDIT_W:0] drain_out_q;
+
+      always_ff @(posedge clk_i or negedge rst_n) begin
+        if (!rst_n) begin
+          fill_out_q  <= '0;
+          drain_out_q <= '0;
+        end else if (flush[c]) begin
+          fill_out_q  <= '0;
+          drain_out_q <= '0;
+        end else begin
+          fill_out_q <= fill_out_q + (TILE_CREDIT_W + 1)'(fill[c][t].valid)
+              - (TILE_CREDIT_W + 1)'(fill_credit[c][t]);
+          drain_out_q <= drain_out_q + (TILE_CREDIT_W + 1)'(drain[c][t].valid)
+              - (TILE_CREDIT_W + 1)'(drain_credit[c][t]);
+        end
+      end
+
+      `FB_ASSERT(fill_within_queue, fill_out_q <= (TILE_CREDIT_W + 1)'(TILE_PORT_DEPTH), clk_i,
+                 rst_n)
+      `FB_ASSERT(drain_within_queue, drain_out_q <= (TILE_CREDIT_W + 1)'(TILE_PORT_DEPTH), clk_i,
+                 rst_n)
+      `FB_ASSERT(fill_credit_owed, fill_credit[c][t] && !flush[c] |-> fill_out_q != '0, clk_i,
+                 rst_n)
+      `FB_ASSERT(drain_credit_owed, drain_credit[c][t] && !flush[c] |-> drain_out_q != '0, clk_i,
+                 rst_n)
+    end
+  end
+`endif
 
 endmodule

@@ -242,10 +242,10 @@ module tb_cluster;
   fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream;
   fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream;
   fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count;
-  fb_tile_req_t      [  NUM_TILES-1:0]      fill_req;
-  logic              [  NUM_TILES-1:0]      fill_gnt;
-  fb_tile_req_t      [  NUM_TILES-1:0]      drain_req;
-  logic              [  NUM_TILES-1:0]      drain_gnt;
+  fb_tile_fill_t     [  NUM_TILES-1:0]      fill_port;
+  logic              [  NUM_TILES-1:0]      fill_credit;
+  fb_tile_pop_t      [  NUM_TILES-1:0]      drain_port;
+  logic              [  NUM_TILES-1:0]      drain_credit;
   fb_tile_rsp_t      [  NUM_TILES-1:0]      drain_rsp;
   logic              [NUM_GATHERS-1:0]      gather_valid;
   fb_gather_req_t    [NUM_GATHERS-1:0]      gather_req;
@@ -266,10 +266,10 @@ module tb_cluster;
       .rd_stream_o   (rd_stream),
       .wr_stream_o   (wr_stream),
       .array_count_o (array_count),
-      .fill_req_i    (fill_req),
-      .fill_gnt_o    (fill_gnt),
-      .drain_req_i   (drain_req),
-      .drain_gnt_o   (drain_gnt),
+      .fill_i        (fill_port),
+      .fill_credit_o (fill_credit),
+      .drain_i       (drain_port),
+      .drain_credit_o(drain_credit),
       .drain_rsp_o   (drain_rsp),
       .gather_valid_o(gather_valid),
       .gather_req_o  (gather_req),
@@ -289,10 +289,12 @@ module tb_cluster;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // fill and drain ports, a word a grant
+  // fill and drain ports, a word or pop sent against each of the tile's credits
   fb_tile_req_t              fill_queue  [NUM_TILES][$];
   fb_tile_req_t              drain_queue [NUM_TILES][$];
   logic         [WORD_W-1:0] drained     [NUM_TILES][$];
+  int unsigned               fill_out    [NUM_TILES];
+  int unsigned               drain_out   [NUM_TILES];
   int unsigned               cycle;
   int unsigned               errors;
   int unsigned               moved;
@@ -309,8 +311,13 @@ module tb_cluster;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_cluster: watchdog at cycle %0d", cycle);
       if (active) moved <= moved + 1;
       for (int t = 0; t < NUM_TILES; t++) begin
-        if (fill_req[t].valid && fill_gnt[t]) void'(fill_queue[t].pop_front());
-        if (drain_req[t].valid && drain_gnt[t]) void'(drain_queue[t].pop_front());
+        if (flush) begin
+          fill_out[t]  = 0;
+          drain_out[t] = 0;
+        end else begin
+          fill_out[t]  = fill_out[t] + int'(fill_port[t].valid) - int'(fill_credit[t]);
+          drain_out[t] = drain_out[t] + int'(drain_port[t].valid) - int'(drain_credit[t]);
+        end
         if (drain_rsp[t].valid) begin
           if (drain_rsp[t].err) $error("tb_cluster: drain response error on tile %0d", t);
           drained[t].push_back(drain_rsp[t].rdata);
@@ -325,8 +332,23 @@ module tb_cluster;
 
   always @(negedge clk) begin
     for (int t = 0; t < NUM_TILES; t++) begin
-      fill_req[t]  <= (fill_queue[t].size() != 0) ? fill_queue[t][0] : '0;
-      drain_req[t] <= (drain_queue[t].size() != 0) ? drain_queue[t][0] : '0;
+      fill_port[t]  <= '0;
+      drain_port[t] <= '0;
+      if (!rst_n) begin
+        fill_out[t]  = 0;
+        drain_out[t] = 0;
+      end else begin
+        if (fill_queue[t].size() != 0 && fill_out[t] < TILE_PORT_DEPTH) begin
+          fb_tile_req_t req;
+          req = fill_queue[t].pop_front();
+          fill_port[t] <= '{valid: 1'b1, region: req.region, wdata: req.wdata, job: req.job};
+        end
+        if (drain_queue[t].size() != 0 && drain_out[t] < TILE_PORT_DEPTH) begin
+          fb_tile_req_t req;
+          req = drain_queue[t].pop_front();
+          drain_port[t] <= '{valid: 1'b1, region: req.region, job: req.job};
+        end
+      end
     end
   end
 

@@ -122,10 +122,10 @@ module tb_dma;
   fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
   fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
-  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_req;
-  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_gnt;
-  fb_tile_req_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_req;
-  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_gnt;
+  fb_tile_fill_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_credit;
+  fb_tile_pop_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain;
+  logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_credit;
   fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_rsp;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid;
   fb_gather_req_t [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req;
@@ -187,10 +187,10 @@ module tb_dma;
       .rd_stream_i      (rd_stream),
       .wr_stream_i      (wr_stream),
       .array_count_i    (array_count),
-      .fill_req_o       (fill_req),
-      .fill_gnt_i       (fill_gnt),
-      .drain_req_o      (drain_req),
-      .drain_gnt_i      (drain_gnt),
+      .fill_o           (fill),
+      .fill_credit_i    (fill_credit),
+      .drain_o          (drain),
+      .drain_credit_i   (drain_credit),
       .drain_rsp_i      (drain_rsp),
       .gather_valid_i   (gather_valid),
       .gather_req_i     (gather_req),
@@ -562,27 +562,35 @@ module tb_dma;
     return (c * NUM_TILES + t) * NUM_REGIONS + r;
   endfunction
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        fill_gnt[c][t] = fill_req[c][t].valid && fill_enable[c][t] && !fill_hold[c];
-      end
-    end
-  end
+  // the tile end of each fill port: a queue of TILE_PORT_DEPTH words, its head granted at random,
+  // a credit back a cycle after each grant, all of it emptied by the cluster's flush
+  fb_tile_fill_t fill_queue[NUM_CLUSTERS][NUM_TILES][$];
+  int unsigned fill_port_words = 0;
+
+  function automatic bit cluster_flushed(input int c);
+    return job_discard && cluster_job[c] == int'(job_discard_job);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_enable <= '0;
+      fill_credit <= '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int t = 0; t < NUM_TILES; t++) fill_queue[c][t] = {};
+      end
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         for (int t = 0; t < NUM_TILES; t++) begin
-          if (fill_gnt[c][t]) begin
-            fb_tile_req_t q;
+          bit granted;
+          granted = !cluster_flushed(c) && fill_queue[c][t].size() != 0 && fill_enable[c][t]
+              && !fill_hold[c];
+          fill_credit[c][t] <= granted;
+          if (granted) begin
+            fb_tile_fill_t q;
             int idx;
-            q   = fill_req[c][t];
+            q   = fill_queue[c][t].pop_front();
             idx = region_index(c, t, int'(q.region));
             appends++;
-            if (q.op != TILE_APPEND) fail("fill request is not an append");
             if (int'(q.job) != cluster_job[c]) begin
               stale_appends++;
               fail($sformatf(
@@ -606,6 +614,15 @@ module tb_dma;
               end
             end
           end
+          if (cluster_flushed(c)) begin
+            fill_queue[c][t] = {};
+          end else if (fill[c][t].valid) begin
+            fill_port_words++;
+            if (fill_queue[c][t].size() >= TILE_PORT_DEPTH) begin
+              fail($sformatf("fill word without a credit, cluster %0d tile %0d", c, t));
+            end
+            fill_queue[c][t].push_back(fill[c][t]);
+          end
           fill_enable[c][t] <= chance(fill_rate);
         end
       end
@@ -619,7 +636,6 @@ module tb_dma;
                 expect_q[region_index(c, t, r)].delete();
               end
             end
-            cluster_job[c] = -1;
           end
         end
       end
@@ -659,6 +675,8 @@ module tb_dma;
   logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_enable;
   logic [NUM_TILE_REGIONS-1:0] output_ready;
   fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_pipe;
+  fb_tile_rsp_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] drain_read;
+  fb_tile_pop_t drain_queue[NUM_CLUSTERS][NUM_TILES][$];
 
   function automatic logic [63:0] array_word(input int seed, input int i);
     return {16'(seed), 16'(i), 32'(seed * 32'h9E37_79B1 + i * 32'h85EB_CA6B)};
@@ -670,36 +688,49 @@ module tb_dma;
     return word[(i%8)*8+:8];
   endfunction
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int t = 0; t < NUM_TILES; t++) begin
-        drain_gnt[c][t] = drain_req[c][t].valid && drain_enable[c][t] &&
-            output_ready[region_index(c, t, int'(drain_req[c][t].region))];
-      end
-    end
-  end
-
+  // the tile end of each drain port: a queue of TILE_PORT_DEPTH pops, the head granted while its
+  // region holds a word, the word three cycles after the grant, a credit one cycle after it
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_enable <= '0;
       drain_pipe <= '0;
+      drain_read <= '0;
       drain_rsp <= '0;
+      drain_credit <= '0;
       output_ready <= '0;
       array_count <= '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int t = 0; t < NUM_TILES; t++) drain_queue[c][t] = {};
+      end
     end else begin
-      drain_rsp <= drain_pipe;
+      drain_rsp <= drain_read;
+      drain_read <= drain_pipe;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         for (int t = 0; t < NUM_TILES; t++) begin
+          bit granted;
+          granted = !cluster_flushed(c) && drain_queue[c][t].size() != 0 && drain_enable[c][t]
+              && output_ready[region_index(c, t, int'(drain_queue[c][t][0].region))];
+          drain_credit[c][t] <= granted;
           drain_pipe[c][t] <= '0;
-          if (drain_gnt[c][t]) begin
+          if (granted) begin
+            fb_tile_pop_t q;
             int idx;
-            idx = region_index(c, t, int'(drain_req[c][t].region));
-            if (drain_req[c][t].op != TILE_POP) fail("drain request is not a pop");
-            if (!job_discard && int'(drain_req[c][t].job) != cluster_job[c]) begin
-              fail("pop of a stale job");
-            end
+            q   = drain_queue[c][t].pop_front();
+            idx = region_index(c, t, int'(q.region));
+            if (int'(q.job) != cluster_job[c]) fail("pop of a stale job");
             drain_pipe[c][t].valid <= 1'b1;
             drain_pipe[c][t].rdata <= output_q[idx].pop_front();
+          end
+          if (cluster_flushed(c)) begin
+            // the flush holds back the answers of the two grants before it
+            drain_queue[c][t] = {};
+            drain_read[c][t] <= '0;
+            drain_rsp[c][t]  <= '0;
+          end else if (drain[c][t].valid) begin
+            if (drain_queue[c][t].size() >= TILE_PORT_DEPTH) begin
+              fail($sformatf("pop without a credit, cluster %0d tile %0d", c, t));
+            end
+            drain_queue[c][t].push_back(drain[c][t]);
           end
           drain_enable[c][t] <= chance(drain_rate);
         end
@@ -1013,6 +1044,10 @@ module tb_dma;
     job_discard_job = JOB_W'(job);
     @(negedge clk);
     job_discard = 1'b0;
+    // cleared after the edge, so every tile model sees the flush at it
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (cluster_job[c] == job) cluster_job[c] = -1;
+    end
     foreach (gather_live[k]) begin
       if (k / 100 == job) begin
         gather_live[k] = 1'b0;

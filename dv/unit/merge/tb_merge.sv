@@ -69,10 +69,12 @@ module tb_merge;
 
   // tiles
   fb_region_cfg_t [NUM_REGIONS-1:0] region_cfg[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tile_req[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tb_req[NUM_TILES];
-  logic [TILE_CLIENTS-1:0] tile_gnt[NUM_TILES];
-  fb_tile_rsp_t [TILE_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tile_req[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tb_req[NUM_TILES];
+  logic [TILE_LOCAL_CLIENTS-1:0] tile_gnt[NUM_TILES];
+  fb_tile_rsp_t [TILE_LOCAL_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_fill_t fill_port[NUM_TILES];
+  logic fill_credit[NUM_TILES];
 
   for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile
     always_comb begin
@@ -92,7 +94,14 @@ module tb_merge;
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
+        .fill_i  (fill_port[t]),
+        .fill_credit_o(fill_credit[t]),
+        .drain_i ('0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .drain_credit_o(),
+        .drain_rsp_o(),
         .gather_free_o()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
   end
 
@@ -204,24 +213,29 @@ module tb_merge;
 
   initial begin
     static int unsigned filled = 0;
+    static int unsigned sent = 0;
     static int unsigned offset = 0;
-    for (int t = 0; t < NUM_TILES; t++) tb_req[t] = '0;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      tb_req[t] = '0;
+      fill_port[t] = '0;
+    end
     forever begin
       @(posedge clk);
-      // a flush clears the tile's fill pointer, so the region is filled again
+      // a flush clears the tile's fill pointer and queue, so the region is filled again
       if (!rst_n || flush) begin
         filled = 0;
-        tb_req[SPILL_TILE][CLIENT_FILL]   <= '0;
+        sent = 0;
+        fill_port[SPILL_TILE] <= '0;
         tb_req[SPILL_TILE][CLIENT_READER] <= '0;
         continue;
       end
-      if (tb_req[SPILL_TILE][CLIENT_FILL].valid && tile_gnt[SPILL_TILE][CLIENT_FILL]) filled++;
-      tb_req[SPILL_TILE][CLIENT_FILL] <= '{
-          valid: filled < READ_WORDS && !flush,
-          op: TILE_APPEND,
+      // each credit stands for a word written
+      if (fill_credit[SPILL_TILE]) filled++;
+      if (fill_port[SPILL_TILE].valid) sent++;
+      fill_port[SPILL_TILE] <= '{
+          valid: sent < READ_WORDS && sent - filled < TILE_PORT_DEPTH,
           region: REGION_W'(READ_REGION),
-          offset: '0,
-          wdata: 64'(filled) * 64'h0101_0101,
+          wdata: 64'(sent) * 64'h0101_0101,
           job: '0
       };
       if (tb_req[SPILL_TILE][CLIENT_READER].valid && tile_gnt[SPILL_TILE][CLIENT_READER]) begin

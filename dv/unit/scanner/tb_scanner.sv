@@ -30,10 +30,15 @@ module tb_scanner;
 
   // tiles
   fb_region_cfg_t [NUM_REGIONS-1:0] region_cfg[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tile_req[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tb_req[NUM_TILES];
-  logic [TILE_CLIENTS-1:0] tile_gnt[NUM_TILES];
-  fb_tile_rsp_t [TILE_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tile_req[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tb_req[NUM_TILES];
+  logic [TILE_LOCAL_CLIENTS-1:0] tile_gnt[NUM_TILES];
+  fb_tile_rsp_t [TILE_LOCAL_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_fill_t fill_port[NUM_TILES];
+  logic fill_credit[NUM_TILES];
+  fb_tile_pop_t drain_port[NUM_TILES];
+  logic drain_credit[NUM_TILES];
+  fb_tile_rsp_t drain_rsp[NUM_TILES];
   logic [NUM_REGIONS-1:0] gather_free[NUM_TILES];
 
   // units
@@ -78,6 +83,11 @@ module tb_scanner;
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
+        .fill_i  (fill_port[t]),
+        .fill_credit_o(fill_credit[t]),
+        .drain_i (drain_port[t]),
+        .drain_credit_o(drain_credit[t]),
+        .drain_rsp_o(drain_rsp[t]),
         .gather_free_o(gather_free[t])
     );
 
@@ -125,7 +135,7 @@ module tb_scanner;
       .done_o    (wr_done)
   );
 
-  // fill client: appends queued words in order, with random gaps
+  // fill port: sends queued words in order against the tile's credits, with random gaps
   fill_item_t fill_q[NUM_TILES][$];
   int unsigned fill_gap_max = 4;
 
@@ -135,7 +145,7 @@ module tb_scanner;
   int unsigned reader_words[NUM_TILES];
   int unsigned reader_grants[NUM_TILES];
 
-  // drain client: pops a region a given number of times
+  // drain port: pops a region a given number of times against the tile's credits
   int unsigned drain_region[NUM_TILES];
   int unsigned drain_left[NUM_TILES];
   int unsigned drain_gap_max = 0;
@@ -145,33 +155,43 @@ module tb_scanner;
     initial begin
       int unsigned gap;
       int unsigned offset;
+      int unsigned fill_out;
+      int unsigned drain_out;
       fill_item_t  item;
       gap = 0;
       offset = 0;
+      fill_out = 0;
+      drain_out = 0;
       reader_on[t] = 1'b0;
       reader_grants[t] = 0;
       drain_left[t] = 0;
       tb_req[t] = '0;
+      fill_port[t] = '0;
+      drain_port[t] = '0;
       forever begin
         @(posedge clk);
+        // the flush drops what the tile queues hold and the credits on their way back
+        if (flush) begin
+          fill_out = 0;
+          drain_out = 0;
+        end else begin
+          fill_out = fill_out + int'(fill_port[t].valid) - int'(fill_credit[t]);
+          drain_out = drain_out + int'(drain_port[t].valid) - int'(drain_credit[t]);
+          if (drain_credit[t]) drain_left[t]--;
+        end
         // fill
-        if (tb_req[t][CLIENT_FILL].valid && tile_gnt[t][CLIENT_FILL]) begin
-          tb_req[t][CLIENT_FILL].valid <= 1'b0;
+        fill_port[t].valid <= 1'b0;
+        if (gap > 0) begin
+          gap--;
+        end else if (fill_q[t].size() > 0 && fill_out < TILE_PORT_DEPTH && !flush) begin
+          item = fill_q[t].pop_front();
+          fill_port[t] <= '{
+              valid: 1'b1,
+              region: REGION_W'(item.region),
+              wdata: item.word,
+              job: item.job
+          };
           gap = $urandom_range(fill_gap_max, 0);
-        end else if (!tb_req[t][CLIENT_FILL].valid) begin
-          if (gap > 0) begin
-            gap--;
-          end else if (fill_q[t].size() > 0) begin
-            item = fill_q[t].pop_front();
-            tb_req[t][CLIENT_FILL] <= '{
-                valid: 1'b1,
-                op: TILE_APPEND,
-                region: REGION_W'(item.region),
-                offset: '0,
-                wdata: item.word,
-                job: item.job
-            };
-          end
         end
         // reader
         if (tb_req[t][CLIENT_READER].valid && tile_gnt[t][CLIENT_READER]) begin
@@ -189,23 +209,13 @@ module tb_scanner;
           };
         end
         // drain
-        if (tile_rsp[t][CLIENT_DRAIN].valid) begin
-          drain_words[t].push_back(tile_rsp[t][CLIENT_DRAIN].rdata);
+        if (drain_rsp[t].valid) begin
+          drain_words[t].push_back(drain_rsp[t].rdata);
         end
-        if (tb_req[t][CLIENT_DRAIN].valid && tile_gnt[t][CLIENT_DRAIN]) begin
-          drain_left[t]--;
-          tb_req[t][CLIENT_DRAIN].valid <= 1'b0;
-        end else if (!tb_req[t][CLIENT_DRAIN].valid && drain_left[t] > 0 && $urandom_range(
-                drain_gap_max, 0
-            ) == 0) begin
-          tb_req[t][CLIENT_DRAIN] <= '{
-              valid: 1'b1,
-              op: TILE_POP,
-              region: REGION_W'(drain_region[t]),
-              offset: '0,
-              wdata: '0,
-              job: '0
-          };
+        drain_port[t].valid <= 1'b0;
+        if (!flush && drain_left[t] > drain_out && drain_out < TILE_PORT_DEPTH
+            && $urandom_range(drain_gap_max, 0) == 0) begin
+          drain_port[t] <= '{valid: 1'b1, region: REGION_W'(drain_region[t]), job: '0};
         end
       end
     end
