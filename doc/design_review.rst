@@ -17,7 +17,8 @@ merge-accumulator was reviewed in the same way (R6-1 to R6-4). The
 configuration check when it became a walk over the shadow copy, the
 double-buffered dense rows of the merge-accumulator, the rebuilt write
 engine of the fiber DMA and the deeper inputs of the gather forks were
-reviewed in the same way (R7-1 to R7-9).
+reviewed in the same way (R7-1 to R7-9). The registered ports between the
+DMA and the tiles were reviewed while their RTL was written (R8-1 to R8-5).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -603,6 +604,63 @@ in the README, and a test that fails there is listed among the known issues.
        the skewed mask of ``gather_measure`` under 1%.
      - Top-level ``gather_mask_rows`` (K = 32, four, five and eight
        nonzeros in every mask row)
+
+   * - R8-1
+     - A fill word of an ended job waits in the tile's fill queue at the
+       end. The flush resets the region pointers, but the tile's copy of
+       the job number still holds the ended job until the next start, so
+       the word would be granted after the flush and written at offset 0
+       of a region that the next job fills.
+     - high
+     - The flush empties both queues of the tile and holds back the grant
+       of its cycle, and a word on the fill port in that cycle is dropped.
+     - Scanner unit test (``port_flush_fill``), DMA unit test (``discard``
+       phase, ends met with words queued at a tile), top-level
+       ``fill_in_flight`` and ``abort_kinds``
+   * - R8-2
+     - Pops of an ended job wait in the tile's drain queue for words, and
+       a pop granted three cycles before the end answers in the cycle
+       after it. Left in the queue, the pops would take the first words
+       that the next job's writer appends, and the late answer would
+       become the first word of the engine's next burst.
+     - high
+     - The flush empties the drain queue. The engine ignores its tile's
+       answers for four cycles after the end and takes no burst in them.
+     - Scanner unit test (``port_flush_drain``), DMA unit test (write end
+       sweep, an end in each cycle of a burst's drain with the next job at
+       once)
+   * - R8-3
+     - Credits spent on words and pops that a flush drops would never
+       return, so each abort would cost up to four credits of a port and
+       the port would stop after a few aborts. A tile that returned them
+       while the DMA also restored its count would let the DMA send more
+       than the queue holds.
+     - high
+     - The tile returns no credit for dropped entries nor for the grant of
+       the flush cycle. The DMA sets its counts to four and ignores a
+       credit arriving in the end cycle. Assertions on both sides and a
+       count of words and pops out per tile at the top level check it.
+     - DMA unit test (``discard`` phase, the next job fills at once),
+       top-level ``abort_kinds`` and ``ring_abort``
+   * - R8-4
+     - A register added on only one of the two paths, the cluster flush or
+       the DMA's end of the job, would move the two ends of a port to
+       different cycles, and the words and credits crossing in between
+       would put the counts out of step.
+     - medium
+     - The architecture requires both in the same cycle, from the same
+       register of the command processor. The count of words and pops out
+       per tile in the top level fails on any skew.
+     - Every top-level test
+   * - R8-5
+     - The way from a pop to its word in the drain engine grows from three
+       cycles to six (port register, tile queue, response register), so a
+       beat holds its register about 11 cycles. With two beat registers an
+       engine would drain about eight words in 11 cycles, and W from four
+       tiles would fall to about 0.7 of a beat a cycle.
+     - medium
+     - Three beat registers in each drain engine.
+     - DMA unit test (``dma_w_beats_per_cycle``)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -65,7 +65,8 @@ flush with a bank half accumulated and with a row half emitted, each
 followed at once by a clean group.
 
 The scanner's testbench runs two scanners and a writer on four level-buffer
-tiles, whose fill, second reader and drain clients it drives itself. In
+tiles. It drives the fill and drain ports of the tiles against their
+credits, and a second reader as a local client. In
 GATHER mode it appends the rows through the fill client at random gaps, so
 that the fill runs ahead of the scanner or behind it. The cases cover DIM of
 1, 15, 16, 17, 64 and 512 at both value widths, regions of exactly one row
@@ -73,7 +74,12 @@ and regions whose rows wrap in mid-row, EMPTY references and stops, two
 GATHER scanners and a second reader on one tile, and a flush in mid-row
 followed by a job whose region first receives appends of the old job. The
 outputs are compared with the testbench's model, and the region's free
-events are counted against the rows taken.
+events are counted against the rows taken. Two cases flush a tile with
+words or pops in its port queues (``port_flush_fill`` with at least two
+words queued, ``port_flush_drain`` with four pops queued and answers in
+flight). They require that no queued word is written and no credit or
+answer comes back after the flush cycle, and that the next words and pops
+pass at once.
 
 Random regression
 =================

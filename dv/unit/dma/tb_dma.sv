@@ -566,6 +566,8 @@ module tb_dma;
   // a credit back a cycle after each grant, all of it emptied by the cluster's flush
   fb_tile_fill_t fill_queue[NUM_CLUSTERS][NUM_TILES][$];
   int unsigned fill_port_words = 0;
+  int unsigned ends_with_fills_queued = 0;
+  int unsigned ends_with_pops_out = 0;
 
   function automatic bit cluster_flushed(input int c);
     return job_discard && cluster_job[c] == int'(job_discard_job);
@@ -615,6 +617,7 @@ module tb_dma;
             end
           end
           if (cluster_flushed(c)) begin
+            if (fill_queue[c][t].size() != 0 || fill[c][t].valid) ends_with_fills_queued++;
             fill_queue[c][t] = {};
           end else if (fill[c][t].valid) begin
             fill_port_words++;
@@ -723,6 +726,10 @@ module tb_dma;
           end
           if (cluster_flushed(c)) begin
             // the flush holds back the answers of the two grants before it
+            if (drain_queue[c][t].size() != 0 || drain[c][t].valid || drain_pipe[c][t].valid
+                || drain_read[c][t].valid) begin
+              ends_with_pops_out++;
+            end
             drain_queue[c][t] = {};
             drain_read[c][t] <= '0;
             drain_rsp[c][t]  <= '0;
@@ -1278,6 +1285,7 @@ module tb_dma;
 
   task automatic phase_discard();
     int unsigned mark;
+    ends_with_fills_queued = 0;
     random_fills(4, 2, 6, 16000);
     add_fill(4, 2, 6, 3, 7, R_SLVERR_BASE + 64'h4000, 8000);
     add_write(4, 2, 0, 3, 6, 0, ARRAY_CRD, 4, 3000, write_base(4, 2, 0));
@@ -1301,9 +1309,10 @@ module tb_dma;
     discard_job(5);
     wait_job(5, 1'b1);
     if (stale_appends != 0) fail("stale appends seen");
+    if (ends_with_fills_queued == 0) fail("no end met fill words queued at a tile");
     fill_rate   = 60;
     writer_rate = 60;
-    $display("tb_dma: discard done");
+    $display("tb_dma: discard done, %0d tiles held fill words at an end", ends_with_fills_queued);
   endtask
 
   // urgent ring-entry reads of two and four doorbells, each measured from its acceptance
@@ -2220,6 +2229,7 @@ module tb_dma;
   // job 2 on cluster 1 holds most staging buffers and takes each freed one at once, and job 3
   // starts on cluster 0 right after the end
   task automatic phase_write_end_sweep();
+    ends_with_pops_out = 0;
     for (int k = 0; k < 56; k++) begin
       int unsigned since;
       int unsigned gone;
@@ -2293,10 +2303,11 @@ module tb_dma;
     if (end_at_pick == 0) fail("no end in the cycle of a pick");
     if (end_at_last_write == 0) fail("no end in the cycle of a last beat's write");
     if (end_after_staged == 0) fail("no end after the burst was staged");
+    if (ends_with_pops_out == 0) fail("no end met pops queued at a tile or answering");
     if (stale_appends != 0) fail("stale appends seen");
     $display(
-        "tb_dma: write end sweep done, %0d ends at a pick, %0d at a last write, %0d after staging, %0d after the address",
-        end_at_pick, end_at_last_write, end_after_staged, end_after_address);
+        "tb_dma: write end sweep done, %0d ends at a pick, %0d at a last write, %0d after staging, %0d after the address, %0d with pops out",
+        end_at_pick, end_at_last_write, end_after_staged, end_after_address, ends_with_pops_out);
   endtask
 
   // cycles from the urgent array's count turning final to its first address on AW

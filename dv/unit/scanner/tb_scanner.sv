@@ -1007,6 +1007,105 @@ module tb_scanner;
     end
   endtask
 
+  // A flush with fill words queued in the tile: none of them is written after it, no credit
+  // comes back for them, and the four credits serve the next words at once.
+  task automatic case_port_flush_fill();
+    localparam int unsigned TILE = 1;
+    int unsigned queued;
+    int unsigned credits;
+    fill_gap_max = 0;
+    region_cfg[TILE][1] <= '{kind: REGION_INPUT, base: 10'd0, size: 11'd4};
+    region_cfg[TILE][2] <= '{kind: REGION_SPILL, base: 10'd8, size: 11'd1};
+    // a reader of a SPILL region is always eligible, so the fill gets every second grant
+    reader_region[TILE] = 2;
+    reader_words[TILE] = 4;
+    reader_on[TILE] = 1'b1;
+    @(posedge clk);
+    for (int i = 0; i < 12; i++) begin
+      fill_q[TILE].push_back('{region: 1, word: 64'(i) | 64'hF111_0000_0000_0000, job: job});
+    end
+    queued = 0;
+    while (queued < 2) begin
+      @(posedge clk);
+      queued = gen_tile[TILE].u_tile.u_fill_queue.count_q;
+    end
+    flush <= 1'b1;
+    fill_q[TILE] = {};
+    reader_on[TILE] = 1'b0;
+    @(posedge clk);
+    flush <= 1'b0;
+    credits = 0;
+    repeat (12) begin
+      @(posedge clk);
+      if (fill_credit[TILE]) credits++;
+    end
+    if (credits != 0 || gen_tile[TILE].u_tile.head_q[1] != '0) begin
+      $error("port_flush_fill: %0d words queued at the flush, %0d credits and %0d words after it",
+             queued, credits, gen_tile[TILE].u_tile.head_q[1]);
+      errors++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      fill_q[TILE].push_back('{region: 1, word: 64'(i), job: job});
+    end
+    repeat (20) @(posedge clk);
+    if (gen_tile[TILE].u_tile.head_q[1] != 8) begin
+      $error("port_flush_fill: %0d of 8 words filled after the flush",
+             gen_tile[TILE].u_tile.head_q[1]);
+      errors++;
+    end
+    $display("case port_flush_fill: %0d words queued at the flush", queued);
+    fill_gap_max = 4;
+  endtask
+
+  // A flush with pops queued in the tile and answers in flight: no answer arrives after the
+  // flush cycle, the queued pops take none of the next words, and the next pops get them.
+  task automatic case_port_flush_drain();
+    localparam int unsigned TILE = 3;
+    logic [WORD_W-1:0] rdata;
+    logic err;
+    int unsigned queued;
+    int unsigned late;
+    region_cfg[TILE][7] <= '{kind: REGION_OUTPUT, base: 10'd100, size: 11'd4};
+    drain_gap_max = 0;
+    drain_region[TILE] = 7;
+    drain_words[TILE] = {};
+    @(posedge clk);
+    // two words answer, the rest of the pops wait on the empty region
+    merge_access(TILE_APPEND, 0, 64'hA0, rdata, err);
+    merge_access(TILE_APPEND, 0, 64'hA1, rdata, err);
+    drain_left[TILE] = 6;
+    queued = 0;
+    while (queued < TILE_PORT_DEPTH) begin
+      @(posedge clk);
+      queued = gen_tile[TILE].u_tile.u_drain_queue.count_q;
+    end
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    drain_left[TILE] = 0;
+    late = 0;
+    merge_access(TILE_APPEND, 0, 64'hB0, rdata, err);
+    merge_access(TILE_APPEND, 0, 64'hB1, rdata, err);
+    repeat (12) begin
+      @(posedge clk);
+      if (drain_rsp[TILE].valid || drain_credit[TILE]) late++;
+    end
+    if (late != 0 || drain_words[TILE].size() != 2 || gen_tile[TILE].u_tile.used_q[7] != 2) begin
+      $error("port_flush_drain: %0d answers or credits after the flush, %0d words drained, %0d held",
+             late, drain_words[TILE].size(), gen_tile[TILE].u_tile.used_q[7]);
+      errors++;
+    end
+    drain_words[TILE] = {};
+    drain_left[TILE] = 2;
+    repeat (20) @(posedge clk);
+    if (drain_words[TILE].size() != 2 || drain_words[TILE][0] != 64'hB0
+        || drain_words[TILE][1] != 64'hB1) begin
+      $error("port_flush_drain: the next pops drained %0d words", drain_words[TILE].size());
+      errors++;
+    end
+    $display("case port_flush_drain: %0d pops queued at the flush", queued);
+  endtask
+
   // spill region: write then read back, past the end an error
   task automatic case_spill();
     logic [WORD_W-1:0] rdata;
@@ -1458,6 +1557,10 @@ module tb_scanner;
              SCAN_LOOKUP, ROOT_PER_TOKEN, 1'b0, at(0, 0), at(0, 0), at(2, 3), 0), refs);
     do_flush();
     case_spill();
+    do_flush();
+    case_port_flush_fill();
+    do_flush();
+    case_port_flush_drain();
     do_flush();
 
     // gather rows of each width, in regions of one row or of rows that wrap mid-row, the fill
