@@ -69,6 +69,18 @@ def candidate_lines(files):
                     break
 
 
+def added_lines(path, revision):
+    """Line numbers of path added or changed since revision, from git's zero-context diff."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(start, start + count))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -78,6 +90,7 @@ def main():
                         help="draw only this kind, to replace a row of that kind")
     parser.add_argument("--test", action="append", required=True,
                         help="unit=test pairs, unit being the RTL file's stem")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -91,6 +104,10 @@ def main():
 
     candidates = [line for line in candidate_lines(args.files)
                   if tuple(line.split("\t")[:2]) not in taken]
+    if args.since:
+        fresh = {path: added_lines(path, args.since) for path in args.files}
+        candidates = [line for line in candidates
+                      if int(line.split("\t")[1]) in fresh[line.split("\t")[0]]]
     half = args.count // 2
     drawn = []
     kinds = ((args.kind, args.count),) if args.kind else (("control", args.count - half), ("datapath", half))

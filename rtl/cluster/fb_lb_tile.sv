@@ -526,6 +526,8 @@ module fb_lb_tile
   `FB_ASSERT(drain_has_room, drain_i.valid |-> drain_room)
   `FB_ASSERT_KNOWN(port_valid_known, {fill_i.valid, drain_i.valid})
   `FB_ASSERT(flush_returns_no_credit, flush_i |=> !fill_credit_o && !drain_credit_o)
+  `FB_ASSERT(fill_credit_after_grant, fill_credit_o |-> $past(client_gnt[CLIENT_FILL]))
+  `FB_ASSERT(drain_credit_after_grant, drain_credit_o |-> $past(client_gnt[CLIENT_DRAIN]))
   `FB_ASSERT(flush_empties_queues, flush_i |=> !fill_head_valid && !drain_head_valid)
   `FB_ASSERT(drain_rsp_after_pop,
              drain_rsp_o.valid |-> $past(client_gnt[CLIENT_DRAIN], 3) && !$past(flush_i, 1)

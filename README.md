@@ -593,6 +593,11 @@ Open items:
   `dv/mutants/mutants.tsv`. M27 changes a bit that is never read while its tag is marked to
   discard. M96 widens a compare on the scanner port's owner index, which never reaches the bound,
   and an equivalence proof of it did not close. One more (M22) is proved equivalent by eqy.
+- The level-buffer tile's client requests were renamed when its fill and drain clients became the
+  heads of its port queues, so M46 follows its fault to the renamed line. M135 to M144 were drawn
+  with `draw.py --since` on the lines of the registered tile ports; all of them and M46 and M89 were
+  run against their unit tests and killed (M141 after the tile got assertions that a credit follows
+  a grant).
 - Rows whose lines were rewritten or removed left the planted-fault table: M04, M14 and M33 (the
   old write stager and its pick), M16 and M41 (the configuration and ring checks, rewritten as the
   configuration walk), M38 (the dense merge, rewritten for double-buffered rows) and M47 (the
