@@ -207,11 +207,15 @@ module fb_dma_wr_drain
     end
   end
 
-  assign beat_valid_o = beat_full_q[out_slot_q];
-
+  // three slots behind a two-bit pointer, which never passes the last one
   always_comb begin
-    beat_o = beat_meta_q[out_slot_q];
-    beat_o.data = beat_data_q[out_slot_q];
+    beat_valid_o = 1'b0;
+    beat_o = '0;
+    if (out_slot_q <= LAST_SLOT) begin
+      beat_valid_o = beat_full_q[out_slot_q];
+      beat_o = beat_meta_q[out_slot_q];
+      beat_o.data = beat_data_q[out_slot_q];
+    end
   end
 
   `FB_ASSERT(take_with_room, take_i |-> room_o && !kill)
