@@ -595,7 +595,7 @@ Open items:
   and an equivalence proof of it did not close. One more (M22) is proved equivalent by eqy.
 - The level-buffer tile's client requests were renamed when its fill and drain clients became the
   heads of its port queues, so M46 follows its fault to the renamed line. M135 to M144 were drawn
-  with `draw.py --since` on the lines of the registered tile ports; all of them and M46 and M89 were
+  with `draw.py --since` on the lines of the registered tile ports. All of them and M46 and M89 were
   run against their unit tests and killed (M141 after the tile got assertions that a credit follows
   a grant).
 - Rows whose lines were rewritten or removed left the planted-fault table: M04, M14 and M33 (the
