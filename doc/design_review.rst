@@ -19,9 +19,10 @@ double-buffered dense rows of the merge-accumulator, the rebuilt write
 engine of the fiber DMA and the deeper inputs of the gather forks were
 reviewed in the same way (R7-1 to R7-9). The write-response tracking of
 the fiber DMA was reviewed when it was sized for 400 cycles of write
-response latency (R8-1 to R8-3), and the registered boundaries between the
+response latency (R8-1 to R8-3), the registered boundaries between the
 command processor, the DMA, the clusters and the ring links while their RTL
-was written (R9-1 to R9-8).
+was written (R9-1 to R9-8), and the registered ports between the DMA and
+the tiles in the same way (R10-1 to R10-5).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -739,6 +740,62 @@ in the README, and a test that fails there is listed among the known issues.
        only selects between two flops.
      - DMA unit test. Top-level ``urgent`` and ``isolation`` (first urgent
        read within 40 cycles of the doorbell)
+   * - R10-1
+     - A fill word of an ended job waits in the tile's fill queue at the
+       end. The flush resets the region pointers, but the tile's copy of
+       the job number still holds the ended job until the next start, so
+       the word would be granted after the flush and written at offset 0
+       of a region that the next job fills.
+     - high
+     - The flush empties both queues of the tile and holds back the grant
+       of its cycle, and a word on the fill port in that cycle is dropped.
+     - Scanner unit test (``port_flush_fill``), DMA unit test (``discard``
+       phase, ends met with words queued at a tile), top-level
+       ``fill_in_flight`` and ``abort_kinds``
+   * - R10-2
+     - Pops of an ended job wait in the tile's drain queue for words, and
+       a pop granted three cycles before the end answers in the cycle
+       after it. Left in the queue, the pops would take the first words
+       that the next job's writer appends, and the late answer would
+       become the first word of the engine's next burst.
+     - high
+     - The flush empties the drain queue. The engine ignores its tile's
+       answers for four cycles after the end and takes no burst in them.
+     - Scanner unit test (``port_flush_drain``), DMA unit test (write end
+       sweep, an end in each cycle of a burst's drain with the next job at
+       once)
+   * - R10-3
+     - Credits spent on words and pops that a flush drops would never
+       return, so each abort would cost up to four credits of a port and
+       the port would stop after a few aborts. A tile that returned them
+       while the DMA also restored its count would let the DMA send more
+       than the queue holds.
+     - high
+     - The tile returns no credit for dropped entries nor for the grant of
+       the flush cycle. The DMA sets its counts to four and ignores a
+       credit arriving in the end cycle. Assertions on both sides and a
+       count of words and pops out per tile at the top level check it.
+     - DMA unit test (``discard`` phase, the next job fills at once),
+       top-level ``abort_kinds`` and ``ring_abort``
+   * - R10-4
+     - A register added on only one of the two paths, the cluster flush or
+       the DMA's end of the job, would move the two ends of a port to
+       different cycles, and the words and credits crossing in between
+       would put the counts out of step.
+     - medium
+     - The architecture requires both in the same cycle, from the same
+       register of the command processor. The count of words and pops out
+       per tile in the top level fails on any skew.
+     - Every top-level test
+   * - R10-5
+     - The way from a pop to its word in the drain engine grows from three
+       cycles to six (port register, tile queue, response register), so a
+       beat holds its register about 11 cycles. With two beat registers an
+       engine would drain about eight words in 11 cycles, and W from four
+       tiles would fall to about 0.7 of a beat a cycle.
+     - medium
+     - Three beat registers in each drain engine.
+     - DMA unit test (``dma_w_beats_per_cycle``)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -30,10 +30,15 @@ module tb_scanner;
 
   // tiles
   fb_region_cfg_t [NUM_REGIONS-1:0] region_cfg[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tile_req[NUM_TILES];
-  fb_tile_req_t [TILE_CLIENTS-1:0] tb_req[NUM_TILES];
-  logic [TILE_CLIENTS-1:0] tile_gnt[NUM_TILES];
-  fb_tile_rsp_t [TILE_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tile_req[NUM_TILES];
+  fb_tile_req_t [TILE_LOCAL_CLIENTS-1:0] tb_req[NUM_TILES];
+  logic [TILE_LOCAL_CLIENTS-1:0] tile_gnt[NUM_TILES];
+  fb_tile_rsp_t [TILE_LOCAL_CLIENTS-1:0] tile_rsp[NUM_TILES];
+  fb_tile_fill_t fill_port[NUM_TILES];
+  logic fill_credit[NUM_TILES];
+  fb_tile_pop_t drain_port[NUM_TILES];
+  logic drain_credit[NUM_TILES];
+  fb_tile_rsp_t drain_rsp[NUM_TILES];
   logic [NUM_REGIONS-1:0] gather_free[NUM_TILES];
 
   // units
@@ -78,6 +83,11 @@ module tb_scanner;
         .req_i   (tile_req[t]),
         .gnt_o   (tile_gnt[t]),
         .rsp_o   (tile_rsp[t]),
+        .fill_i  (fill_port[t]),
+        .fill_credit_o(fill_credit[t]),
+        .drain_i (drain_port[t]),
+        .drain_credit_o(drain_credit[t]),
+        .drain_rsp_o(drain_rsp[t]),
         .gather_free_o(gather_free[t])
     );
 
@@ -125,7 +135,7 @@ module tb_scanner;
       .done_o    (wr_done)
   );
 
-  // fill client: appends queued words in order, with random gaps
+  // fill port: sends queued words in order against the tile's credits, with random gaps
   fill_item_t fill_q[NUM_TILES][$];
   int unsigned fill_gap_max = 4;
 
@@ -135,7 +145,7 @@ module tb_scanner;
   int unsigned reader_words[NUM_TILES];
   int unsigned reader_grants[NUM_TILES];
 
-  // drain client: pops a region a given number of times
+  // drain port: pops a region a given number of times against the tile's credits
   int unsigned drain_region[NUM_TILES];
   int unsigned drain_left[NUM_TILES];
   int unsigned drain_gap_max = 0;
@@ -145,33 +155,43 @@ module tb_scanner;
     initial begin
       int unsigned gap;
       int unsigned offset;
+      int unsigned fill_out;
+      int unsigned drain_out;
       fill_item_t  item;
       gap = 0;
       offset = 0;
+      fill_out = 0;
+      drain_out = 0;
       reader_on[t] = 1'b0;
       reader_grants[t] = 0;
       drain_left[t] = 0;
       tb_req[t] = '0;
+      fill_port[t] = '0;
+      drain_port[t] = '0;
       forever begin
         @(posedge clk);
+        // the flush drops what the tile queues hold and the credits on their way back
+        if (flush) begin
+          fill_out = 0;
+          drain_out = 0;
+        end else begin
+          fill_out = fill_out + int'(fill_port[t].valid) - int'(fill_credit[t]);
+          drain_out = drain_out + int'(drain_port[t].valid) - int'(drain_credit[t]);
+          if (drain_credit[t]) drain_left[t]--;
+        end
         // fill
-        if (tb_req[t][CLIENT_FILL].valid && tile_gnt[t][CLIENT_FILL]) begin
-          tb_req[t][CLIENT_FILL].valid <= 1'b0;
+        fill_port[t].valid <= 1'b0;
+        if (gap > 0) begin
+          gap--;
+        end else if (fill_q[t].size() > 0 && fill_out < TILE_PORT_DEPTH && !flush) begin
+          item = fill_q[t].pop_front();
+          fill_port[t] <= '{
+              valid: 1'b1,
+              region: REGION_W'(item.region),
+              wdata: item.word,
+              job: item.job
+          };
           gap = $urandom_range(fill_gap_max, 0);
-        end else if (!tb_req[t][CLIENT_FILL].valid) begin
-          if (gap > 0) begin
-            gap--;
-          end else if (fill_q[t].size() > 0) begin
-            item = fill_q[t].pop_front();
-            tb_req[t][CLIENT_FILL] <= '{
-                valid: 1'b1,
-                op: TILE_APPEND,
-                region: REGION_W'(item.region),
-                offset: '0,
-                wdata: item.word,
-                job: item.job
-            };
-          end
         end
         // reader
         if (tb_req[t][CLIENT_READER].valid && tile_gnt[t][CLIENT_READER]) begin
@@ -189,23 +209,13 @@ module tb_scanner;
           };
         end
         // drain
-        if (tile_rsp[t][CLIENT_DRAIN].valid) begin
-          drain_words[t].push_back(tile_rsp[t][CLIENT_DRAIN].rdata);
+        if (drain_rsp[t].valid) begin
+          drain_words[t].push_back(drain_rsp[t].rdata);
         end
-        if (tb_req[t][CLIENT_DRAIN].valid && tile_gnt[t][CLIENT_DRAIN]) begin
-          drain_left[t]--;
-          tb_req[t][CLIENT_DRAIN].valid <= 1'b0;
-        end else if (!tb_req[t][CLIENT_DRAIN].valid && drain_left[t] > 0 && $urandom_range(
-                drain_gap_max, 0
-            ) == 0) begin
-          tb_req[t][CLIENT_DRAIN] <= '{
-              valid: 1'b1,
-              op: TILE_POP,
-              region: REGION_W'(drain_region[t]),
-              offset: '0,
-              wdata: '0,
-              job: '0
-          };
+        drain_port[t].valid <= 1'b0;
+        if (!flush && drain_left[t] > drain_out && drain_out < TILE_PORT_DEPTH
+            && $urandom_range(drain_gap_max, 0) == 0) begin
+          drain_port[t] <= '{valid: 1'b1, region: REGION_W'(drain_region[t]), job: '0};
         end
       end
     end
@@ -997,6 +1007,105 @@ module tb_scanner;
     end
   endtask
 
+  // A flush with fill words queued in the tile: none of them is written after it, no credit
+  // comes back for them, and the four credits serve the next words at once.
+  task automatic case_port_flush_fill();
+    localparam int unsigned TILE = 1;
+    int unsigned queued;
+    int unsigned credits;
+    fill_gap_max = 0;
+    region_cfg[TILE][1] <= '{kind: REGION_INPUT, base: 10'd0, size: 11'd4};
+    region_cfg[TILE][2] <= '{kind: REGION_SPILL, base: 10'd8, size: 11'd1};
+    // a reader of a SPILL region is always eligible, so the fill gets every second grant
+    reader_region[TILE] = 2;
+    reader_words[TILE] = 4;
+    reader_on[TILE] = 1'b1;
+    @(posedge clk);
+    for (int i = 0; i < 12; i++) begin
+      fill_q[TILE].push_back('{region: 1, word: 64'(i) | 64'hF111_0000_0000_0000, job: job});
+    end
+    queued = 0;
+    while (queued < 2) begin
+      @(posedge clk);
+      queued = gen_tile[TILE].u_tile.u_fill_queue.count_q;
+    end
+    flush <= 1'b1;
+    fill_q[TILE] = {};
+    reader_on[TILE] = 1'b0;
+    @(posedge clk);
+    flush <= 1'b0;
+    credits = 0;
+    repeat (12) begin
+      @(posedge clk);
+      if (fill_credit[TILE]) credits++;
+    end
+    if (credits != 0 || gen_tile[TILE].u_tile.head_q[1] != '0) begin
+      $error("port_flush_fill: %0d words queued at the flush, %0d credits and %0d words after it",
+             queued, credits, gen_tile[TILE].u_tile.head_q[1]);
+      errors++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      fill_q[TILE].push_back('{region: 1, word: 64'(i), job: job});
+    end
+    repeat (20) @(posedge clk);
+    if (gen_tile[TILE].u_tile.head_q[1] != 8) begin
+      $error("port_flush_fill: %0d of 8 words filled after the flush",
+             gen_tile[TILE].u_tile.head_q[1]);
+      errors++;
+    end
+    $display("case port_flush_fill: %0d words queued at the flush", queued);
+    fill_gap_max = 4;
+  endtask
+
+  // A flush with pops queued in the tile and answers in flight: no answer arrives after the
+  // flush cycle, the queued pops take none of the next words, and the next pops get them.
+  task automatic case_port_flush_drain();
+    localparam int unsigned TILE = 3;
+    logic [WORD_W-1:0] rdata;
+    logic err;
+    int unsigned queued;
+    int unsigned late;
+    region_cfg[TILE][7] <= '{kind: REGION_OUTPUT, base: 10'd100, size: 11'd4};
+    drain_gap_max = 0;
+    drain_region[TILE] = 7;
+    drain_words[TILE] = {};
+    @(posedge clk);
+    // two words answer, the rest of the pops wait on the empty region
+    merge_access(TILE_APPEND, 0, 64'hA0, rdata, err);
+    merge_access(TILE_APPEND, 0, 64'hA1, rdata, err);
+    drain_left[TILE] = 6;
+    queued = 0;
+    while (queued < TILE_PORT_DEPTH) begin
+      @(posedge clk);
+      queued = gen_tile[TILE].u_tile.u_drain_queue.count_q;
+    end
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    drain_left[TILE] = 0;
+    late = 0;
+    merge_access(TILE_APPEND, 0, 64'hB0, rdata, err);
+    merge_access(TILE_APPEND, 0, 64'hB1, rdata, err);
+    repeat (12) begin
+      @(posedge clk);
+      if (drain_rsp[TILE].valid || drain_credit[TILE]) late++;
+    end
+    if (late != 0 || drain_words[TILE].size() != 2 || gen_tile[TILE].u_tile.used_q[7] != 2) begin
+      $error("port_flush_drain: %0d answers or credits after the flush, %0d words drained, %0d held",
+             late, drain_words[TILE].size(), gen_tile[TILE].u_tile.used_q[7]);
+      errors++;
+    end
+    drain_words[TILE] = {};
+    drain_left[TILE] = 2;
+    repeat (20) @(posedge clk);
+    if (drain_words[TILE].size() != 2 || drain_words[TILE][0] != 64'hB0
+        || drain_words[TILE][1] != 64'hB1) begin
+      $error("port_flush_drain: the next pops drained %0d words", drain_words[TILE].size());
+      errors++;
+    end
+    $display("case port_flush_drain: %0d pops queued at the flush", queued);
+  endtask
+
   // spill region: write then read back, past the end an error
   task automatic case_spill();
     logic [WORD_W-1:0] rdata;
@@ -1448,6 +1557,10 @@ module tb_scanner;
              SCAN_LOOKUP, ROOT_PER_TOKEN, 1'b0, at(0, 0), at(0, 0), at(2, 3), 0), refs);
     do_flush();
     case_spill();
+    do_flush();
+    case_port_flush_fill();
+    do_flush();
+    case_port_flush_drain();
     do_flush();
 
     // gather rows of each width, in regions of one row or of rows that wrap mid-row, the fill
