@@ -305,7 +305,26 @@ module fb_top
 
 `ifdef FB_ASSERTIONS_ON
   // Words and pops sent to a tile and not yet given back as credits never
-  // exceed its queue, and a flush leaves none of them.
+  // exceed its queue, and a flush leaves none of them. The count clears
+  // where both ends act on the flush, CTL_LATENCY cycles after the command
+  // processor raises it, since words and credits still cross until then.
+  logic [NUM_CLUSTERS-1:0][CTL_LATENCY-1:0] port_flush_q;
+  logic [NUM_CLUSTERS-1:0] port_flush;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      port_flush_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        port_flush_q[c] <= {port_flush_q[c][CTL_LATENCY-2:0], flush[c]};
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_port_flush
+    assign port_flush[c] = port_flush_q[c][CTL_LATENCY-1];
+  end
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_port_check
     for (genvar t = 0; t < NUM_TILES; t++) begin : gen_tile_check
       logic [TILE_CREDIT_W:0] fill_out_q;
@@ -315,7 +334,7 @@ module fb_top
         if (!rst_n) begin
           fill_out_q  <= '0;
           drain_out_q <= '0;
-        end else if (flush[c]) begin
+        end else if (port_flush[c]) begin
           fill_out_q  <= '0;
           drain_out_q <= '0;
         end else begin
@@ -330,10 +349,10 @@ module fb_top
                  rst_n)
       `FB_ASSERT(drain_within_queue, drain_out_q <= (TILE_CREDIT_W + 1)'(TILE_PORT_DEPTH), clk_i,
                  rst_n)
-      `FB_ASSERT(fill_credit_owed, fill_credit[c][t] && !flush[c] |-> fill_out_q != '0, clk_i,
+      `FB_ASSERT(fill_credit_owed, fill_credit[c][t] && !port_flush[c] |-> fill_out_q != '0, clk_i,
                  rst_n)
-      `FB_ASSERT(drain_credit_owed, drain_credit[c][t] && !flush[c] |-> drain_out_q != '0, clk_i,
-                 rst_n)
+      `FB_ASSERT(drain_credit_owed, drain_credit[c][t] && !port_flush[c] |-> drain_out_q != '0,
+                 clk_i, rst_n)
     end
   end
 `endif
