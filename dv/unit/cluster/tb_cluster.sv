@@ -333,8 +333,9 @@ module tb_cluster;
       if (cfg_wr.valid || cfg_clear) last_change <= cycle;
       if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_cluster: watchdog at cycle %0d", cycle);
       if (active) moved <= moved + 1;
+      // the tiles drop their queues and owed credits at the flush of the units
       for (int t = 0; t < NUM_TILES; t++) begin
-        if (flush) begin
+        if (flush_unit) begin
           fill_out[t]  = 0;
           drain_out[t] = 0;
         end else begin
