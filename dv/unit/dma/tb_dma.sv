@@ -2580,6 +2580,11 @@ module tb_dma;
     @(negedge clk);
     since = cycle;
     start_job(1, CLASS_NORMAL, 4'b0011);
+    // the first address follows its whole burst through the tile ports, over 100 cycles
+    while (!(awvalid && !awid[0])) begin
+      @(negedge clk);
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: no normal address sent");
+    end
     quiet = 0;
     while (quiet < 100) begin
       @(negedge clk);
