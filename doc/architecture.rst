@@ -2426,8 +2426,13 @@ next cycle every tile queue of the job's clusters is empty, no word, pop or
 credit of the job is on a port, and every count is at 4, whatever was in
 flight. A pop granted three cycles before the end still answers on the drain
 response port in the end cycle, and the engine ignores it (see `Fiber
-DMA`_). Both sides act in the same cycle, because the cluster flush and the
-DMA's end of the job come from the same register of the command processor.
+DMA`_). Both sides act in the same cycle, C + 2 in the table of `Unit
+boundaries`_, because the cluster flush and the DMA's end of the job leave
+the same register of the command processor and pass pipelines of equal
+length. The flush passes the cluster's input register and the tile's own
+copy, and the discard passes the DMA's two discard registers, from which the
+fill queues, port registers, credit counters and drain engines take it. A
+register added on one path alone would put the credit counts out of step.
 
 The gather request port (see `Gather streams`_) already meets the rule.
 Valid and the row leave the front end's request register, ready leaves the

@@ -783,9 +783,12 @@ in the README, and a test that fails there is listed among the known issues.
        different cycles, and the words and credits crossing in between
        would put the counts out of step.
      - medium
-     - The architecture requires both in the same cycle, from the same
-       register of the command processor. The count of words and pops out
-       per tile in the top level fails on any skew.
+     - The architecture requires both in the same cycle. Both leave the
+       same register of the command processor and pass two registers each,
+       the cluster's input register and unit copy, and the DMA's discard
+       registers. The count of words and pops out per tile in the top
+       level, cleared two cycles after the command processor's flush,
+       fails on any skew.
      - Every top-level test
    * - R10-5
      - The way from a pop to its word in the drain engine grows from three
