@@ -1683,17 +1683,21 @@ or a response back.
      - 400
    * - Beats of the job in the reorder buffer
      - One is written to its tile, and a reader moves tokens
-     - 1,060
+     - 1,063
    * - No read of the job in flight or buffered
      - Its next address on AR
-     - 126,600
+     - 127,200
 
-A beat in the reorder buffer waits at most 36 cycles for room in its fill
-queue, because a tile takes a fill word at least every nine cycles. After
-that it waits at most for one beat of each of the other 63 data streams, and
+A beat in the reorder buffer waits at most 39 cycles for room in its fill
+queue. A slot of the DMA's fill queue frees when the last of its four words
+is sent to the tile port, and each word needs a credit from the grant of a
+word ahead of it in the tile's queue (see `Tile ports`_). The tile grants a
+fill word at least every nine cycles, so the fourth grant comes within 36
+cycles, and its credit frees the slot three cycles later. After that the
+beat waits at most for one beat of each of the other 63 data streams, and
 each normal beat leaves within 16 cycles of being chosen, because the normal
 class gets at least one delivery in 16 (see `Tag classes`_). This gives
-36 + 64 x 16 = 1,060 cycles.
+39 + 64 x 16 = 1,063 cycles.
 
 A stream without a tag waits for a grant. Ahead of it are at most 56 grants
 to the urgent class beyond those that only replace urgent tags (the urgent
@@ -1702,9 +1706,11 @@ class then holds its cap), one grant to each of the other 63 normal streams
 grants, because a command read never takes two normal grants in a row while
 a fill waits. Ring-entry reads and descriptor bursts count alike here, so
 the stream is granted by the 184th tag to free. A normal tag frees within
-688 cycles of the previous one: 400 cycles for its data, then eight beats at
-one per 36 cycles into its tile. This gives 184 x 688 = 126,592 cycles,
-rounded up to 126,600 in the table.
+691 cycles of the previous one: 400 cycles for its data, then eight beats
+into its tile. The credit path adds three cycles once, and the beats then
+free their fill-queue slots at one per 36 cycles, so the eight take at most
+3 + 8 x 36 = 291 cycles. This gives 184 x 691 = 127,144 cycles, rounded up
+to 127,200 in the table.
 
 A gather stream that runs ahead keeps more rows in flight, up to the 18
 references that the other branches of its fork hold, but each row still

@@ -22,7 +22,7 @@ the fiber DMA was reviewed when it was sized for 400 cycles of write
 response latency (R8-1 to R8-3), the registered boundaries between the
 command processor, the DMA, the clusters and the ring links while their RTL
 was written (R9-1 to R9-8), and the registered ports between the DMA and
-the tiles in the same way (R10-1 to R10-5).
+the tiles in the same way (R10-1 to R10-7).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -799,6 +799,20 @@ in the README, and a test that fails there is listed among the known issues.
      - medium
      - Three beat registers in each drain engine.
      - DMA unit test (``dma_w_beats_per_cycle``)
+   * - R10-6
+     - The watchdog bound kept the old fill path. A slot of the DMA's fill
+       queue now frees only when the credit of the fourth grant in the
+       tile has sent its last word, three cycles after that grant, so a
+       beat in the reorder buffer can wait 39 cycles for room, not 36. The
+       terms of 1,060 and 126,600 cycles left out these three cycles, which
+       the second term meets once for each of 184 tags.
+     - low
+     - The terms are 1,063 cycles for beats in the reorder buffer and
+       127,200 cycles for a stream without a tag (691 cycles a tag). The
+       longest legal stall stays below 130,000 cycles.
+     - Top-level ``closure_wdog_load`` (no false end under WDOG_LIMIT
+       130,000, the hung job's record within the limit and the 1,063-cycle
+       term)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -547,7 +547,7 @@ Corner cases
        must end with STATUS_OK. Then a hung normal job beside the same load,
        under WDOG_LIMIT 20,000, must end with STATUS_TIMEOUT after at least
        the limit, and its record must arrive within the limit, four cycles,
-       the 1,060 cycles of the reorder-buffer term and 3,000 cycles for the
+       the 1,063 cycles of the reorder-buffer term and 3,000 cycles for the
        record's writes and polling after its last AXI beat
    * - An EMPTY token on an intersect unit's coordinate input
        (SERR_RESERVED)

@@ -122,9 +122,9 @@
       // its end lies at most LIMIT + 4 after its last progress; tokens of its last beats move for at
       // most the reorder-buffer term of the bound (1,060 cycles) after the beat, and the record is
       // written within the poll interval and two write round trips after the end
-      if (hang_end > closure_slot_last[1] + HANG_LIMIT + 4 + 1060 + 3000) begin
+      if (hang_end > closure_slot_last[1] + HANG_LIMIT + 4 + 1063 + 3000) begin
         sb.fail(hang, $sformatf("record %0d cycles after its last AXI beat, bound %0d", hang_end - closure_slot_last[1],
-                                HANG_LIMIT + 4 + 1060 + 3000));
+                                HANG_LIMIT + 4 + 1063 + 3000));
       end
     endtask
   endclass

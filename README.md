@@ -558,7 +558,7 @@ Open items:
 - The watchdog bound of the architecture for a normal job under sustained urgent load is worked
   out on paper and is loose. `closure_wdog_load` runs three back-to-back urgent jobs of 4,096
   entries beside a normal job with long fills, and the longest gap between that job's AXI beats
-  was 4,214 cycles against the bound's 126,600 for a wait for a tag. No test runs back-to-back
+  was 4,214 cycles against the bound's 127,200 for a wait for a tag. No test runs back-to-back
   4,096-entry normal descriptors beside a normal job waiting for a tag. The hung job of that test
   runs under WDOG_LIMIT 20,000, not the 130,000 of its first part, to keep the run short.
 - An urgent descriptor that starts just after normal fills took 56 tags, before any of them frees,
