@@ -1659,6 +1659,28 @@ waits. A shortfall slows the fork and never stops it. A branch whose
 eject stalls fills its lane back to the fork, as a stalled branch inside one
 cluster fills its destination stages.
 
+Write drain
+-----------
+
+A write burst is picked on its writer's count, which counts an element as
+the writer takes it. Up to three words of an array can then still be on
+their way to the tile, two in the writer's word FIFO and one in its port
+register. A pop for such a word waits at the head of its tile's drain queue
+while the region is empty, and the pops behind it and the engine wait with
+it. The wait ends when the word is appended. The append needs a grant of the
+tile, which comes within eight cycles, and room in the pop's own region,
+which is empty.
+
+The writer's port takes the lowest array with a word first and holds its
+request until the tile grants it, so the missing word can also queue behind
+a word of another array of the same writer. That array's region drains
+independently when it lies in another tile. When both arrays of the writer
+lie in one tile and the region of the lower array is full, its pops queue
+behind the waiting pop in the same engine, and neither moves. The
+configuration check does not reject this placement, so such a job can stop
+until the watchdog ends it. No test places two arrays of one writer in one
+tile with the lower array's region full.
+
 Watchdog limit
 --------------
 
@@ -1885,10 +1907,12 @@ the strobes of the array's end, and its strobed-off bytes are driven as
 zero.
 
 Each class picks at most one burst a cycle, round robin over its write
-streams whose region holds the burst's words, whose tile's drain engine has
-room, and while the class has a free staging buffer. A stream is not picked
-again in the cycle right after its own pick, because its burst state is
-updated in that cycle. The burst takes one of its class's 16 staging
+streams whose writer's count covers the burst's words, whose tile's drain
+engine has room, and while the class has a free staging buffer. The count
+includes the words still in the writer's word FIFO and port register, so a
+pop can reach its tile before its word (see `Write drain`_). A stream is
+not picked again in the cycle right after its own pick, because its burst
+state is updated in that cycle. The burst takes one of its class's 16 staging
 buffers of eight beats and joins the queue of its tile's drain engine.
 
 Each of the 16 tiles has its own drain engine, so streams in different

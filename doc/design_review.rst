@@ -813,6 +813,26 @@ in the README, and a test that fails there is listed among the known issues.
      - Top-level ``closure_wdog_load`` (no false end under WDOG_LIMIT
        130,000, the hung job's record within the limit and the 1,063-cycle
        term)
+   * - R10-7
+     - The interface lets a pop wait at the head of a tile's drain queue
+       while its region is empty, but the architecture picked a burst only
+       when its region held the burst's words. The pick reads the writer's
+       count, which counts an element when the writer takes it, so up to
+       three words of a picked burst can still be in the writer's word
+       FIFO and port register and the wait does arise. When the writer's
+       port holds a word of a lower array whose region is full and lies in
+       the same tile, that region's pops queue behind the waiting pop in
+       the same engine, and the job stops until the watchdog ends it.
+     - high
+     - The architecture states that the pick reads the writer's count and
+       argues under "Write drain" that the wait ends when the port is free
+       or the other array lies in another tile. The case of two arrays of
+       one writer in one tile with the lower array's region full is left
+       open. It needs a change of the pick, the writer's count or the
+       configuration check, which has not been made.
+     - None yet. The wait that ends is met by the DMA unit test's drain
+       stand-in (pops granted only while their region holds a word) and the
+       top-level write tests. No test builds the case that stops
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

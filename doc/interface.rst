@@ -1766,7 +1766,8 @@ Where requests meet
    * - A credit returns to the DMA in the cycle of a job end on the cluster
      - It is ignored, and the count is set to four
    * - A pop at the head of a tile's drain queue while its output region is
-       empty
+       empty. This arises when a burst is picked on the writer's count
+       while its last words are still in the writer
      - The pop waits at the head until the region holds a word. The pops
        behind it wait too, and the engine sends no more once its credits
        are spent

@@ -384,6 +384,10 @@ Features not built yet:
 
 Open items:
 
+- A write burst is picked on its writer's count, which runs up to three words ahead of the tile.
+  When two arrays of one writer lie in one tile and the lower array's region is full, a pop
+  waiting for the other array's word holds that region's pops behind it, and the job stops until
+  the watchdog ends it (*Finback-SpTA architecture*, "Write drain"). No test builds this case.
 - Each lane segment of the ring carries one stream for the whole job, so a job can send at most
   four streams each way across one link. No mapping of the specification needs more.
 - The configuration checks of a cluster are made by a walk of 40 steps that starts again after
