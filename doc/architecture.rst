@@ -1747,15 +1747,27 @@ and records.
 Ends and starts against the boundary latency
 --------------------------------------------
 
-The job controller decides ends and starts in its own cycles. A job that
-ends in cycle E has its flush and discard in the output registers in cycle
-E + 1, and they act at the clusters, the ring links and the DMA in cycle
-E + 3. The clusters are free for the controller in the cycle after the end,
-so a loaded job can start on them with its start in the output register in
-cycle E + 2, which acts at the clusters in E + 4 and at the DMA in E + 5.
-The controller does not look at the end conditions or the stream errors of
-a started job before the fifth cycle after its start, because until then
-its inputs can still show the flushed job or the idle configuration.
+The job controller decides ends and starts in its own cycles, and every
+cycle below is counted from the cycle of that decision. A job that ends in
+cycle E has its flush and discard in the output registers in cycle E + 1,
+and they act at the clusters, the ring links and the DMA in cycle E + 3.
+A start decided in cycle S is in the output register in S + 1 and acts at
+the clusters in S + 3 and at the DMA in S + 4, which copies the stream
+tables in S + 5. The clusters are free for the controller in the cycle after
+the end, so a loaded job can start on them in S = E + 1.
+
+The controller reads the end conditions and the stream errors of a started
+job from S + 6 on, the fifth cycle after its start is in the output
+register. A value read there left the clusters' units in S + 4, the first
+cycle in which the new active copy drives sinks done and the error register,
+so the earlier cycles, which can still show the flushed job or the idle
+configuration, are never read. The guard has no cycle of margin on the
+cluster side. The DMA holds the job busy and its writes not done from the
+cycle its first start register takes the start (S + 2), so the controller
+sees both low from S + 4 and cannot end the job on a stale DMA status.
+Because no job ends before S + 6, its discard reaches the DMA in S + 9 at
+the earliest, five cycles after its start, and the DMA also never loads the
+streams of a job whose discard it takes in the cycle of the load.
 
 .. list-table::
    :header-rows: 1
@@ -1782,9 +1794,8 @@ its inputs can still show the flushed job or the idle configuration.
        number, as before
    * - Stream error or sinks done of the flushed job still travelling when
        the next job starts
-     - Ignored, because the controller reads them only from the fifth
-       cycle after the start. A stream error of the new job stays in the
-       cluster's error register until then
+     - Ignored, because the controller reads them only from S + 6. A stream
+       error of the new job stays in the cluster's error register until then
    * - Watchdog
      - The counter sees activity two cycles after it happens. It counts the
        same run of idle cycles, and the job ends within four cycles of the
@@ -1844,8 +1855,10 @@ The path holds while the fetcher has room, that is while fewer than four
 urgent entries are read and not yet taken by the loader. Because the fetcher
 never holds more than four entry reads, a kept tag is free for each of them,
 so back-to-back doorbells and a doorbell that moves TAIL by several entries
-each get the bound. The entries of one doorbell are read in consecutive
-cycles.
+each get the bound. The DMA holds one ring-entry read of each class, and
+its ready is a register that rises in the cycle after the held read is
+issued on AR, so the entries of one doorbell are read every second cycle.
+Only the first entry counts against the budget.
 
 Fiber DMA
 =========
@@ -1928,12 +1941,19 @@ for an error response, in the cycle the response is taken.
 
 The DMA keeps a count of each job's data bursts waiting for responses, of 8
 bits, enough for both queues full. A job's writes are done when its count is
-zero and it has no burst in a stream, drain engine or staging buffer. A
-response of SLVERR or DECERR to a data burst is reported in the next cycle
-with the burst's job and address, the address straight from the RAM's read
-data, which holds until the next error response. No later response is
-taken until that report has been passed on to the job. Later bursts of the
-job, already issued, complete normally and leave the count.
+zero and every one of its enabled write streams has its final array count
+and has picked all the array's beats, with no burst left in a drain engine
+or staging buffer. A stream whose count is not final holds the job open,
+however few words it has staged. A response of SLVERR or DECERR to a data
+burst is reported in the next cycle with the burst's job and address, the
+address straight from the RAM's read data, which holds until the report is
+taken. The DMA's error output takes the report in the first cycle in which
+it carries no read error, whatever the job's state and whatever the
+pending-completion buffers hold, and the report is dropped there if no
+running job has its job number. ``BREADY`` is low only while a write error
+waits behind a read error, and a read error is reported once per read
+burst. Later bursts of the job, already issued, complete normally and leave
+the count.
 
 W beats are read from the staging RAM in the order of the addresses, one a
 cycle, into a three-entry queue ahead of the W register, and the read of a

@@ -245,8 +245,13 @@ issued, and at most two bursts have W beats outstanding at a time, so an
 urgent burst waits behind at most 16 normal W beats. The bursts of one write stream are
 issued in address order. Between streams of one class the order is free.
 W beats follow the order of the addresses. A burst's first W beat may be sent before, with or after its
-address. ``BREADY`` is high after reset, except that it may fall after an
-error response until that error has been passed on to its job.
+address. An error response to a data burst is reported to the command
+processor in the first cycle after it in which the DMA reports no read
+error, whatever the pending-completion buffers of either class hold.
+``BREADY`` is high after reset, except in a cycle in which such a report
+waits behind a read error, and a read error is reported once per read
+burst, so ``BREADY`` is low for at most as many cycles in a row as read
+bursts report an error.
 
 All beats of a data write have all strobes set, except the last beat of an
 array, whose strobes cover exactly the array's remaining bytes (elements times
@@ -897,22 +902,25 @@ of the class on other clusters can start before it.
    entry that fails any check rejects it.
 #. **Start.** When none of the allocated clusters has a running job, the shadow
    configuration becomes active in all of them in one cycle and the job's
-   DMA streams start. The start reaches the clusters two cycles after it
-   is taken and the DMA three cycles after. Starts are taken one a cycle, urgent first, then the
-   job with the lower base cluster.
+   DMA streams start. A start taken in cycle S acts at the clusters in
+   S + 3 and at the DMA in S + 4. Starts are taken one a cycle, urgent
+   first, then the job with the lower base cluster.
 #. **Run.**
 #. **End.** A job ends when all enabled sinks of its clusters have seen done
    and all its write streams have written their arrays with all write
-   responses received, or at its first error, or at the watchdog limit. Two
-   cycles after the cycle it ends, its clusters are flushed and its DMA
-   requests not yet issued and its reads still in flight are discarded, in
-   the same cycle. Read bursts of the job granted up to that cycle may still
-   appear on AR one cycle later. Their data is dropped like that of any
+   responses received, or at its first error, or at the watchdog limit. A
+   write stream's arrays are written when its final array count has reached
+   the DMA and every burst of it has been sent and answered. For a job that
+   ends in cycle E, its clusters are flushed and its DMA requests not yet
+   issued and its reads still in flight are discarded, in the same cycle,
+   E + 3. Read bursts of the job granted up to that cycle may still appear
+   on AR one cycle later. Their data is dropped like that of any
    discarded read and never reaches a tile. The clusters are free for
    the next job from the cycle after the end, and its start reaches them
    after the flush. This is the same for every end, normal or not. The end
-   conditions and the stream errors of the clusters are evaluated from the
-   fifth cycle after the start. A cluster
+   conditions and the stream errors of the clusters are evaluated from
+   S + 6 for a start taken in S, and the DMA counts the job busy with its
+   writes not done from S + 2. A cluster
    with no enabled sink counts as done, so a job without sinks (a descriptor
    with no entries, for example) ends at that point.
 #. **Completion.** When the job's discarded reads have all returned and
@@ -935,7 +943,7 @@ four urgent entries are read and not yet taken for loading. It therefore holds
 for back-to-back doorbells, and while an earlier urgent job loads, waits for
 clusters or runs with its fills holding every tag they may take. A doorbell
 that moves TAIL by several entries gets this bound for the first of them, and
-its further entries are read in the cycles that follow. The stages are listed
+its further entries are read every second cycle after it. The stages are listed
 in *Finback-SpTA architecture*.
 
 Checks
@@ -1697,9 +1705,9 @@ Where requests meet
    * - Job end (flush) and the start of a loaded job on the same cluster
      - The flush comes first. The loaded job starts in the next cycle at the
        earliest, and none of the ended job's reads reaches its regions.
-       Flush and start reach the clusters two cycles later in the same
-       order and spacing, so the units see the start one cycle after the
-       flush at the earliest
+       Flush and start act at the clusters three cycles after they are
+       decided, in the same order and spacing, so the units see the start
+       one cycle after the flush at the earliest
    * - A loaded job's first fill and the flush of the job that ended on
        its clusters
      - The flush acts first. The DMA takes the new job's start one cycle
@@ -1708,7 +1716,7 @@ Where requests meet
    * - A stream error or sinks done of an ended job still on its way to
        the command processor when the next job starts on its clusters
      - Ignored. The new job's end conditions and stream errors are read
-       from the fifth cycle after its start, when they show its own
+       from S + 6 for a start taken in S, when they show its own
        configuration
    * - Two jobs reach their end in the same cycle
      - They end in consecutive cycles, the urgent job first, then the job
@@ -1729,14 +1737,16 @@ Where requests meet
    * - A job end while its write bursts are popped, staged or sent
      - Bursts without an address are dropped and never reach AW. Bursts
        with an address, including one whose address is chosen in the cycle
-       of the end, are sent whole on W. The completion record is written
+       the DMA takes the discard (E + 3 for an end in E), are sent whole on
+       W. The completion record is written
        after their responses have arrived. The clusters are free from the
        next cycle, as for any end
-   * - A job end in the cycle one of its write bursts is picked, or in the
-       cycle the last beat of one is staged
+   * - The DMA's discard of a job (E + 3 for an end in E) in the cycle one
+       of its write bursts is picked, or in the cycle the last beat of one
+       is staged
      - The picked burst is not taken and the stream stops. The staged burst
        is dropped with the unstaged ones and never reaches AW. Its staging
-       buffer is freed once, in the cycle of the end, and may be taken by
+       buffer is freed once, in the discard cycle, and may be taken by
        another job from the next cycle
    * - Urgent command read and urgent data read
      - Command read first
