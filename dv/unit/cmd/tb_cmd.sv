@@ -305,6 +305,7 @@ module tb_cmd;
   int unsigned writes_done_at[NUM_JOBS];
   int unsigned dma_error_at;
   logic [JOB_W-1:0] dma_error_job;
+  logic no_dma_writes = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -312,7 +313,8 @@ module tb_cmd;
     end else begin
       // a started job is busy in the DMA until its discard has drained
       if (job_start.valid) begin
-        writes_done_at[job_start.job] = cycle + 20;
+        // without write streams the DMA adds no cover, so only the guard holds the end back
+        writes_done_at[job_start.job] = no_dma_writes ? cycle : cycle + 20;
         idle_until[job_start.job] = '1;
         discarded[job_start.job] <= 1'b0;
         if (job_start.clusters != dut.u_jobs.cfg_start_o) begin
@@ -361,6 +363,7 @@ module tb_cmd;
   logic [31:0] cfg_log_data[NUM_CLUSTERS][LOG_DEPTH];
   int unsigned cfg_log_count[NUM_CLUSTERS];
   int unsigned starts_seen[NUM_CLUSTERS];
+  logic early_end_check = 1'b0;
 
   // the cluster stand-ins see the command processor's outputs after the control tree, and
   // register sinks done and the shadow finding at their outputs
@@ -480,6 +483,9 @@ module tb_cmd;
           cluster_err[c].info   <= 32'(SERR_STOP);
         end
         if (unit_flush[c]) begin
+          if (early_end_check && running[c] && countdown[c] != 0) begin
+            fail($sformatf("cluster %0d flushed with %0d cycles of its job left", c, countdown[c]));
+          end
           running[c] <= 1'b0;
           cluster_err[c] <= '0;
         end
@@ -1659,6 +1665,50 @@ module tb_cmd;
       fail($sformatf("the loaded job started %0d cycles after the flush, expected 1",
                      restart_gap));
     end
+    run_cycles = 40;
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // The same restart with a second job that has no write streams, so the DMA reports its
+    // writes done at once. Only the guard keeps the controller from reading the idle
+    // configuration that the cluster showed before the start took effect.
+    $display("tb_cmd: cycle %0d: a restart at once with no DMA writes and a long run", cycle);
+    clear_records();
+    run_cycles = 2000;
+    descs[0] = desc_default(48'h1_E000, 1, 3);
+    descs[1] = desc_default(48'h1_E800, 1, 3);
+    write_desc(descs[0]);
+    write_desc(descs[1]);
+    ring_normal(descs[0], 32'h520);
+    ring_normal(descs[1], 32'h521);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    while (job_start.valid !== 1'b1) begin
+      @(negedge clk);
+    end
+    restart_flush = '0;
+    restart_gap = 0;
+    while (dut.u_jobs.loaded_q == '0) begin
+      @(negedge clk);
+    end
+    run_cycles = 400;
+    no_dma_writes = 1'b1;
+    inject_err = '1;
+    repeat (CTL_LATENCY + 2) @(negedge clk);
+    inject_err = '0;
+    while (restart_gap == 0) begin
+      @(negedge clk);
+    end
+    repeat (CTL_LATENCY + 1) @(negedge clk);
+    early_end_check = 1'b1;
+    wait_tail((records + 2) % 8);
+    records += 2;
+    check_record(32'h520, STATUS_STREAM, CLASS_NORMAL);
+    check_record(32'h521, STATUS_OK, CLASS_NORMAL);
+    if (restart_gap != 1) begin
+      fail($sformatf("the loaded job started %0d cycles after the flush, expected 1",
+                     restart_gap));
+    end
+    no_dma_writes = 1'b0;
+    early_end_check = 1'b0;
     run_cycles = 40;
     reg_write(REG_INT_STATUS, 32'hF);
 

@@ -858,6 +858,8 @@ module tb_dma;
 
   // cycles in which a write error waits behind a read error
   int unsigned wr_err_held = 0;
+  int unsigned bready_low_run = 0;
+  int unsigned bready_low_max = 0;
 
   always @(posedge clk) begin
     if (rst_n && dma_err.valid) begin
@@ -2714,6 +2716,7 @@ module tb_dma;
     if (seen.size() != 32) fail($sformatf("%0d write errors, expected 32", seen.size()));
     $display("MEASURE dma_write_error_held_cycles=%0d", wr_err_held - held);
     if (wr_err_held == held) fail("no write error waited behind a read error");
+    $display("MEASURE dma_bready_low_run_max=%0d", bready_low_max);
     check_writes(5);
     check_writes(7);
     check_bursts(5, 1'b0, since);
@@ -2811,6 +2814,20 @@ module tb_dma;
           end
         end
       end
+    end
+  end
+
+  // BREADY falls only while a write error waits behind a read error reported in that cycle.
+  // It stays the last process so that the random streams of the others keep their seeds.
+  always @(posedge clk) begin
+    if (rst_n && !bready) begin
+      if (!(dut.u_wr.wr_err_o.valid && dma_err.valid && dma_err.kind != DMA_ERR_WRITE)) begin
+        fail("BREADY low without a write error held behind a read error");
+      end
+      bready_low_run++;
+      if (bready_low_run > bready_low_max) bready_low_max = bready_low_run;
+    end else begin
+      bready_low_run = 0;
     end
   end
 
