@@ -48,7 +48,7 @@ module fb_cluster_ctl
     end
   end
 
-  // one copy per unit, so every unit sees flush and start in the same cycle
+  // one copy per unit
   fb_cfg_wr_t cfg_wr_unit_q;
   logic clear_unit_q;
   logic [START_COPIES-1:0] start_unit_q;
@@ -60,18 +60,46 @@ module fb_cluster_ctl
     if (!rst_ni) begin
       cfg_wr_unit_q <= '0;
       clear_unit_q <= 1'b0;
-      start_unit_q <= '0;
-      flush_unit_q <= '0;
       job_unit_q <= '0;
       link_up_unit_q <= 1'b0;
     end else begin
       cfg_wr_unit_q <= cfg_wr_q;
       clear_unit_q <= clear_q;
-      start_unit_q <= {START_COPIES{start_q}};
-      flush_unit_q <= {FLUSH_COPIES{flush_q}};
       job_unit_q <= job_q;
       link_up_unit_q <= link_up_q;
     end
+  end
+
+  // synthesis joins equal registers, which would undo the copies, so each copy is its own kept
+  // register in its own kept block
+  for (genvar copy = 0; copy < START_COPIES; copy++) begin : g_start_copy
+    (* keep *) logic start_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_copy_q <= 1'b0;
+      end else begin
+        start_copy_q <= start_q;
+      end
+    end
+
+    assign start_unit_q[copy] = start_copy_q;
+  end
+
+  for (genvar copy = 0; copy < FLUSH_COPIES; copy++) begin : g_flush_copy
+    (* keep *) logic flush_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flush_copy_q <= 1'b0;
+      end else begin
+        flush_copy_q <= flush_q;
+      end
+    end
+
+    assign flush_unit_q[copy] = flush_copy_q;
   end
 
   assign cfg_wr_o = cfg_wr_unit_q;
