@@ -1766,8 +1766,12 @@ cluster side. The DMA holds the job busy and its writes not done from the
 cycle its first start register takes the start (S + 2), so the controller
 sees both low from S + 4 and cannot end the job on a stale DMA status.
 Because no job ends before S + 6, its discard reaches the DMA in S + 9 at
-the earliest, five cycles after its start, and the DMA also never loads the
-streams of a job whose discard it takes in the cycle of the load.
+the earliest, five cycles after its start. The DMA does not rely on that
+spacing. A discard that reaches its port in the same cycle as the start of
+its job, or later, drops that start on its way through the start registers,
+so the job's streams never load after its discard. A start that reaches
+the port after the discard belongs to a later job of the same number and
+goes on.
 
 .. list-table::
    :header-rows: 1
