@@ -86,6 +86,19 @@ module fb_dma
   fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream_q;
   fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream_q;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_q;
+  logic [START_STAGES-1:0] start_killed;
+  logic discard;
+  logic [JOB_W-1:0] discard_job;
+
+  // The discard overtakes a start of its job that reached the port with it or before it, so
+  // such a start is dropped on the way and its streams never load. Stage 0 holds a start
+  // that came after the discard, which belongs to a later job of the same number.
+  always_comb begin
+    start_killed[0] = 1'b0;
+    for (int i = 1; i < START_STAGES; i++) begin
+      start_killed[i] = discard && start_pipe_q[i].valid && (start_pipe_q[i].job == discard_job);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,6 +116,9 @@ module fb_dma
       discard_job_pipe_q[0] <= job_discard_job_i;
       for (int i = 1; i < START_STAGES; i++) begin
         start_pipe_q[i] <= start_pipe_q[i-1];
+        if (start_killed[i-1]) begin
+          start_pipe_q[i].valid <= 1'b0;
+        end
       end
       for (int i = 1; i < DISCARD_STAGES; i++) begin
         discard_pipe_q[i] <= discard_pipe_q[i-1];
@@ -122,13 +138,17 @@ module fb_dma
   end
 
   fb_job_start_t job_start;
-  logic discard;
-  logic [JOB_W-1:0] discard_job;
   fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
   fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
 
-  assign job_start = start_pipe_q[START_STAGES-1];
+  always_comb begin
+    job_start = start_pipe_q[START_STAGES-1];
+    if (start_killed[START_STAGES-1]) begin
+      job_start.valid = 1'b0;
+    end
+  end
+
   assign discard = discard_pipe_q[DISCARD_STAGES-1];
   assign discard_job = discard_job_pipe_q[DISCARD_STAGES-1];
   assign rd_stream = rd_stream_q;
@@ -492,8 +512,13 @@ module fb_dma
 
   `FB_ASSERT(discard_latency, job_discard_i |-> ##DISCARD_STAGES discard &&
                                  discard_job == $past(job_discard_job_i, DISCARD_STAGES))
-  `FB_ASSERT(start_latency, job_start_i.valid |-> ##START_STAGES job_start == $past(job_start_i,
-                                                                                   START_STAGES))
+  `FB_ASSERT(start_latency,
+             job_start_i.valid |-> ##START_STAGES job_start.job == $past(job_start_i.job, START_STAGES)
+                 && job_start.clusters == $past(job_start_i.clusters, START_STAGES)
+                 && (job_start.valid || discard || $past(discard)))
+  `FB_ASSERT(start_dropped_by_discard,
+             start_pipe_q[START_STAGES-1].valid && !job_start.valid |-> discard &&
+                 discard_job == job_start.job)
   `FB_ASSERT(start_on_idle_clusters, job_start.valid |-> (job_start.clusters & run_q) == '0)
   `FB_ASSERT(start_not_discarded,
              job_start.valid && discard |-> job_start.job != discard_job)

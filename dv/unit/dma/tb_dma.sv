@@ -2732,6 +2732,51 @@ module tb_dma;
     $display("tb_dma: write errors behind read errors done");
   endtask
 
+  // a job discarded at the port in the cycle of its start or the cycle after, as a job that
+  // ends at once would be, never issues a read and leaves its clusters idle
+  task automatic phase_start_discard();
+    for (int d = 0; d < 2; d++) begin
+      int unsigned mark;
+      longint unsigned base;
+      mark = ar_log.size();
+      base = 64'h0000_7700_0000 + 64'(d) * 64'h0010_0000;
+      rd_table[3][0] = '0;
+      rd_table[3][0].kind = RD_FILL;
+      rd_table[3][0].addr = 48'(base);
+      rd_table[3][0].len = 32'd4096;
+      @(negedge clk);
+      job_start = '0;
+      job_start.valid = 1'b1;
+      job_start.job = JOB_W'(9);
+      job_start.cls = CLASS_NORMAL;
+      job_start.clusters = 4'b1000;
+      cluster_job[3] = 9;
+      job_discard = d == 0;
+      job_discard_job = JOB_W'(9);
+      @(negedge clk);
+      job_start = '0;
+      rd_stream[3] = rd_table[3];
+      rd_table[3] = '0;
+      job_discard = d == 1;
+      @(negedge clk);
+      job_discard = 1'b0;
+      repeat (CTL_LATENCY + 1) @(negedge clk);
+      rd_stream[3] = '0;
+      repeat (200) @(negedge clk);
+      for (int i = mark; i < ar_log.size(); i++) begin
+        if (ar_log[i].addr >= base && ar_log[i].addr < base + 64'd4096) begin
+          fail($sformatf("read at %h of a job discarded %0d cycles after its start",
+                         ar_log[i].addr, d));
+        end
+      end
+      if (dut.run_q[3]) fail($sformatf("cluster 3 runs a job discarded %0d cycles after its start", d));
+      if (!job_idle[9] || !job_writes_done[9]) begin
+        fail($sformatf("job discarded %0d cycles after its start is not idle", d));
+      end
+    end
+    $display("tb_dma: start and discard together done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -2769,6 +2814,7 @@ module tb_dma;
     phase_write_b_full();
     phase_write_error_trains();
     phase_error_overlap();
+    phase_start_discard();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
