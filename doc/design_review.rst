@@ -21,7 +21,10 @@ reviewed in the same way (R7-1 to R7-9). The write-response tracking of
 the fiber DMA was reviewed when it was sized for 400 cycles of write
 response latency (R8-1 to R8-3), and the registered boundaries between the
 command processor, the DMA, the clusters and the ring links while their RTL
-was written (R9-1 to R9-8).
+was written (R9-1 to R9-8). Those boundaries and the write-response queues
+of 64 bursts per class were reviewed again from the requirements and the
+specification alone, and each case was then worked through the RTL
+(R11-1 to R11-8).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -700,8 +703,8 @@ in the README, and a test that fails there is listed among the known issues.
        the third cycle. Each measure closes the case by itself.
      - Command processor unit test (stand-ins with the boundary latency,
        an idle cluster reporting sinks done). Every top-level test. The
-       unit test does not tell a guard of four cycles from five, because
-       its DMA stand-in reports a started job busy at once
+       restart with no DMA writes of R11-1 tells a guard of four cycles
+       from five
    * - R9-5
      - The check stage sampled the findings 43 cycles after the last
        entry, four cycles before they now reach it, so a descriptor whose
@@ -739,6 +742,94 @@ in the README, and a test that fails there is listed among the known issues.
        only selects between two flops.
      - DMA unit test. Top-level ``urgent`` and ``isolation`` (first urgent
        read within 40 cycles of the doorbell)
+   * - R11-1
+     - Job A ends on cluster 0 in E and job B starts there in E + 1. If the
+       end conditions of B were read one cycle earlier than S + 6, they
+       would show the idle configuration of the flushed cluster as sinks
+       done, and B would end at once with STATUS_OK. The specification
+       counted "the fifth cycle after the start" from no named cycle.
+     - high
+     - The specification now counts from the cycle of the decision: reads
+       from S + 6, which see the clusters as in S + 4, the first cycle of
+       the new active copy. The RTL already read from there, with no cycle
+       of margin on the cluster side, and the DMA holds the job's writes
+       done low at the command processor from S + 4 as well.
+     - Command processor unit test (a restart at once with no DMA writes
+       and a long run, whose DMA stand-in adds no cover). It fails with a
+       guard of four cycles and passes with five
+   * - R11-2
+     - A writer's array of 10 entries has its count final in t. If writes
+       done meant only that no burst is queued, the DMA's status of t
+       could say done before the tail burst exists, and the job would end
+       with the tail discarded.
+     - high
+     - No RTL change. A write stream holds its job open from its load
+       until it has its final count and has picked every beat of the
+       array, and staged bursts and outstanding responses hold it too. The
+       specification now says so in both documents.
+     - DMA unit test (memory checked once writes done is seen, arrays
+       with a partial last beat, writes done never with a burst in
+       flight). Top-level ``write_bw``
+   * - R11-3
+     - A descriptor with SINKS = 0 in every cluster and a write stream
+       enabled. If the DMA's status of the new job reached the command
+       processor only after S + 6, a stale job idle and writes done would
+       end the job and release its completion too early.
+     - medium
+     - No RTL change. The DMA counts a start that is still in its start
+       registers as busy with writes not done, from S + 2, so the command
+       processor sees both low from S + 4. The interface now states it.
+     - Command processor unit test. Top-level ``smoke``, ``axi_err``
+   * - R11-4
+     - The normal pending-completion buffer holds N1 and N2, N1 aborted
+       and waiting for responses. N3 gets SLVERR ahead of N1's bursts. If
+       the error waited for N3's end, BREADY would stay low and N1 could
+       never complete.
+     - medium
+     - No RTL change. The DMA takes a write error in the first cycle in
+       which it reports no read error, whatever the jobs or the pending
+       buffers hold, so BREADY is low only while a write error waits
+       behind a read error. The interface now gives this bound.
+     - DMA unit test (BREADY checked against a read error in every low
+       cycle, 32 write errors behind read errors). The check fails when
+       BREADY is held low for as long as any write error waits
+   * - R11-5
+     - The interface put the flush two cycles after the end and the start
+       two cycles after it is taken, one cycle short of the architecture.
+     - medium
+     - Fixed in the interface, which now counts from the cycle the
+       controller decides the end or start (E + 3 for flush and discard,
+       S + 3 at the clusters, S + 4 at the DMA). The RTL and its latency
+       assertions already matched the architecture.
+     - Cluster, DMA and command processor unit tests (latency assertions).
+       Top-level ``abort_kinds``, ``ring_abort``
+   * - R11-6
+     - The DMA takes the discard through two registers and the start
+       through three, so a discard that left the command processor with
+       the start or one cycle after it would reach the DMA first, and the
+       job's streams would then load and run.
+     - low
+     - Not reachable from the command processor, which ends no job before
+       S + 6. The DMA now drops a start in its start registers when the
+       discard of its job overtakes it.
+     - DMA unit test (discard in the cycle of the start and the cycle
+       after). It fails without the change
+   * - R11-7
+     - The rows on write bursts at a job end said "in the cycle of the
+       end", which is no longer the cycle the DMA acts in.
+     - low
+     - The interface rows are anchored to the DMA's discard cycle (E + 3).
+     - DMA unit test (end at a pick and at a last staged beat)
+   * - R11-8
+     - The DMA holds one ring-entry read per class and its ready is a
+       register, so the entries of one doorbell are read every second
+       cycle, not in consecutive cycles as the architecture said.
+     - low
+     - The architecture and the interface now say every second cycle. The
+       first entry's budget is unchanged.
+     - Command processor unit test (doorbell moving TAIL by three).
+       Top-level ``urgent`` and ``isolation`` (first urgent read within 40
+       cycles of the doorbell)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer
