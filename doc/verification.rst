@@ -346,6 +346,19 @@ Corner cases
      - Command processor unit test: the first job ends with STATUS_STREAM,
        the loaded one starts one cycle after the flush and ends with
        STATUS_OK
+   * - A job restarted on its cluster one cycle after the flush, with no
+       DMA writes to hold its end back (R11-1)
+     - Command processor unit test: the DMA stand-in reports the second
+       job's writes done at once, and the cluster must not be flushed while
+       the job has cycles left. A guard one cycle short fails it
+   * - A discard at the DMA's port in the cycle of its job's start or the
+       cycle after (R11-6)
+     - DMA unit test: no read of the job's fill reaches AR, the cluster
+       does not run the job, and the job is idle with its writes done
+   * - ``BREADY`` while write errors wait (R11-4)
+     - DMA unit test: in every cycle with ``BREADY`` low a write error
+       waits behind a read error reported in that cycle, and the longest
+       such run is printed (``dma_bready_low_run_max``)
    * - An abort in mid-job followed at once by a new job on the same cluster
      - Top-level ``abort_kinds``: a fill read error, a write error and a
        watchdog abort, each on cluster 0 with the next normal job waiting
@@ -1376,4 +1389,8 @@ cluster's input register (an INJECT lane toward a neighbour that ejects
 passes, and fails once the neighbour stops), M150 by sinks done read in
 reset, and M146 and M151, which make the unit copies of flush and start
 rise after reset, by assertions that those copies follow the port.
+Rows M152 to M159 were drawn over the lines added for the kept unit copies
+of flush and start and for the start that the DMA drops behind a discard,
+all eight in control logic because none of those lines is datapath. They
+were run two at a time against their unit tests, and all eight were killed.
 
