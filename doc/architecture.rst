@@ -89,7 +89,10 @@ its registers. The rule holds for every port between these units.
 The command processor drives flush, start, job number and the configuration
 port from its own registers. Each cluster takes them into an input register
 and copies flush and start into one register for each unit, so every unit
-of the cluster sees them in the same cycle. The ring links take the flush
+of the cluster sees them in the same cycle. Synthesis would join these equal
+registers into one, so each copy carries a keep attribute. The netlist of
+``make synth-unit UNIT=fb_cluster`` holds 26 flush and 3 start copies. The
+ring links take the flush
 through two registers of their own, and the DMA takes the discard through
 two registers and the job start through three. For an event held in the
 command processor's output register in cycle C, the receivers act in these
