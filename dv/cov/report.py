@@ -153,8 +153,10 @@ def main():
     print()
     for key in sorted(excluded_branches):
         print(f"  excluded branch: {key[1]}:{key[2]} {key[4]}: {branch_waivers[(key[1], key[2], key[4])]}")
+    # a row that names no point of the data is stale, from a renamed, moved or removed point
+    stale = []
     for where in sorted(set(branch_waivers) - used_branches):
-        print(f"note: branch exclusion {where[0]}:{where[1]}:{where[2]} matches no branch point")
+        stale.append((args.waivers, f"branch:{where[0]}:{where[1]}:{where[2]}"))
 
     # cover points: every one not excluded must be hit
     print()
@@ -185,11 +187,22 @@ def main():
             print(f"  not hit: {name} ({path}:{line})")
         for (_, name, path, line), reason in excluded:
             print(f"  excluded: {name} ({path}:{line}): {reason}")
+    point_names = {key[1] for key in user_hits}
     for pattern, _ in waivers:
-        if pattern not in used:
+        if not any(fnmatch.fnmatchcase(name, pattern) for name in point_names):
+            stale.append((args.waivers, pattern))
+        elif pattern not in used:
             print(f"note: exclusion {pattern} matches no bin that was not hit")
     if args.known_misses:
-        known, _ = read_waivers(args.known_misses)
+        try:
+            known, known_branches = read_waivers(args.known_misses)
+        except (OSError, ValueError) as error:
+            print(f"coverage report: {error}", file=sys.stderr)
+            return 1
+        if known_branches:
+            print(f"coverage report: {args.known_misses} lists branches, which go into the exclusions",
+                  file=sys.stderr)
+            return 1
         still_missed = []
         for kind, name, path, line in missed_keys:
             reason = next((k for k in known if fnmatch.fnmatchcase(name, k[0])), None)
@@ -198,8 +211,10 @@ def main():
             else:
                 still_missed.append(name)
         for pattern, _ in known:
-            if not any(fnmatch.fnmatchcase(key[1], pattern) for key in missed_keys):
-                print(f"note: known miss {pattern} is hit or has no bin, and leaves the list")
+            if not any(fnmatch.fnmatchcase(name, pattern) for name in point_names):
+                stale.append((args.known_misses, pattern))
+            elif not any(fnmatch.fnmatchcase(key[1], pattern) for key in missed_keys):
+                print(f"note: known miss {pattern} is hit, and leaves the list")
         known_count = missed_points - len(still_missed)
         missed_points = len(still_missed)
 
@@ -227,6 +242,13 @@ def main():
               f"the other {known_count} listed as known misses")
     else:
         print(f"PASS cover points: all {counted_points} hit")
+    if stale:
+        print(f"FAIL exclusions and known misses: {len(stale)} rows match no cover point or branch")
+        for path, pattern in stale:
+            print(f"  no match: {pattern} ({path})")
+        status = 1
+    else:
+        print("PASS exclusions and known misses: every row matches a cover point or branch")
     return status
 
 
