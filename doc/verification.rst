@@ -1149,6 +1149,14 @@ run did not pass or left no coverage data, and when the report cannot be
 made. A run listed in ``dv/tests/known_failures.txt`` does not fail the
 target, and its data is merged.
 
+A cover point that no test reaches yet may be listed in
+``dv/cov/known_misses.txt`` with the reason. The report prints it with that
+reason and does not fail on it, and it notes a listed point that was hit so
+that its line can be removed. Every line of the exclusions and of the known
+misses must match a cover point or branch of the merged data. A line that
+matches none (a renamed or removed point, or a line that is not a name)
+fails the target.
+
 Coverage results
 ----------------
 
