@@ -26,12 +26,28 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%/test.f,%,$(wildcard dv/unit/*/test.f))
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' dv/tests/tests.txt 2>/dev/null)
 KNOWN_FAIL := dv/tests/known_failures.txt
 
-UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/test/sim-unit-%.result) \
-  $(UNIT_TESTS:%=$(BUILD)/test/vlt-unit-%.result)
+# make -j starts jobs in the order it meets them, so the longest runs are listed first
+UNIT_FIRST := dma cluster scanner merge cmd fb_props fp32 prims isect
+UNIT_ORDER := $(filter $(UNIT_TESTS),$(UNIT_FIRST)) $(filter-out $(UNIT_FIRST),$(UNIT_TESTS))
+TOP_FIRST := rand_seed3 rand rand_seed6 rand_seed2 rand_seed5 rand_seed4 rand_order
+TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+
+UNIT_RESULTS := $(UNIT_ORDER:%=$(BUILD)/test/vlt-unit-%.result) \
+  $(UNIT_ORDER:%=$(BUILD)/test/sim-unit-%.result)
+VLT_TOP_RESULTS := $(TOP_ORDER:%=$(BUILD)/test/vlt-top-%.result)
+
+# The random regression draws its jobs with the constraint solver, and the two simulators draw
+# different jobs from one seed, so its tests run in both. Every other top-level test runs its
+# generated case, the same jobs in both, and CI runs it in Verilator alone, whose runs give coverage.
+SOLVER_TOP_TESTS := $(shell awk '!/^\#/ && NF && $$2 == "+test=rand" {print $$1}' dv/tests/tests.txt 2>/dev/null)
 RANDOM_START_TESTS := regs smoke
-TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/sim-top-%.result) \
+SOLVER_ORDER := $(filter $(SOLVER_TOP_TESTS),$(TOP_ORDER))
+TOP_RESULTS := $(SOLVER_ORDER:%=$(BUILD)/test/sim-top-%.result) \
   $(RANDOM_START_TESTS:%=$(BUILD)/test/rand-top-%.result)
-VLT_TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/test/vlt-top-%.result)
+SIM_TOP_RESULTS := $(TOP_ORDER:%=$(BUILD)/test/sim-top-%.result)
+CI_RESULTS := $(UNIT_RESULTS) $(TOP_RESULTS) $(VLT_TOP_RESULTS)
+FULL_RESULTS := $(UNIT_RESULTS) $(SIM_TOP_RESULTS) $(filter-out $(SIM_TOP_RESULTS),$(TOP_RESULTS)) \
+  $(VLT_TOP_RESULTS)
 
 # coverage of lines, branches and cover points, counted by the Verilator runs of the unit and
 # top-level tests
@@ -50,32 +66,52 @@ VLT_CXX_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GL
 VLT_TOP := $(BUILD)/test/vlt-top
 VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT)
 
-.PHONY: all lint test test-unit test-top test-vlt-top test-summary elab synth mutants coverage clean
+.PHONY: all lint test test-full test-unit test-top test-sim-top test-vlt-top vlt-top-runs test-summary \
+  elab synth mutants coverage clean
 
 all: lint test elab
 
-# lint of each shipped build
-lint:
-	@mkdir -p $(BUILD)/lint
+# lint of each shipped build, the four checks side by side
+LINT_CHECKS := lint-vlt-sim lint-vlt-syn lint-slang-sim lint-slang-syn
+.PHONY: $(LINT_CHECKS)
+lint: $(LINT_CHECKS)
+
+lint-vlt-sim:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_F) --top-module fb_top
+
+lint-vlt-syn:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SYN_F) $(RAM_MODELS) --top-module fb_top
+
+lint-slang-sim:
 	$(SLANG) -q -f $(SIM_F) --top fb_top
+
+lint-slang-syn:
 	$(SLANG) -q -f $(SYN_F) $(RAM_MODELS) --top fb_top
 
-# unit and top-level tests; a listed known failure is reported but does not fail the target
+# the tests of CI; a listed known failure is reported but does not fail the target
 test: test-unit test-top test-vlt-top
-	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(VLT_TOP_RESULTS)
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(CI_RESULTS)
 
 # the summary of results already run, for a caller that runs the tests among other targets
 test-summary:
-	@dv/tests/summary.sh $(KNOWN_FAIL) $(UNIT_RESULTS) $(TOP_RESULTS) $(VLT_TOP_RESULTS)
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(CI_RESULTS)
+
+# every test, with the simulator's run of each top-level test as well
+test-full: test-unit test-top test-sim-top test-vlt-top
+	@dv/tests/summary.sh $(KNOWN_FAIL) $(FULL_RESULTS)
 
 test-unit: $(UNIT_RESULTS)
 test-top: $(TOP_RESULTS)
+test-sim-top: $(SIM_TOP_RESULTS)
 
 # the top-level tests in Verilator; a failed or timed-out build fails every one of them
-test-vlt-top: $(VLT_TOP_RESULTS)
+test-vlt-top: vlt-top-runs
 	@dv/tests/summary.sh $(KNOWN_FAIL) $(VLT_TOP_RESULTS)
+
+# A make of its own builds the model and runs the tests, so that they start as soon as the model is
+# built rather than after every other job of the caller has started. It shares the caller's job slots.
+vlt-top-runs:
+	@$(MAKE) --no-print-directory $(VLT_TOP_RESULTS)
 
 $(BUILD)/test/sim-unit-%.result: $(BUILD)/test/unit-%.f FORCE
 	@mkdir -p $(BUILD)/test/sim-unit-$*
@@ -114,10 +150,13 @@ $(BUILD)/test/sim-top-%.result: $(BUILD)/test/top.f FORCE
 	  > $(BUILD)/test/sim-top-$*.log 2>&1; echo $$? > $(BUILD)/test/sim-top-$*.rc; true
 	@dv/tests/judge.sh sim-top-$* $(BUILD)/test/sim-top-$*.log $(BUILD)/test/sim-top-$*.rc > $@
 
-$(VLT_TOP).rc: $(BUILD)/test/top.f FORCE
+# the model has a file list of its own, because the simulator's runs rewrite top.f beside its build
+$(VLT_TOP).rc: FORCE
 	@mkdir -p $(VLT_TOP)
-	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(VLT_TOP_FLAGS) -f $< --top-module tb_top -Mdir $(VLT_TOP) -o Vtb \
-	  > $(VLT_TOP)-build.log 2>&1; echo $$? > $@
+	@cat $(SIM_F) dv/tb/tb.f > $(VLT_TOP)/top-raw.f
+	@dv/tests/flatten.sh $(VLT_TOP)/top-raw.f > $(VLT_TOP)/top.f
+	@timeout 1800 $(VERILATOR) $(VLT_FLAGS) $(VLT_TOP_FLAGS) -f $(VLT_TOP)/top.f --top-module tb_top \
+	  -Mdir $(VLT_TOP) -o Vtb > $(VLT_TOP)-build.log 2>&1; echo $$? > $@
 
 $(BUILD)/test/vlt-top-%.result: $(VLT_TOP).rc FORCE
 	@mkdir -p $(BUILD)/test/vlt-top-$*
@@ -140,7 +179,7 @@ $(BUILD)/test/rand-top-%.result: $(BUILD)/test/top.f FORCE
 # coverage of the Verilator runs of the tests, which must have passed (or be listed as known
 # failures) and left their data; the report fails below 90% of the lines or branches under rtl/,
 # in total or in any file, and on any cover point not hit that has no exclusion
-coverage: $(COV_RUNS:%=$(BUILD)/test/%.result)
+coverage: vlt-top-runs $(UNIT_ORDER:%=$(BUILD)/test/vlt-unit-%.result)
 	@mkdir -p $(COV)
 	@status=0; data=(); \
 	for run in $(COV_RUNS); do \
@@ -244,26 +283,30 @@ gl-smoke: $(GL)/design.f
 	@dv/tests/judge.sh gl-smoke $(GL)/smoke.log $(GL)/smoke.rc | tee $(GL)/smoke.result
 	@grep -q ' PASS$$' $(GL)/smoke.result
 
-# planted faults, each applied to a copy of the tree
+# planted faults, each applied to a copy of the tree; the rows run MUTANT_JOBS at a time, outside
+# the job slots of make
+MUTANT_JOBS ?= 3
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(BUILD)/mutants
 
-# formal proofs, one job per file in formal/; any status but PASS fails the target. The wall-clock
-# limits are far above the proofs' CPU time, because CI runs them beside every other check
+# formal proofs, one make job per file in formal/, whose tasks take job slots of make; any status
+# but PASS fails the target. The wall-clock limits are far above the proofs' CPU time, because CI
+# runs them beside every other check
 FORMAL_TIMEOUT ?= 4500
+FORMAL_FIRST := fb_merge_node fb_dma_read fb_ring fb_xbar
+FORMAL_ALL := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 
-.PHONY: formal
-formal:
+.PHONY: formal $(FORMAL_JOBS:%=formal-%)
+formal: $(FORMAL_JOBS:%=formal-%)
+	@test -n "$(FORMAL_ALL)" || { echo "FAIL formal: no proof job in formal/"; exit 1; }
+
+$(FORMAL_JOBS:%=formal-%): formal-%:
 	@mkdir -p $(BUILD)/formal
-	@status=0; \
-	for job in $(wildcard formal/*.sby); do \
-	  name=$$(basename $$job .sby); \
-	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$name $$job \
-	    > $(BUILD)/formal/$$name.log 2>&1; rc=$$?; \
-	  grep -h 'DONE (' $(BUILD)/formal/$$name.log | sed 's/^SBY [0-9:]* //'; \
-	  if [ $$rc -ne 0 ]; then echo "FAIL $$name (exit $$rc, see $(BUILD)/formal/$$name.log)"; status=1; fi; \
-	done; \
-	exit $$status
+	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$* formal/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	grep -h 'DONE (' $(BUILD)/formal/$*.log | sed 's/^SBY [0-9:]* //'; \
+	if [ $$rc -ne 0 ]; then echo "FAIL $* (exit $$rc, see $(BUILD)/formal/$*.log)"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
