@@ -1320,3 +1320,83 @@ flush (primitives test). M96 is waived, because it widens a compare on the
 scanner port's owner index, which never reaches the bound, and its
 equivalence proof did not close.
 
+
+Continuous integration
+======================
+
+CI runs ``.ci/run`` on a clean clone with an empty home directory on eight
+cores. The script installs the Python packages of the generator, runs
+``make -k -j8 test-vlt-top lint elab mutants formal test-unit test-top
+coverage`` and closes the log with ``make test-summary``. The run is aimed at
+30 minutes of wall time, and a run longer than two hours does not land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Runs in CI
+   * - ``test-vlt-top``
+     - Every top-level test of the test list in Verilator, on one model of
+       the testbench with coverage counters
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the simulation build and on the
+       ASAP7 build, four jobs
+   * - ``elab``
+     - Structural checks of the synthesis build
+   * - ``mutants``
+     - Every active row of the planted-fault table, three rows at a time
+   * - ``formal``
+     - Every job of ``formal/``, one make job each
+   * - ``test-unit``
+     - Every unit test in the simulator and in Verilator
+   * - ``test-top``
+     - The random regression (the tests of the ``rand`` class) in the
+       simulator, and ``regs`` and ``smoke`` from a random two-state start
+   * - ``coverage``
+     - The merge of the Verilator runs of ``test-unit`` and
+       ``test-vlt-top``
+
+``make -j`` starts jobs in the order in which it meets them and starts a
+dependent job only on its next pass over the targets. The Verilator model of
+the top-level testbench is therefore built by a make of its own, which shares
+the job slots of the caller, so the build starts first and its runs start as
+soon as it is done. The longest runs of each target are listed first in the
+Makefile (``UNIT_FIRST``, ``TOP_FIRST``, ``FORMAL_FIRST``, and the slowest
+unit tests first in ``dv/mutants/run.sh``). The planted faults run outside
+the job slots of make, ``MUTANT_JOBS`` rows at a time.
+
+Runs outside CI
+---------------
+
+The random regression draws its jobs with the constraint solver, and the
+simulator and Verilator draw different jobs from one seed, so its tests run
+in both in CI. Every other top-level test runs the jobs of its generated
+case, the same in both, and CI runs it only in Verilator, whose runs also
+give coverage. Note that the memory model's latency and backpressure and the
+placement padding come from each simulator's own random sequence, so the
+simulator's runs of those tests see other timing than the Verilator runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Runs
+     - Why it is outside CI
+   * - ``test-sim-top``
+     - The simulator's run of every top-level test
+     - The Verilator run of CI checks the same jobs, and the simulator's
+       long gather and SpMM runs take several minutes each
+   * - ``test-full``
+     - ``test`` with ``test-sim-top``, under one summary
+     - As for ``test-sim-top``
+   * - ``synth``, ``synth-unit``, ``pnr``, ``equiv``
+     - Synthesis of the block, and the layout and equivalence of one unit
+     - Long runs, not part of the test command
+   * - ``gl-reset``, ``gl-smoke``
+     - Gate-level runs on the netlist of ``make synth``
+     - They need the netlist of ``make synth``
+
+The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
+coverage``.
