@@ -29,7 +29,9 @@ KNOWN_FAIL := dv/tests/known_failures.txt
 # make -j starts jobs in the order it meets them, so the longest runs are listed first
 UNIT_FIRST := dma cluster scanner merge cmd fb_props fp32 prims isect
 UNIT_ORDER := $(filter $(UNIT_TESTS),$(UNIT_FIRST)) $(filter-out $(UNIT_FIRST),$(UNIT_TESTS))
-TOP_FIRST := rand_seed3 rand rand_seed6 rand_seed2 rand_seed5 rand_seed4 rand_order
+TOP_FIRST := rand_seed4 rand_seed2 rand_seed5 gather_measure isolation rand write_bw gather_spmm_512 \
+  closure_cfg_interrupt gather_mask_rows closure_wdog_load rand_seed3 rand_seed6 spmm_measure_gather \
+  spmm_measure random spmm_512 fork_stall
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 
 UNIT_RESULTS := $(UNIT_ORDER:%=$(BUILD)/test/vlt-unit-%.result) \
