@@ -38,6 +38,11 @@ function automatic logic [47:0] rand_first_fill(fb_job j);
   return j.addr[A_B_I_SEG];
 endfunction
 
+// end of the job's input arrays in memory, where its outputs begin
+function automatic logic [47:0] rand_inputs_end(fb_job j);
+  return j.addr[A_X_I_SEG];
+endfunction
+
 // the job of a drawn tensor: MTTKRP jobs carry their own arrays, gathered SpMM jobs whose rows
 // span more than a slot of the gather area take a slot of their own
 function automatic fb_job rand_new_job(string name, int unsigned slot, fb_rand_tensor tensor);
@@ -59,7 +64,18 @@ function automatic fb_job rand_new_job(string name, int unsigned slot, fb_rand_t
   return new_job(name, at, tensor.data);
 endfunction
 
+// a job whose arrays do not fit the tiles is drawn again
 function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch epoch, int index,
+                                               ref fb_rand_entry drawn[$]);
+  fb_rand_entry e;
+  do begin
+    e = rand_draw_job(slot, epoch, index, drawn);
+    if (e == null) $display("tb_top: job rand%0d does not fit the tiles, drawn again", slot);
+  end while (e == null);
+  return e;
+endfunction
+
+function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch epoch, int index,
                                                ref fb_rand_entry drawn[$]);
   fb_rand_entry  e = new();
   fb_rand_tensor tensor = new();
@@ -155,7 +171,9 @@ function automatic fb_rand_entry rand_make_job(int unsigned slot, fb_rand_epoch 
       void'($cast(m, j));
       m.class_run = runs;
     end
+    j.place.must_fit = 0;
     j.build();
+    if (!j.place.fits) return null;
   end
   j.cls = rj.urgent ? CLASS_URGENT : CLASS_NORMAL;
   j.desc.clusters = rj.clusters;
@@ -224,7 +242,9 @@ task automatic rand_post(fb_rand_entry e);
     INJECT_FILL: u_mem.add_err_range(first, first + 31, resp, 1, 0);
     INJECT_WRITEBACK: u_mem.add_err_range(j.addr[A_X_I_SEG], j.addr[A_X_I_SEG] + 31, resp, 0, 1);
     INJECT_SUMMARY: u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, resp, 0, 1);
-    INJECT_STALL: u_mem.add_slow_range(first, first + 31, e.stall_cycles);
+    // every fill of the job is held, not only its first: while one fill waits the others still
+    // move beats and tokens, and each of them restarts the watchdog
+    INJECT_STALL: u_mem.add_slow_range(first, rand_inputs_end(j) - 1, e.stall_cycles);
     INJECT_GATHER_ROW: u_mem.add_err_range(e.bad_row, e.bad_row + 31, resp, 1, 0);
     default: ;
   endcase
@@ -346,23 +366,77 @@ function automatic int unsigned rand_kernels_seen(fb_rand_entry entries[$], logi
   return most;
 endfunction
 
-// the aborted two-cluster job of a wide chain and the gathered job were seen running at once
-function automatic void rand_check_beside(fb_rand_entry victim, fb_rand_entry neighbour, logic [3:0] seen[$][$]);
-  bit together = 0;
+// read addresses on AR that fall in the given spans, with the cycles they were taken
+class rand_ar_watch;
+  logic [47:0]     lo[$];
+  logic [47:0]     hi[$];
+  longint unsigned seen[$];
+
+  function void add(logic [47:0] from, logic [47:0] to);
+    lo.push_back(from);
+    hi.push_back(to);
+  endfunction
+
+  function bit covers(logic [47:0] addr, int unsigned bytes);
+    foreach (lo[k]) if (addr < hi[k] && addr + bytes > lo[k]) return 1;
+    return 0;
+  endfunction
+endclass
+
+rand_ar_watch rand_ar_watches[$];
+
+always @(posedge clk) begin
+  if (rst_n && arvalid && arready) begin
+    foreach (rand_ar_watches[w]) begin
+      if (rand_ar_watches[w].covers(araddr, 32 * (int'(arlen) + 1))) rand_ar_watches[w].seen.push_back(cycle);
+    end
+  end
+end
+
+// the spans that only the job's own DMA streams read: its input arrays and gathered rows
+function automatic rand_ar_watch rand_watch_streams(fb_job j);
+  rand_ar_watch w = new();
+  w.add(rand_first_fill(j), rand_inputs_end(j));
+  if (fb_gather::is_gather(j)) begin
+    fb_gather_data d = j.data.gather;
+    for (int g = 0; g < d.operands; g++) w.add(d.addr[g], d.addr[g] + 48'(d.total_rows[g]) * 48'(d.stride[g]));
+  end
+  rand_ar_watches.push_back(w);
+  return w;
+endfunction
+
+function automatic rand_ar_watch rand_watch_descriptor(fb_job j);
+  rand_ar_watch w = new();
+  w.add(j.desc_addr, j.desc_addr + 48'(j.desc.bytes()));
+  rand_ar_watches.push_back(w);
+  return w;
+endfunction
+
+// the aborted two-cluster job of a wide chain and the gathered job ran at once: the gathered job
+// read its own arrays between the aborted job's start and end. The start lies between the last
+// read of the aborted job's descriptor and its first fill, and its end follows the start by the
+// record's cycle count.
+function automatic void rand_check_beside(fb_rand_entry victim, fb_rand_entry neighbour, rand_ar_watch victim_desc,
+                                          rand_ar_watch victim_fills, rand_ar_watch neighbour_reads);
+  longint unsigned first_fill;
+  longint unsigned desc_last = 0;
+  longint unsigned ends_after;
+  int              during = 0;
   if (victim.job.record == null || neighbour.job.record == null) return;
   if (victim.job.record.status != STATUS_TIMEOUT) return;
-  foreach (seen[s]) begin
-    bit has_victim = 0;
-    bit has_neighbour = 0;
-    foreach (seen[s][c]) begin
-      if (seen[s][c] == victim.job.record.job) has_victim = 1;
-      if (seen[s][c] == neighbour.job.record.job) has_neighbour = 1;
-    end
-    if (has_victim && has_neighbour) together = 1;
+  if (victim_fills.seen.size() == 0 || victim_desc.seen.size() == 0) begin
+    sb.fail(victim.job, "no read of the aborted job's descriptor or fills was seen");
+    return;
   end
-  $display("tb_top: job %s %s beside the aborted job %s", neighbour.job.name, together ? "ran" : "never ran",
-           victim.job.name);
-  if (!together) sb.fail(neighbour.job, "the gathered job never ran beside the aborted two-cluster job");
+  first_fill = victim_fills.seen[0];
+  foreach (victim_desc.seen[k]) if (victim_desc.seen[k] < first_fill) desc_last = victim_desc.seen[k];
+  ends_after = desc_last + longint'(victim.job.record.cycles);
+  foreach (neighbour_reads.seen[k]) begin
+    if (neighbour_reads.seen[k] >= first_fill && neighbour_reads.seen[k] < ends_after) during++;
+  end
+  $display("tb_top: job %s read %0d bursts between cycles %0d and %0d, while the aborted job %s ran", neighbour.job.name,
+           during, first_fill, ends_after, victim.job.name);
+  if (during == 0) sb.fail(neighbour.job, "the gathered job never ran beside the aborted two-cluster job");
 endfunction
 
 task automatic rand_epoch_run(int index, ref int unsigned slot);
@@ -371,6 +445,7 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
   fb_rand_entry       entries         [$];
   logic         [3:0] seen            [$][$];
   int                 next = 0;
+  rand_ar_watch       chain_reads     [3];
 
   // every run of five epochs holds a mix of kernels at once, both abort chains and a reset
   if (!epoch.randomize() with {
@@ -404,6 +479,11 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
              (e.inject.kind == INJECT_DESC_CHECK) ? $sformatf(" (%s)", e.inject.check.name()) : "");
     entries.push_back(e);
   end
+  if (epoch.wide_chain) begin
+    chain_reads[0] = rand_watch_descriptor(entries[0].job);
+    chain_reads[1] = rand_watch_streams(entries[0].job);
+    chain_reads[2] = rand_watch_streams(entries[2].job);
+  end
 
   // batches of ring entries, one doorbell per class and batch; an abort chain starts in one batch,
   // and a wide chain or a mix is one batch
@@ -428,14 +508,14 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
     rand_reset(epoch);
     wait_cycles(5);
   end else begin
-    if (epoch.mix || epoch.wide_chain) rand_watch_clusters(entries.size(), seen);
+    if (epoch.mix) rand_watch_clusters(entries.size(), seen);
     collect();
     check_gather_rows();
     foreach (entries[k]) rand_close(entries[k]);
     if (epoch.abort_chain && entries[0].job.record != null && entries[1].job.record != null) begin
       u_cov.abort_cg.sample(entries[0].inject.kind, entries[1].job.record.status);
     end
-    if (epoch.wide_chain) rand_check_beside(entries[0], entries[2], seen);
+    if (epoch.wide_chain) rand_check_beside(entries[0], entries[2], chain_reads[0], chain_reads[1], chain_reads[2]);
     if (epoch.mix) begin
       int unsigned at_once = rand_kernels_seen(entries, seen);
       $display("tb_top: epoch %0d: at most %0d kernels running at once", index, at_once);
@@ -445,6 +525,7 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
     rand_jobs_run += entries.size();
   end
   u_mem.clear_ranges();
+  rand_ar_watches.delete();
 endtask
 
 class rand_test extends top_test;

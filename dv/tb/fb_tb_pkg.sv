@@ -16,6 +16,7 @@ package fb_tb_pkg;
   localparam logic [47:0] JOB_SLOT = 48'h0000_0010_0000;
   localparam logic [7:0] GUARD = 8'hA5;
   localparam int unsigned MIN_OUT_LINES = 8;
+  localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
 
   typedef enum int {
     KERNEL_INNER,
@@ -333,6 +334,9 @@ package fb_tb_pkg;
     bit          shuffle = 0;
     // an array given the last tile to itself, for a dense operand that fills a region
     int          alone = -1;
+    // a job that does not fit stops the run, unless the caller draws it again
+    bit          must_fit = 1;
+    bit          fits;
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;
@@ -346,40 +350,93 @@ package fb_tb_pkg;
     endfunction
 
     function void place(fb_job_data d);
-      int default_tile[NUM_IP_ARRAYS] = '{0, 0, 1, 1, 2, 0, 0, 3, 3, 2, 1, 1, 2, 3, 2};
+      fits = place_in_order(d);
+      if (!fits) begin
+        exact = 1;
+        fits = place_largest_first(d);
+      end
+      if (!fits && must_fit) $fatal(1, "placement: arrays do not fit the tiles");
+    endfunction
+
+    function int input_lines(fb_job_data d, int a);
+      int lines = (d.arr[a].size() * d.elem_bytes(a) + 31) / 32;
+      return (lines == 0) ? 1 : lines;
+    endfunction
+
+    // a region under 8 lines must hold the array's whole capacity
+    function int output_lines(int a, int lines);
+      if (lines < MIN_OUT_LINES && lines * 32 < need_bytes[a]) begin
+        lines = (need_bytes[a] < MIN_OUT_LINES * 32) ? (need_bytes[a] + 31) / 32 : MIN_OUT_LINES;
+      end
+      return lines;
+    endfunction
+
+    function void take(int a, int t, int lines);
+      tile[a] = t;
+      region[a] = used_regions[t]++;
+      base[a] = used_lines[t];
+      size[a] = lines;
+      used_lines[t] += lines;
+    endfunction
+
+    function bit room(int a, int t, int lines);
+      if (used_lines[t] + lines > TILE_LINES || used_regions[t] >= NUM_REGIONS) return 0;
+      return alone < 0 || (a == alone) == (t == NUM_TILES - 1);
+    endfunction
+
+    function void clear_tiles();
       foreach (used_lines[t]) begin
         used_lines[t] = 0;
         used_regions[t] = region_start[t];
       end
+    endfunction
+
+    function bit place_in_order(fb_job_data d);
+      int default_tile[NUM_IP_ARRAYS] = '{0, 0, 1, 1, 2, 0, 0, 3, 3, 2, 1, 1, 2, 3, 2};
+      clear_tiles();
       for (int a = 0; a < NUM_IP_ARRAYS; a++) begin
         int lines;
         int t;
         int tries = 0;
         if (a < NUM_IN_ARRAYS) begin
-          lines = (d.arr[a].size() * d.elem_bytes(a) + 31) / 32;
-          if (lines == 0) lines = 1;
+          lines = input_lines(d, a);
           if (!exact) lines += $urandom_range(1, 0);
         end else begin
-          lines = shuffle ? $urandom_range(32, 2) : out_lines;
-
-          // a region under 8 lines must hold the array's whole capacity
-          if (lines < MIN_OUT_LINES && lines * 32 < need_bytes[a]) begin
-            lines = (need_bytes[a] < MIN_OUT_LINES * 32) ? (need_bytes[a] + 31) / 32 : MIN_OUT_LINES;
-          end
+          lines = output_lines(a, shuffle ? $urandom_range(32, 2) : out_lines);
         end
         t = shuffle ? $urandom_range(NUM_TILES - 1) : default_tile[a];
         if (alone >= 0) t = (a == alone) ? NUM_TILES - 1 : t % (NUM_TILES - 1);
-        while (used_lines[t] + lines > 1024 || used_regions[t] == NUM_REGIONS ||
-               (alone >= 0 && (a == alone) != (t == NUM_TILES - 1))) begin
+        while (!room(a, t, lines)) begin
           t = (t + 1) % NUM_TILES;
-          if (++tries > NUM_TILES) $fatal(1, "placement: arrays do not fit the tiles");
+          if (++tries > NUM_TILES) return 0;
         end
-        tile[a] = t;
-        region[a] = used_regions[t]++;
-        base[a] = used_lines[t];
-        size[a] = lines;
-        used_lines[t] += lines;
+        take(a, t, lines);
       end
+      return 1;
+    endfunction
+
+    // a dense operand of a whole region leaves no tile room for the spare line and the arrays
+    // drawn beside it, so the job is placed again at exact sizes, largest array first, each in
+    // the tile with the most free lines
+    function bit place_largest_first(fb_job_data d);
+      int lines[NUM_IP_ARRAYS];
+      int order[$];
+      clear_tiles();
+      for (int a = 0; a < NUM_IP_ARRAYS; a++) begin
+        lines[a] = (a < NUM_IN_ARRAYS) ? input_lines(d, a) : output_lines(a, out_lines);
+        order.push_back(a);
+      end
+      order.sort() with (-lines[item]);
+      foreach (order[k]) begin
+        int a = order[k];
+        int best = -1;
+        for (int t = 0; t < NUM_TILES; t++) begin
+          if (room(a, t, lines[a]) && (best < 0 || used_lines[t] < used_lines[best])) best = t;
+        end
+        if (best < 0) return 0;
+        take(a, best, lines[a]);
+      end
+      return 1;
     endfunction
   endclass
 
