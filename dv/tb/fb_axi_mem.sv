@@ -89,6 +89,10 @@ module fb_axi_mem
   // settings
   int unsigned lat_min = 100;
   int unsigned lat_max = 400;
+  // write latency of its own, from +mem_wr_lat; otherwise writes take the read latency
+  bit          wr_lat_own;
+  int unsigned wr_lat_min;
+  int unsigned wr_lat_max;
   int unsigned bp_percent = 20;
   int unsigned gap_percent = 15;
   bit          backpressure = 1;
@@ -101,6 +105,7 @@ module fb_axi_mem
   longint unsigned cycle;
   int unsigned     rd_outstanding;
   int unsigned     rd_outstanding_max;
+  int unsigned     wr_outstanding_max;
   longint unsigned ar_count;
   longint unsigned aw_count;
   longint unsigned r_beats;
@@ -127,6 +132,11 @@ module fb_axi_mem
     end
     if ($value$plusargs("mem_lat_min=%d", v)) lat_min = v;
     if ($value$plusargs("mem_lat_max=%d", v)) lat_max = v;
+    if ($value$plusargs("mem_wr_lat=%d", v)) begin
+      wr_lat_own = 1;
+      wr_lat_min = v;
+      wr_lat_max = v;
+    end
     if ($value$plusargs("mem_bp=%d", v)) bp_percent = v;
     if ($test$plusargs("mem_no_bp")) backpressure = 0;
   end
@@ -188,8 +198,10 @@ module fb_axi_mem
 
   // helpers
 
-  function automatic int unsigned draw_latency(logic [47:0] addr, int unsigned bytes);
-    int unsigned lat = (lat_max > lat_min) ? $urandom_range(lat_max, lat_min) : lat_min;
+  function automatic int unsigned draw_latency(logic [47:0] addr, int unsigned bytes, bit is_write = 0);
+    int unsigned lo = (is_write && wr_lat_own) ? wr_lat_min : lat_min;
+    int unsigned hi = (is_write && wr_lat_own) ? wr_lat_max : lat_max;
+    int unsigned lat = (hi > lo) ? $urandom_range(hi, lo) : lo;
     foreach (slow_ranges[i]) begin
       if (addr <= slow_ranges[i].hi && addr + bytes - 1 >= slow_ranges[i].lo) begin
         lat += slow_ranges[i].extra;
@@ -372,7 +384,7 @@ module fb_axi_mem
         end
         if (w_count == aw_q[0].beats) begin
           automatic burst_t b = aw_q.pop_front();
-          b.due = cycle + draw_latency(b.addr, b.beats * 32);
+          b.due = cycle + draw_latency(b.addr, b.beats * 32, 1);
           b_pending.push_back(b);
           w_count = 0;
         end
@@ -381,6 +393,7 @@ module fb_axi_mem
       wready_o <= draw_ready(cycle < write_stall_until);
 
       if (bvalid_o && bready_i) b_count++;
+      if (aw_count - b_count > wr_outstanding_max) wr_outstanding_max = int'(aw_count - b_count);
       if (!bvalid_o || bready_i) begin
         automatic int k = pick(b_pending);
         if (k >= 0 && !draw_gap()) begin

@@ -998,6 +998,7 @@ module tb_top;
   `include "tb_closure.svh"
   `include "tb_closure_faults.svh"
   `include "tb_closure_load.svh"
+  `include "tb_abort_sweep.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1054,6 +1055,9 @@ module tb_top;
     closure_wdog_load_test     closure_wdog_load = new();
     closure_order_test         closure_order = new(0);
     closure_order_test         closure_order_dropper = new(1);
+    abort_sweep_test           abort_sweep = new();
+    abort_wdog_fill_test       abort_wdog_fill = new();
+    write_train_test           write_train = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1115,6 +1119,9 @@ module tb_top;
     tests["closure_wdog_load"] = closure_wdog_load;
     tests["closure_order"] = closure_order;
     tests["closure_order_dropper"] = closure_order_dropper;
+    tests["abort_sweep"] = abort_sweep;
+    tests["abort_wdog_fill"] = abort_wdog_fill;
+    tests["write_train"] = write_train;
   endfunction
 
   initial begin
