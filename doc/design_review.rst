@@ -54,8 +54,8 @@ in the README, and a test that fails there is listed among the known issues.
      - Tags, fill-queue entries and staged bursts carry a job number. The
        flush cycle discards the job's tags, queued fills and unissued
        bursts, and fill writes check the job number.
-     - cluster unit test (flush, then start at once), top-level ``wdog`` and
-       ``axi_err``
+     - cluster unit test (flush, then start at once), top-level ``wdog``,
+       ``axi_err`` and ``abort_sweep``
    * - DR4
      - The shadow configuration keeps an earlier job's routes and streams, so
        stale streams refill the new job's regions and a stale route forks an

@@ -130,8 +130,8 @@ predicted by the models of the directed kernel tests.
        capacity one element short of the model's count (values for the
        kernels whose writer 1 writes dense rows). In abort chains only, a
        job that never finishes (inner-product and element-wise jobs) or
-       whose first fill burst is held for WDOG_LIMIT plus 4,000 cycles, for
-       the watchdog. In test ``rand_order`` only, coordinates out of order in
+       whose fills are all held for WDOG_LIMIT plus 4,000 cycles, for the
+       watchdog. In test ``rand_order`` only, coordinates out of order in
        memory
    * - ``fb_rand_submit``
      - Jobs per doorbell (1 to 4) and the cycles before the next batch (0
@@ -172,6 +172,19 @@ Densities are scaled down so that no sparse input array of a large draw
 holds more than 4,000 entries (2,048 otherwise), and no job takes more than
 about 60,000 steps of its busiest unit, which bounds its simulation time.
 
+The arrays are placed in the tiles in array order, each with a spare line
+unless the sizes are exact. A job that does not fit this way is placed
+again at exact sizes, largest array first, each in the tile with the most
+free lines. A C of SpMM of 32 x 512 values fills a whole tile in the
+smaller draws too, and needs this second placement. A job that fits
+neither way is drawn again, so the placement check never stops the run.
+
+A held fill ends its job by the watchdog only when every fill of the job is
+held. The watchdog restarts on any beat or token of the job (*Finback-SpTA
+interface*, "Watchdog"), and while one fill is held the job's other fills
+and the tokens they feed go on, which in a large job can last longer than
+the 4,000 cycles by which the hold passes WDOG_LIMIT.
+
 An abort chain submits a normal job that ends early (watchdog, read error
 or write error) together with a normal job behind it. In the first chain of
 five epochs URGENT_CLUSTERS is 0b1110, so the normal class owns cluster 0
@@ -180,9 +193,12 @@ In the second chain URGENT_CLUSTERS is 0b1000, both jobs take two clusters,
 the first ends by the watchdog, and a third job, a gathered SpMM or SDDMM on
 one cluster, is submitted with them and the rest of the epoch under one
 doorbell. The next job waits in the shadow configuration of clusters 0 and
-1, so the gathered job is allocated to cluster 2. The test reads
-CLUSTER_STATUS of every cluster until the records are out, and fails unless
-the aborted job and the gathered job were seen running at once.
+1, so the gathered job is allocated to cluster 2. The test logs every read
+address on AR, and fails unless the gathered job read its own input arrays
+or rows while the aborted job ran. The aborted job's run starts after the
+last read of its descriptor and no later than its first fill, and ends its
+record's cycle count after the start. Job numbers are not used for this,
+because the block gives an ended job's number to the next job.
 
 The epoch of kernels at once submits four normal one-cluster jobs with one
 doorbell while the normal class owns clusters 0 to 2. The first is a long
@@ -345,7 +361,17 @@ Corner cases
        watchdog abort, each on cluster 0 with the next normal job waiting
        for it. Top-level ``wdog``, ``axi_err``, ``serr_reserved``,
        ``gather_abort``, ``rand`` (abort chains) and ``ring_abort`` (a
-       two-cluster job). Cluster
+       two-cluster job). ``abort_sweep``: a read error on the first beat of
+       the job's fills, the last, and three between them, then a write error
+       on the burst of the first beat of its write-back, the last and three
+       between them, SLVERR and DECERR in turn, each on cluster 0 with the
+       next job loaded and waiting for it, that job's outputs against the
+       model and the error address in the faulty beat's 256-byte block.
+       ``abort_wdog_fill``: a job that never finishes fills all four tiles,
+       and WDOG_LIMIT is lowered to 4 once a quarter of its fill bursts have
+       their addresses, so it ends by the watchdog with fills streaming. The
+       next job on cluster 0 is submitted after the limit is raised again,
+       because a limit of 4 would end it during its first fill. Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
@@ -435,7 +461,14 @@ Corner cases
        Top-level ``write_bw``: SpMM at N = 512 on all four clusters at once,
        then on three beside an urgent job on its own cluster, with W held
        back and a write error in mid-burst on one job, every other output
-       against the model
+       against the model. ``write_bw_400``: the same at 400 cycles of write
+       latency (``+mem_wr_lat``). ``write_train``: SpMM at N = 512 on all
+       four clusters at 400 cycles of latency, about 100 value bursts a job,
+       with SLVERR on the last value burst of one job, then DECERR on the
+       first value burst of another. The failed job must end with
+       STATUS_WRITE and the failed burst's address, and the other jobs are
+       compared with the model. The most write bursts awaiting responses is
+       reported (``write_train_bursts_in_flight_max``)
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry

@@ -419,16 +419,18 @@ Open items:
   several registered copies from the command processor would shorten. The estimate moves from run
   to run by up to 200 ps on paths whose RTL did not change, and every unit meets the clock in its
   own layout (see "Layout").
-- Three top-level tests fail in Verilator and are listed in `dv/tests/known_failures.txt`; each
-  passes in the simulator, whose random draws differ. `vlt-top-rand` draws a large two-cluster
-  MTTKRP job with a fill held past a watchdog limit of 7,208 cycles and expects STATUS_TIMEOUT,
-  but the job ends with STATUS_OK after 72,946 cycles, because the block keeps making progress on
-  the job's other streams while the fill is held. Whether the testbench's expectation or the
-  watchdog is wrong has not been traced. `vlt-top-rand_seed3` (a large 1 x 34,350 x 4
-  inner-product job on two clusters) and `vlt-top-rand_seed6` (a 13 x 51 x 19 inner-product job
-  in an epoch of kernels at once) stop on the testbench's own check that a job's arrays fit the
-  tiles, a fault of the random draw or of the placement. Seeds 4 and 5 were added, and pass in
-  both simulators.
+- Three top-level tests failed in Verilator and stay listed in `dv/tests/known_failures.txt`
+  until they are run there again. `vlt-top-rand_seed3` and `vlt-top-rand_seed6` stopped on the
+  testbench's check that a job's arrays fit the tiles. A job is logged only after it is built, so
+  the job that stopped was drawn after the one the log names last. A Verilator build of the
+  random draw alone, on nine seeds, stopped only on SpMM jobs whose C of 32 x 512 values fills a
+  whole tile and leaves no room for the spare line the placement adds. Such a job is now placed
+  again at exact sizes, largest array first, and a job that still does not fit is drawn again.
+  The same build then placed about 3,500 jobs on the nine seeds without a stop. `vlt-top-rand`
+  expected STATUS_TIMEOUT for a large two-cluster MTTKRP job whose first fill burst was held
+  past a watchdog limit of 7,208 cycles, and the job ended with STATUS_OK after 72,946 cycles.
+  The expectation was wrong: the watchdog restarts on any beat or token of the job, and the
+  job's other fills went on during the hold. Every fill of a stalled job is now held.
 - Cover points are gated, but 24 that no run hit are listed as known misses in
   `dv/cov/known_misses.txt`, each with its reason, and `make coverage` reports them without
   failing. Five are out of reach of every test so far: an R beat held off at the reorder buffer,
