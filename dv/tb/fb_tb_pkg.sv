@@ -40,6 +40,9 @@ package fb_tb_pkg;
   // tokens ejected from the ring, counted by the crossbar monitors
   longint unsigned ring_tokens;
 
+  // token moves at any crossbar destination, counted by the crossbar monitors
+  longint unsigned xbar_moves;
+
   typedef enum int {
     A_B_I_SEG, A_B_I_CRD, A_B_K_SEG, A_B_K_CRD, A_B_VAL,
     A_C_J_SEG, A_C_J_CRD, A_C_K_SEG, A_C_K_CRD, A_C_VAL,
@@ -336,7 +339,7 @@ package fb_tb_pkg;
     int          alone = -1;
     // a job that does not fit stops the run, unless the caller draws it again
     bit          must_fit = 1;
-    bit          fits;
+    bit          fits = 1;
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;
