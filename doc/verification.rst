@@ -367,11 +367,14 @@ Corner cases
        between them, SLVERR and DECERR in turn, each on cluster 0 with the
        next job loaded and waiting for it, that job's outputs against the
        model and the error address in the faulty beat's 256-byte block.
-       ``abort_wdog_fill``: a job that never finishes fills all four tiles,
-       and WDOG_LIMIT is lowered to 4 once a quarter of its fill bursts have
-       their addresses, so it ends by the watchdog with fills streaming. The
-       next job on cluster 0 is submitted after the limit is raised again,
-       because a limit of 4 would end it during its first fill. Cluster
+       ``abort_wdog_fill``: a job that never finishes fills all four tiles
+       with the first burst of B's root segment held, so that only its fill
+       beats move, and WDOG_LIMIT is lowered to 2 once a quarter of its fill
+       beats have returned. The testbench finds the first two cycles without
+       an AXI handshake or a crossbar token, and the job must end within four
+       cycles of them, with fill bursts still to issue. The next job on
+       cluster 0 is submitted after the limit is raised again, because a
+       limit of 2 would end it during its first fill. Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)

@@ -177,6 +177,11 @@ module fb_xbar_mon
     end
   end
 
+  // cycles in which any destination of any crossbar took a token
+  always @(posedge clk_i) begin
+    if (rst_ni && |(dst_valid_o & dst_ready_i)) fb_tb_pkg::xbar_moves++;
+  end
+
   `FB_ASSERT(xbar_no_token_lost_or_duplicated, !lost_or_extra)
 
 endmodule

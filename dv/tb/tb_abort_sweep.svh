@@ -76,20 +76,52 @@
     endtask
   endclass
 
-  // a job that never finishes, with long fills into all four tiles; once its fills stream, the
-  // watchdog limit is lowered to a few cycles, so the job ends at the first short pause of its
-  // beats and tokens while fills are still in flight. The next job on cluster 0 is submitted once
-  // the limit is back, because a limit of a few cycles would end it during its first fill
+  // runs of cycles without an AXI handshake or a crossbar token, for a watchdog limit; the token
+  // count of the monitors is read a cycle late, so a run counts once one cycle longer than needed
+  bit              quiet_watch;
+  int unsigned     quiet_need;
+  longint unsigned quiet_run;
+  longint unsigned quiet_at;
+  longint unsigned quiet_moves;
+  longint unsigned last_r_beat;
+
+  always @(posedge clk) begin
+    bit moved;
+    moved = (arvalid && arready) || (rvalid && rready) || (awvalid && awready) || (wvalid && wready) ||
+            (bvalid && bready) || fb_tb_pkg::xbar_moves != quiet_moves;
+    quiet_moves = fb_tb_pkg::xbar_moves;
+    if (rvalid && rready) last_r_beat = cycle;
+    if (!quiet_watch || moved) quiet_run = 0;
+    else quiet_run++;
+    if (quiet_watch && quiet_at == 0 && quiet_run > quiet_need) quiet_at = cycle;
+  end
+
+  // 256-byte blocks of the job's fills, the fewest bursts that read them
+  function automatic int unsigned sweep_fill_blocks(const ref logic [47:0] beats[$]);
+    bit blocks[logic [47:0]];
+    foreach (beats[b]) blocks[beats[b] >> 8] = 1;
+    return blocks.num();
+  endfunction
+
+  // a job that never finishes, with long fills into all four tiles and the first burst of B's root
+  // segment held, so that no token moves and only its fill beats restart the watchdog. Once a
+  // quarter of the fill beats have returned, the limit is lowered to 2, and the job ends at the
+  // first pause of two cycles on R while its fills stream. The next job on cluster 0 is submitted
+  // once the limit is back, because such a limit would end it during its first fill. Only this job
+  // reads data, and its descriptor has arrived before its first fill address, so every R beat from
+  // then on is one of its fills
   class abort_wdog_fill_test extends top_test;
     virtual task run();
-      fb_job        hang;
-      fb_job        after;
-      logic [47:0]  beats[$];
-      int           tiles[int];
+      fb_job           hang;
+      fb_job           after;
+      logic     [47:0] beats[$];
+      int              tiles[int];
+      longint unsigned mark;
       longint unsigned lowered;
-      int unsigned  fills_before;
-      int unsigned  fills_after;
-      rand_ar_watch fills = new();
+      longint unsigned returned;
+      int unsigned     blocks;
+      longint unsigned desc_done;
+      rand_ar_watch    fills = new();
       setup(.wdog(50000), .urgent(4'b1110));
       hang = hang_job("wdog_fill", 0, case_job(0));
       after = new_job("wdog_fill_after", 1, case_job(3));
@@ -97,32 +129,54 @@
       for (int a = 0; a < NUM_IN_ARRAYS; a++) if (hang.alloc[a] > 0) tiles[hang.place.tile[a]] = 1;
       if (tiles.num() != NUM_TILES) $error("tb_top: the job fills %0d tiles, expected %0d", tiles.num(), NUM_TILES);
       sweep_fill_beats(hang, beats);
+      blocks = sweep_fill_blocks(beats);
       fills.add(hang.addr[0], hang.addr[A_X_I_SEG]);
       rand_ar_watches.push_back(fills);
+      u_mem.add_slow_range(hang.addr[A_B_I_SEG], hang.addr[A_B_I_SEG] + 31, 20000);
       submit(hang);
       hang.exp_status = STATUS_TIMEOUT;
       hang.check_outputs = 0;
       hang.check_scipy = 0;
 
-      // the limit falls once a quarter of the fill bursts have their addresses
-      for (int k = 0; k < 40000 && fills.seen.size() < beats.size() / 32; k++) wait_cycles(1);
+      // the descriptor has arrived by the first fill address, then a quarter of the fill beats
+      for (int k = 0; k < 40000 && fills.seen.size() == 0; k++) wait_cycles(1);
+      mark = u_mem.r_beats;
+      desc_done = last_r_beat;
+      for (int k = 0; k < 40000 && u_mem.r_beats < mark + beats.size() / 4; k++) wait_cycles(1);
       lowered = cycle;
-      fills_before = fills.seen.size();
-      drv.wr(REG_WDOG_LIMIT, 4);
+      returned = u_mem.r_beats - mark;
+      drv.wr(REG_WDOG_LIMIT, 2);
+      quiet_at = 0;
+      quiet_need = 2;
+      quiet_watch = 1;
       collect();
-      fills_after = fills.seen.size();
+      quiet_watch = 0;
       rand_ar_watches.delete();
+      u_mem.clear_ranges();
       drv.wr(REG_WDOG_LIMIT, 50000);
       submit(after);
       collect();
-      $display("tb_top: wdog_fill: limit lowered at cycle %0d after %0d fill bursts, %0d fill bursts in all, %0d beats",
-               lowered, fills_before, fills_after, beats.size());
-      if (fills_before == 0 || fills_before * 8 >= beats.size()) begin
-        $error("tb_top: wdog_fill: the limit fell after %0d fill bursts of %0d beats, not while the fills streamed",
-               fills_before, beats.size());
+
+      // fewer fill addresses than 256-byte blocks means the job ended with fills still to issue
+      $display("tb_top: wdog_fill: limit lowered at cycle %0d after %0d of %0d fill beats, %0d fill bursts issued for %0d blocks",
+               lowered, returned, beats.size(), fills.seen.size(), blocks);
+      if (returned == 0 || returned >= beats.size()) begin
+        $error("tb_top: wdog_fill: the limit fell after %0d of %0d fill beats, not while the fills streamed",
+               returned, beats.size());
       end
-      if (hang.record != null && hang.record.status == STATUS_TIMEOUT && fills_after * 8 >= beats.size()) begin
-        $display("tb_top: wdog_fill: every fill burst had its address before the end");
+      if (hang.record != null && hang.record.status == STATUS_TIMEOUT && fills.seen.size() >= blocks) begin
+        $error("tb_top: wdog_fill: every fill burst was issued before the end, so the fills did not stream at the end");
+      end
+
+      // the job starts after its descriptor's last beat, so it ended no earlier than that plus its
+      // cycle count, and it must end within four cycles of two quiet ones
+      if (hang.record != null) begin
+        $display("tb_top: wdog_fill: first quiet run of 2 cycles at cycle %0d, job ended at cycle %0d or later",
+                 quiet_at, desc_done + longint'(hang.record.cycles));
+        if (quiet_at != 0 && desc_done + longint'(hang.record.cycles) > quiet_at + 4) begin
+          $error("tb_top: wdog_fill: no AXI beat and no token moved from cycle %0d to %0d with WDOG_LIMIT 2, but the job ran on to cycle %0d or later",
+                 quiet_at - quiet_need - 1, quiet_at, desc_done + longint'(hang.record.cycles));
+        end
       end
       if (!after.done) $error("tb_top: %s did not complete", after.name);
     endtask
