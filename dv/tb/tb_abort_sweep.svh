@@ -81,7 +81,7 @@
   bit              quiet_watch;
   int unsigned     quiet_need;
   longint unsigned quiet_run;
-  longint unsigned quiet_at;
+  longint unsigned quiet_at[$];
   longint unsigned quiet_moves;
   longint unsigned last_r_beat;
 
@@ -93,7 +93,7 @@
     if (rvalid && rready) last_r_beat = cycle;
     if (!quiet_watch || moved) quiet_run = 0;
     else quiet_run++;
-    if (quiet_watch && quiet_at == 0 && quiet_run > quiet_need) quiet_at = cycle;
+    if (quiet_watch && quiet_run == quiet_need + 1) quiet_at.push_back(cycle);
   end
 
   // 256-byte blocks of the job's fills, the fewest bursts that read them
@@ -145,8 +145,11 @@
       for (int k = 0; k < 40000 && u_mem.r_beats < mark + beats.size() / 4; k++) wait_cycles(1);
       lowered = cycle;
       returned = u_mem.r_beats - mark;
+      // the runs are counted from 16 cycles after the write, which leaves the register time to reach
+      // the watchdog
       drv.wr(REG_WDOG_LIMIT, 2);
-      quiet_at = 0;
+      wait_cycles(16);
+      quiet_at.delete();
       quiet_need = 2;
       quiet_watch = 1;
       collect();
@@ -171,11 +174,14 @@
       // the job starts after its descriptor's last beat, so it ended no earlier than that plus its
       // cycle count, and it must end within four cycles of two quiet ones
       if (hang.record != null) begin
-        $display("tb_top: wdog_fill: first quiet run of 2 cycles at cycle %0d, job ended at cycle %0d or later",
-                 quiet_at, desc_done + longint'(hang.record.cycles));
-        if (quiet_at != 0 && desc_done + longint'(hang.record.cycles) > quiet_at + 4) begin
-          $error("tb_top: wdog_fill: no AXI beat and no token moved from cycle %0d to %0d with WDOG_LIMIT 2, but the job ran on to cycle %0d or later",
-                 quiet_at - quiet_need - 1, quiet_at, desc_done + longint'(hang.record.cycles));
+        longint unsigned ended = desc_done + longint'(hang.record.cycles);
+        longint unsigned early[$];
+        foreach (quiet_at[q]) if (quiet_at[q] + 4 < ended) early.push_back(quiet_at[q]);
+        $display("tb_top: wdog_fill: job ended at cycle %0d or later, %0d quiet runs of 2 cycles more than 4 cycles before that",
+                 ended, early.size());
+        if (early.size() > 0) begin
+          $error("tb_top: wdog_fill: no AXI handshake and no token from cycle %0d to %0d with WDOG_LIMIT 2, but the job ran on to cycle %0d or later",
+                 early[0] - quiet_need, early[0], ended);
         end
       end
       if (!after.done) $error("tb_top: %s did not complete", after.name);
