@@ -435,8 +435,8 @@ Open items:
   fills all four tiles with the first burst of B's root held, so no token moves, and WDOG_LIMIT is
   lowered to 2 while the fills stream. The testbench sees 55 runs of three cycles with no
   handshake on any AXI channel and no token at any crossbar destination, the first at cycles 1,683
-  to 1,685, but the job ends with STATUS_TIMEOUT only at cycle 3,408 or later, once its fills are
-  done. The watchdog rule of *Finback-SpTA interface*, "Watchdog", counts only AXI beats and
+  to 1,685, but the job ends with STATUS_TIMEOUT only at cycle 3,408 or later, after every fill
+  burst has been issued. The watchdog rule of *Finback-SpTA interface*, "Watchdog", counts only AXI beats and
   crossbar tokens as progress, and ends the job within four cycles of the count reaching the limit.
 - Cover points are gated, but 24 that no run hit are listed as known misses in
   `dv/cov/known_misses.txt`, each with its reason, and `make coverage` reports them without
