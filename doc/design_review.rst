@@ -566,7 +566,7 @@ in the README, and a test that fails there is listed among the known issues.
      - low
      - The completion record waits for the responses, in order per
        ``AWID``, and the clusters are free from the next cycle.
-     - Top-level ``ring_abort`` and ``abort_kinds``
+     - Top-level ``ring_abort``, ``abort_kinds`` and ``abort_sweep``
    * - R7-7
      - The test plan said the write path takes three rows of X before
        ``gather_stall``'s merge stalls. The 16 staging buffers of a class
