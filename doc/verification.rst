@@ -370,9 +370,10 @@ Corner cases
        ``abort_wdog_fill``: a job that never finishes fills all four tiles
        with the first burst of B's root segment held, so that only its fill
        beats move, and WDOG_LIMIT is lowered to 2 once a quarter of its fill
-       beats have returned. The testbench finds the first two cycles without
-       an AXI handshake or a crossbar token, and the job must end within four
-       cycles of them, with fill bursts still to issue. The next job on
+       beats have returned. From 16 cycles after the write, the testbench
+       logs every two cycles without an AXI handshake or a crossbar token,
+       and the job must end within four cycles of the first of these, with
+       fill bursts still to issue. The next job on
        cluster 0 is submitted after the limit is raised again, because a
        limit of 2 would end it during its first fill. Cluster
        unit test (flush and start at once, late fills dropped).
@@ -466,7 +467,7 @@ Corner cases
        back and a write error in mid-burst on one job, every other output
        against the model. ``write_bw_400``: the same at 400 cycles of write
        latency (``+mem_wr_lat``). ``write_train``: SpMM at N = 512 on all
-       four clusters at 400 cycles of latency, about 100 value bursts a job,
+       four clusters at 400 cycles of latency, 80 to 100 value bursts a job,
        with SLVERR on the last value burst of one job, then DECERR on the
        first value burst of another. The failed job must end with
        STATUS_WRITE and the failed burst's address, and the other jobs are
