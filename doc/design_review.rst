@@ -54,8 +54,8 @@ in the README, and a test that fails there is listed among the known issues.
      - Tags, fill-queue entries and staged bursts carry a job number. The
        flush cycle discards the job's tags, queued fills and unissued
        bursts, and fill writes check the job number.
-     - cluster unit test (flush, then start at once), top-level ``wdog`` and
-       ``axi_err``
+     - cluster unit test (flush, then start at once), top-level ``wdog``,
+       ``axi_err`` and ``abort_sweep``
    * - DR4
      - The shadow configuration keeps an earlier job's routes and streams, so
        stale streams refill the new job's regions and a stale route forks an
@@ -566,7 +566,7 @@ in the README, and a test that fails there is listed among the known issues.
      - low
      - The completion record waits for the responses, in order per
        ``AWID``, and the clusters are free from the next cycle.
-     - Top-level ``ring_abort`` and ``abort_kinds``
+     - Top-level ``ring_abort``, ``abort_kinds`` and ``abort_sweep``
    * - R7-7
      - The test plan said the write path takes three rows of X before
        ``gather_stall``'s merge stalls. The 16 staging buffers of a class
