@@ -45,10 +45,49 @@ foreach dir $includes {
 }
 read_rtl -top $top {*}$include_args {*}$sources
 read_sdc $sdc_file
-synthesize -stages $out_dir/stages
+# seed 0 is the default, named so that every run draws its gates in the same order
+synthesize -seed 0 -stages $out_dir/stages
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cell_usage.txt
 write_netlist $out_dir/$top.v
+
+# paths into each top-level unit from registers and macros of the others
+if {[info exists ::env(SYNTH_UNITS)] && [llength $::env(SYNTH_UNITS)] > 0} {
+  set units $::env(SYNTH_UNITS)
+  set owners [dict create]
+  foreach unit [concat $units top] {
+    dict set owners $unit {}
+  }
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    set owner top
+    foreach unit $units {
+      if {[string first "$unit/" $name] == 0} {
+        set owner $unit
+        break
+      }
+    }
+    dict lappend owners $owner $cell
+  }
+
+  file mkdir $out_dir/crossing
+  set index [open $out_dir/crossing/units.txt w]
+  set number 0
+  dict for {unit cells} $owners {
+    incr number
+    puts $index "$number $unit [llength $cells]"
+    set others {}
+    dict for {other other_cells} $owners {
+      if {$other ne $unit} {
+        lappend others {*}$other_cells
+      }
+    }
+    if {[llength $cells] > 0 && [llength $others] > 0} {
+      report_checks -from $others -to $cells -path_count 10 > $out_dir/crossing/into_$number.txt
+    }
+  }
+  close $index
+}
