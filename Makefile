@@ -8,6 +8,9 @@ SIM_F := rtl/fb_top.f
 SYN_F := rtl/fb_top_asap7.f
 SYN_SDC := syn/fb_top.sdc
 SYN_OUT := $(BUILD)/syn
+# top-level units whose paths between each other are reported
+SYN_UNITS := u_cmd_proc u_dma g_cluster[0].u_cluster g_cluster[1].u_cluster g_cluster[2].u_cluster \
+  g_cluster[3].u_cluster u_ring
 RAM_MODELS := $(wildcard rtl/asap7/fakeram*.sv rtl/asap7/fakeregfile*.sv)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \
