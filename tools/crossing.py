@@ -13,6 +13,7 @@ STEP = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -
 ARRIVAL = re.compile(r"^\s+-?[\d.]+\s+arrival at (\S+) \(\S+\)$")
 REQUIRED = re.compile(r"^\s+-?[\d.]+\s+required$")
 SLACK = re.compile(r"^\s+(-?[\d.]+)\s+slack \((met|violated)\)$")
+NO_PATH = "no path is found"
 
 # estimate of the layout (report_estimate)
 MODULE = re.compile(r"^Module (\S+): period [\d.]+, of which the aim leaves [\d.]+ unused$")
@@ -49,6 +50,11 @@ def read_units(path):
 
 def read_checks(path, unit, units):
     """Paths of report_checks into one unit; each must start in another unit."""
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    if lines == [NO_PATH]:
+        return []
+    if not lines:
+        fail(f"{path}: empty report")
     paths = []
     current = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -151,7 +157,7 @@ def main():
 
     out = [f"units: {' '.join(name for name in units if name != 'top')}, and top for the rest of {args.top}",
            "",
-           f"Worst {args.count} paths between units by the timing of the whole",
+           f"Worst {min(args.count, len(paths))} paths between units by the timing of the whole",
            "(ideal clock, wires by fan-out, before repair; the worst path into each endpoint)"]
     table(paths[:args.count], out)
     out += ["",
