@@ -118,6 +118,25 @@ def read_estimate(path, top, units):
     return paths
 
 
+def register(pin):
+    """Register or macro of a pin, without its cell tag and bit index."""
+    cell = pin.rsplit("/", 1)[0]
+    cell = cell.split("$", 1)[0]
+    return re.sub(r"(\[\d+\])+$", "", cell)
+
+
+def pairs(paths):
+    """The worst path between each pair of registers, with the number of endpoints listed."""
+    worst = {}
+    count = {}
+    for path in paths:
+        key = (register(path[3]), register(path[4]))
+        count[key] = count.get(key, 0) + 1
+        if key not in worst:
+            worst[key] = path
+    return [(worst[key], count[key]) for key in worst]
+
+
 def table(rows, out):
     out.append(f"{'slack ps':>10}  {'from':<24} {'to':<24} startpoint -> endpoint")
     for slack, start_unit, end_unit, start, end in rows:
@@ -160,6 +179,14 @@ def main():
            f"Worst {min(args.count, len(paths))} paths between units by the timing of the whole",
            "(ideal clock, wires by fan-out, before repair; the worst path into each endpoint)"]
     table(paths[:args.count], out)
+    grouped = pairs(paths)
+    out += ["",
+            f"Worst {min(args.count, len(grouped))} pairs of registers between units, by the same timing",
+            "(bit indexes dropped; the count is of the endpoints listed for the pair)"]
+    out.append(f"{'slack ps':>10}  {'from':<24} {'to':<24} {'count':>5}  start register -> end register")
+    for (slack, start_unit, end_unit, start, end), number in grouped[:args.count]:
+        out.append(f"{slack:>10.1f}  {start_unit:<24} {end_unit:<24} {number:>5}  "
+                   f"{register(start)} -> {register(end)}")
     out += ["",
             f"Paths of the estimate of the layout that cross between units",
             f"({len(estimate_crossing)} of the {len(estimate)} in the section of {args.top}; "

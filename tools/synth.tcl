@@ -86,7 +86,7 @@ if {[info exists ::env(SYNTH_UNITS)] && [llength $::env(SYNTH_UNITS)] > 0} {
       }
     }
     if {[llength $cells] > 0 && [llength $others] > 0} {
-      report_checks -from $others -to $cells -path_count 10 > $out_dir/crossing/into_$number.txt
+      report_checks -from $others -to $cells -path_count 100 > $out_dir/crossing/into_$number.txt
     }
   }
   close $index
