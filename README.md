@@ -289,8 +289,26 @@ reduced to 859.
 
 | figure | target | measured | where |
 |---|---|---|---|
-| worst slack, whole block, ASAP7 slow corner, 1876 ps, synthesis estimate of the layout | at least 0 | -27 ps (a drain engine of the DMA's write path into a tile's drain request) | `make synth` |
+| worst slack, whole block, ASAP7 slow corner, 1876 ps, worst path of the layout estimate's report (`estimate.txt`) | at least 0 | -27 ps (a drain engine of the DMA's write path into a tile's drain request) | `make synth` |
 | the same before this round of cuts | at least 0 | -40 ps (the command processor's job number into a cluster) | `make synth` |
+| worst slack of the synthesis summary, a timing of the whole block with the estimate's wires | at least 0 | -276 ps (the DMA burst pick's written-beat count, `written_q[390]` to `written_q[418]`) | `make synth` |
+
+Earlier versions of this README did not give the summary's figure. Two runs of the tree of this
+README, at 4 and 8 threads, repeated the -27 ps above and gave -276 ps both times. Synthesis gives the same netlist and reports for the same tree at any thread count
+(`tools/README.rst`, "Repeatability"), but an edit anywhere in the RTL can move the estimate by
+over 100 ps on paths whose RTL did not change, so runs of two trees are compared unit by unit.
+
+`make synth` also writes `crossing.txt`, the worst paths between the top-level units: the command
+processor, the DMA, the four clusters, the ring links and the top's own logic (`SYN_UNITS` in the
+Makefile). Its tables are described in `tools/README.rst`, "Paths between units". The paths of the
+layout estimate that cross between units on this tree were:
+
+| from | to | path | slack |
+|---|---|---|---|
+| DMA | cluster 3 | a drain engine's `quiet_q` to the cluster's drain request | -26.8 ps |
+| DMA | cluster 2 | a drain engine's `pop_ptr_q` to the cluster's drain request | -22.1 ps |
+| DMA | cluster 0 | a fill queue's read pointer to the cluster's fill request | -21.4 ps |
+| cluster 3 | DMA | the cluster's drain grant to a drain engine's `reserved_q` | -19.8 ps |
 
 ## Layout
 
@@ -416,9 +434,11 @@ Open items:
   a tile's drain grant into a drain engine, -20 ps), the active configuration's write streams into
   the DMA's burst pick (-18 ps), and the value unit's FP32 multiply (-4 ps). The flush of a
   cluster still takes about 1,270 ps inside it, almost all in its own buffer tree, which only
-  several registered copies from the command processor would shorten. The estimate moves from run
-  to run by up to 200 ps on paths whose RTL did not change, and every unit meets the clock in its
-  own layout (see "Layout").
+  several registered copies from the command processor would shorten. The synthesis summary, a
+  timing of the whole block with the estimate's wires, misses the clock by 276 ps inside the DMA's
+  burst pick, which the figures above do not include. Repeated runs of one tree give the same
+  figures, while an edit elsewhere can move the estimate by over 100 ps on paths whose RTL did not
+  change (see "Area and timing"). Every unit meets the clock in its own layout (see "Layout").
 - Three top-level tests fail in Verilator and are listed in `dv/tests/known_failures.txt`; each
   passes in the simulator, whose random draws differ. `vlt-top-rand` draws a large two-cluster
   MTTKRP job with a fill held past a watchdog limit of 7,208 cycles and expects STATUS_TIMEOUT,
