@@ -40,9 +40,9 @@ def read_units(path):
         fields = line.split()
         if len(fields) != 3 or not fields[0].isdigit() or not fields[2].isdigit():
             fail(f"{path}:{number}: unparsed line: {line!r}")
-        if int(fields[2]) == 0:
+        if int(fields[2]) == 0 and fields[1] != "top":
             fail(f"{path}:{number}: unit {fields[1]} has no registers")
-        units[fields[1]] = int(fields[0])
+        units[fields[1]] = (int(fields[0]), int(fields[2]))
     if "top" not in units or len(units) < 2:
         fail(f"{path}: no units")
     return units
@@ -160,7 +160,9 @@ def main():
     units = read_units(units_file)
 
     paths = []
-    for unit, number in units.items():
+    for unit, (number, registers) in units.items():
+        if registers == 0:
+            continue
         report = crossing / f"into_{number}.txt"
         if not report.is_file():
             fail(f"missing report {report}")
