@@ -45,8 +45,9 @@ foreach dir $includes {
 }
 read_rtl -top $top {*}$include_args {*}$sources
 read_sdc $sdc_file
-# seed 0 is the default, named so that every run draws its gates in the same order
-synthesize -seed 0 -stages $out_dir/stages
+# a fixed seed, 0 unless SYNTH_SEED is given, so that every run of a tree draws its gates alike
+set seed [expr {[info exists ::env(SYNTH_SEED)] ? $::env(SYNTH_SEED) : 0}]
+synthesize -seed $seed -stages $out_dir/stages
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt

@@ -16,12 +16,12 @@ elab_run = $(GATESYN) lint --rules chip --no-latches --top fb_top $(addprefix --
 
 # synthesis of the whole block at the slow corner, with the paths between the units of $(SYN_UNITS)
 synth_run = set -o pipefail; rm -f $(SYN_OUT)/units.txt $(SYN_OUT)/crossing.txt && rm -rf $(SYN_OUT)/crossing && \
-  NUM_CORES=$(NUM_CORES) SYNTH_UNITS='$(SYN_UNITS)' $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) fb_top $(SYN_LIBS) && \
+  NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) SYNTH_UNITS='$(SYN_UNITS)' $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) fb_top $(SYN_LIBS) && \
   $(PYTHON) tools/unit_area.py $(SYN_OUT)/cell_usage.txt --top fb_top | tee $(SYN_OUT)/units.txt && \
   $(PYTHON) tools/crossing.py $(SYN_OUT) --top fb_top --output $(SYN_OUT)/crossing.txt
 
 # synthesis of one unit for layout: $(1) unit, $(2) output folder
-synth_unit_run = NUM_CORES=$(NUM_CORES) $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
+synth_unit_run = NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
 
 # the stock flow with the router as its OpenROAD executable: $(1) unit, $(2) netlist, $(3) work folder
 pnr_run = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
