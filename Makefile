@@ -9,6 +9,8 @@ SYN_F := rtl/fb_top_asap7.f
 SYN_SDC := syn/fb_top.sdc
 SYN_OUT := $(BUILD)/syn
 # top-level units whose paths between each other are reported
+# seed of synthesis; every run of one tree with one seed gives the same netlist
+SYN_SEED ?= 0
 SYN_UNITS := u_cmd_proc u_dma g_cluster[0].u_cluster g_cluster[1].u_cluster g_cluster[2].u_cluster \
   g_cluster[3].u_cluster u_ring
 RAM_MODELS := $(wildcard rtl/asap7/fakeram*.sv rtl/asap7/fakeregfile*.sv)
