@@ -297,6 +297,9 @@ Earlier versions of this README did not give the summary's figure. Two runs of t
 README, at 4 and 8 threads, repeated the -27 ps above and gave -276 ps both times. Synthesis gives the same netlist and reports for the same tree at any thread count
 (`tools/README.rst`, "Repeatability"), but an edit anywhere in the RTL can move the estimate by
 over 100 ps on paths whose RTL did not change, so runs of two trees are compared unit by unit.
+`SYN_SEED` (0 by default) sets the seed of synthesis, and the figures above are at seed 0. At seed 1
+the same tree gave -434 ps for the summary and -155 ps for the worst path of the estimate's report,
+on the same kind of path, a drain engine into a cluster's drain request.
 
 `make synth` also writes `crossing.txt`, the worst paths between the top-level units: the command
 processor, the DMA, the four clusters, the ring links and the top's own logic (`SYN_UNITS` in the
