@@ -293,10 +293,11 @@ reduced to 859.
 | the same before this round of cuts | at least 0 | -40 ps (the command processor's job number into a cluster) | `make synth` |
 | worst slack of the synthesis summary, a timing of the whole block with the estimate's wires | at least 0 | -276 ps (the DMA burst pick's written-beat count, `written_q[390]` to `written_q[418]`) | `make synth` |
 
-Earlier versions of this README did not give the summary's figure. Two runs of the tree of this
-README, at 4 and 8 threads, repeated the -27 ps above and gave -276 ps both times. Synthesis gives the same netlist and reports for the same tree at any thread count
-(`tools/README.rst`, "Repeatability"), but an edit anywhere in the RTL can move the estimate by
-over 100 ps on paths whose RTL did not change, so runs of two trees are compared unit by unit.
+Earlier versions of this README did not give the summary's figure. Runs of the tree of this README
+at 2, 4 and 8 threads repeated the -27 ps above and gave -276 ps each time. Synthesis gives the
+same netlist and reports for the same tree at any thread count (`tools/README.rst`,
+"Repeatability"), but an edit anywhere in the RTL can move the estimate by over 100 ps on paths
+whose RTL did not change, so runs of two trees are compared unit by unit.
 `SYN_SEED` (0 by default) sets the seed of synthesis, and the figures above are at seed 0. At seed 1
 the same tree gave -434 ps for the summary and -155 ps for the worst path of the estimate's report,
 on the same kind of path, a drain engine into a cluster's drain request.
