@@ -1357,6 +1357,195 @@ flush (primitives test). M96 is waived, because it widens a compare on the
 scanner port's owner index, which never reaches the bound, and its
 equivalence proof did not close.
 
+Layout
+------
+
+The block is laid out unit by unit on ASAP7, because the whole block is far
+past what the flow takes in one piece. ``make pnr UNIT=<module>`` synthesizes
+the unit alone against the slow corner, takes that netlist through the stock
+OpenROAD flow from floorplan to GDS with the router, and judges the result
+with ``pnr/check.py``, which fails on a missing report, an unrouted net, a
+router DRC violation or a negative setup or hold slack at either corner.
+Every unit uses the one configuration ``pnr/config.mk`` and the one SDC
+``pnr/unit.sdc``. ``make equiv UNIT=<module>`` proves the routed netlist equal
+to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value
+   * - Clock
+     - 1876 ps (533 MHz) on ``clk_i``
+   * - Clock uncertainty
+     - 40 ps setup, 20 ps hold
+   * - Input delay
+     - 375.2 ps maximum, 100 ps minimum
+   * - Output delay
+     - 375.2 ps maximum, 20 ps minimum, 2 fF load
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) for repair, WC and BC (FF, 0.77 V, 25 C)
+       reported
+   * - Core utilization
+     - 45% at the floorplan (30% for the level-buffer tile, 35% for the
+       units with register files), placement density 0.60
+   * - Macros
+     - ``fakeram7_2048x39`` for the level-buffer tile with a 2 um halo,
+       ``fakeregfile_128x64`` for the merge-accumulator, the DMA and the
+       command processor with a 5 um halo
+
+The minimum input delay stands for a neighbouring unit that launches from the
+same clock tree. Up to placement only the data pins are timed. The reset
+input has no delay until clock tree synthesis, because placement has not
+buffered it yet, and from then on it has the delays of a data input
+(``pnr/reset_timing.tcl``). ``pnr/final_checks.tcl`` writes the worst setup
+and hold slack of each corner and the number of signal nets without wires.
+
+The units below were laid out with ``make pnr UNIT=<module> NUM_CORES=2`` and
+checked with ``make equiv UNIT=<module>`` on the RTL before the registered unit
+boundaries and the tile ports' queues, which changed the level-buffer tile,
+the configuration's control inputs and the cluster's wiring but none of the
+primitives. Cells are standard cells with tap cells, without fill. Slack is
+the worst over all paths at the corner, in ps, after detailed route.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 7 9 8 13 13 6 13
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util.
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - Equivalence
+   * - ``fb_isect``
+     - 3,343
+     - 0
+     - 438
+     - 51%
+     - 702 / 40
+     - 1018 / 13
+     - 0
+     - equivalent
+   * - ``fb_repeat``
+     - 1,391
+     - 0
+     - 180
+     - 51%
+     - 932 / 48
+     - 1030 / 13
+     - 0
+     - equivalent
+   * - ``fb_crd_drop``
+     - 1,586
+     - 0
+     - 203
+     - 52%
+     - 960 / 46
+     - 1033 / 13
+     - 0
+     - equivalent
+   * - ``fb_value_unit``
+     - 9,466
+     - 0
+     - 1,114
+     - 48%
+     - 222 / 42
+     - 1020 / 9
+     - 0
+     - equivalent
+   * - ``fb_reducer``
+     - 12,140
+     - 0
+     - 1,442
+     - 48%
+     - 400 / 46
+     - 1029 / 11
+     - 0
+     - equivalent
+   * - ``fb_writer``
+     - 5,877
+     - 0
+     - 760
+     - 51%
+     - 618 / 47
+     - 994 / 13
+     - 0
+     - equivalent
+   * - ``fb_xbar``
+     - 63,647
+     - 0
+     - 6,097
+     - 56%
+     - 605 / 40
+     - 1022 / 13
+     - 0
+     - equivalent
+   * - ``fb_ring_stop``
+     - 3,770
+     - 0
+     - 421
+     - 61%
+     - 832 / 42
+     - 959 / 13
+     - 0
+     - equivalent
+   * - ``fb_lb_tile``
+     - 20,637
+     - 4
+     - 15,034
+     - 31%
+     - 131 / 52
+     - 641 / 13
+     - 0
+     - equivalent
+   * - ``fb_scanner``
+     - 17,763
+     - 0
+     - 2,399
+     - 49%
+     - 307 / 23
+     - 989 / 7
+     - 0
+     - equivalent
+   * - ``fb_cluster_cfg``
+     - 62,511
+     - 0
+     - 7,694
+     - 52%
+     - 222 / 50
+     - 884 / 11
+     - 0
+     - equivalent
+
+Every unit above routed with no unrouted net. Two units with register-file
+macros have no passing layout. The command processor (``fb_cmd_proc``, 36,860
+cells from synthesis) routed with 556 router DRC violations at a 2 um macro
+halo and 45% core utilization, and with 472 at a 5 um halo and 35% (153 metal
+spacing, 129 end-of-line spacing and 105 shorts on M4, most of them at the
+register-file macros' pins). Extraction refuses a layout with shorts, so it
+has no slack figures and no equivalence run. The merge-accumulator
+(``fb_merge_acc``, 57,054 cells and eight register-file macros) still had 671
+router violations after the twelfth iteration of detailed route and was
+stopped there. The platform's LEF puts all 212 signal pins of
+``fakeregfile_128x64`` on one 33.6 um edge, one every 0.144 um on M4. The DMA
+(``fb_dma``), which uses the same macro, has not been laid out.
+
+``make gl-reset`` starts the whole-block netlist of ``make synth`` from X,
+releases reset with every input idle and checks that the AXI valid and ready
+outputs, the AXI4-Lite responses and the interrupt are known in each of 200
+cycles after the reset synchronizer. ``make gl-smoke`` runs the top-level test
+``smoke`` on that netlist with the ASAP7 cell models and the macros'
+simulation models. Neither has been run. ``gl-smoke`` leaves out the
+testbench's bind files, but the top-level testbench still names signals inside
+the block (the isolation test reads the command processor's cluster status and
+the DMA's tag counts), which the netlist does not keep as such, so its build on
+the netlist is expected to fail until those references can be left out.
+
 
 Continuous integration
 ======================
