@@ -136,8 +136,8 @@ predicted by the models of the directed kernel tests.
        capacity one element short of the model's count (values for the
        kernels whose writer 1 writes dense rows). In abort chains only, a
        job that never finishes (inner-product and element-wise jobs) or
-       whose first fill burst is held for WDOG_LIMIT plus 4,000 cycles, for
-       the watchdog. In test ``rand_order`` only, coordinates out of order in
+       whose fills are all held for WDOG_LIMIT plus 4,000 cycles, for the
+       watchdog. In test ``rand_order`` only, coordinates out of order in
        memory
    * - ``fb_rand_submit``
      - Jobs per doorbell (1 to 4) and the cycles before the next batch (0
@@ -178,6 +178,19 @@ Densities are scaled down so that no sparse input array of a large draw
 holds more than 4,000 entries (2,048 otherwise), and no job takes more than
 about 60,000 steps of its busiest unit, which bounds its simulation time.
 
+The arrays are placed in the tiles in array order, each with a spare line
+unless the sizes are exact. A job that does not fit this way is placed
+again at exact sizes, largest array first, each in the tile with the most
+free lines. A C of SpMM of 32 x 512 values fills a whole tile in the
+smaller draws too, and needs this second placement. A job that fits
+neither way is drawn again, so the placement check never stops the run.
+
+A held fill ends its job by the watchdog only when every fill of the job is
+held. The watchdog restarts on any beat or token of the job (*Finback-SpTA
+interface*, "Watchdog"), and while one fill is held the job's other fills
+and the tokens they feed go on, which in a large job can last longer than
+the 4,000 cycles by which the hold passes WDOG_LIMIT.
+
 An abort chain submits a normal job that ends early (watchdog, read error
 or write error) together with a normal job behind it. In the first chain of
 five epochs URGENT_CLUSTERS is 0b1110, so the normal class owns cluster 0
@@ -186,9 +199,12 @@ In the second chain URGENT_CLUSTERS is 0b1000, both jobs take two clusters,
 the first ends by the watchdog, and a third job, a gathered SpMM or SDDMM on
 one cluster, is submitted with them and the rest of the epoch under one
 doorbell. The next job waits in the shadow configuration of clusters 0 and
-1, so the gathered job is allocated to cluster 2. The test reads
-CLUSTER_STATUS of every cluster until the records are out, and fails unless
-the aborted job and the gathered job were seen running at once.
+1, so the gathered job is allocated to cluster 2. The test logs every read
+address on AR, and fails unless the gathered job read its own input arrays
+or rows while the aborted job ran. The aborted job's run starts after the
+last read of its descriptor and no later than its first fill, and ends its
+record's cycle count after the start. Job numbers are not used for this,
+because the block gives an ended job's number to the next job.
 
 The epoch of kernels at once submits four normal one-cluster jobs with one
 doorbell while the normal class owns clusters 0 to 2. The first is a long
@@ -370,7 +386,21 @@ Corner cases
        watchdog abort, each on cluster 0 with the next normal job waiting
        for it. Top-level ``wdog``, ``axi_err``, ``serr_reserved``,
        ``gather_abort``, ``rand`` (abort chains) and ``ring_abort`` (a
-       two-cluster job). Cluster
+       two-cluster job). ``abort_sweep``: a read error on the first beat of
+       the job's fills, the last, and three between them, then a write error
+       on the burst of the first beat of its write-back, the last and three
+       between them, SLVERR and DECERR in turn, each on cluster 0 with the
+       next job loaded and waiting for it, that job's outputs against the
+       model and the error address in the faulty beat's 256-byte block.
+       ``abort_wdog_fill``: a job that never finishes fills all four tiles
+       with the first burst of B's root segment held, so that only its fill
+       beats move, and WDOG_LIMIT is lowered to 2 once a quarter of its fill
+       beats have returned. From 16 cycles after the write, the testbench
+       logs every two cycles without an AXI handshake or a crossbar token,
+       and the job must end within four cycles of the first of these, with
+       fill bursts still to issue. The next job on
+       cluster 0 is submitted after the limit is raised again, because a
+       limit of 2 would end it during its first fill. Cluster
        unit test (flush and start at once, late fills dropped).
        Merge-accumulator unit test (flush during a spill and during a dense
        row, each followed in the next cycle by a new group)
@@ -460,7 +490,14 @@ Corner cases
        Top-level ``write_bw``: SpMM at N = 512 on all four clusters at once,
        then on three beside an urgent job on its own cluster, with W held
        back and a write error in mid-burst on one job, every other output
-       against the model
+       against the model. ``write_bw_400``: the same at 400 cycles of write
+       latency (``+mem_wr_lat``). ``write_train``: SpMM at N = 512 on all
+       four clusters at 400 cycles of latency, 80 to 100 value bursts a job,
+       with SLVERR on the last value burst of one job, then DECERR on the
+       first value burst of another. The failed job must end with
+       STATUS_WRITE and the failed burst's address, and the other jobs are
+       compared with the model. The most write bursts awaiting responses is
+       reported (``write_train_bursts_in_flight_max``)
    * - Write errors with 50 or more bursts in flight: SLVERR on the last
        burst of a train of 64 bursts of one job with responses at 400
        cycles, and DECERR on the first burst of such a train with
@@ -1212,6 +1249,14 @@ run did not pass or left no coverage data, and when the report cannot be
 made. A run listed in ``dv/tests/known_failures.txt`` does not fail the
 target, and its data is merged.
 
+A cover point that no test reaches yet may be listed in
+``dv/cov/known_misses.txt`` with the reason. The report prints it with that
+reason and does not fail on it, and it notes a listed point that was hit so
+that its line can be removed. Every line of the exclusions and of the known
+misses must match a cover point or branch of the merged data. A line that
+matches none (a renamed or removed point, or a line that is not a name)
+fails the target.
+
 Coverage results
 ----------------
 
@@ -1400,3 +1445,272 @@ of flush and start and for the start that the DMA drops behind a discard,
 all eight in control logic because none of those lines is datapath. They
 were run two at a time against their unit tests, and all eight were killed.
 
+Layout
+------
+
+The block is laid out unit by unit on ASAP7, because the whole block is far
+past what the flow takes in one piece. ``make pnr UNIT=<module>`` synthesizes
+the unit alone against the slow corner, takes that netlist through the stock
+OpenROAD flow from floorplan to GDS with the router, and judges the result
+with ``pnr/check.py``, which fails on a missing report, an unrouted net, a
+router DRC violation or a negative setup or hold slack at either corner.
+Every unit uses the one configuration ``pnr/config.mk`` and the one SDC
+``pnr/unit.sdc``. ``make equiv UNIT=<module>`` proves the routed netlist equal
+to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value
+   * - Clock
+     - 1876 ps (533 MHz) on ``clk_i``
+   * - Clock uncertainty
+     - 40 ps setup, 20 ps hold
+   * - Input delay
+     - 375.2 ps maximum, 100 ps minimum
+   * - Output delay
+     - 375.2 ps maximum, 20 ps minimum, 2 fF load
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) for repair, WC and BC (FF, 0.77 V, 25 C)
+       reported
+   * - Core utilization
+     - 45% at the floorplan (30% for the level-buffer tile, 35% for the
+       units with register files), placement density 0.60
+   * - Macros
+     - ``fakeram7_2048x39`` for the level-buffer tile with a 2 um halo,
+       ``fakeregfile_128x64`` for the merge-accumulator, the DMA and the
+       command processor with a 5 um halo
+
+The minimum input delay stands for a neighbouring unit that launches from the
+same clock tree. Up to placement only the data pins are timed. The reset
+input has no delay until clock tree synthesis, because placement has not
+buffered it yet, and from then on it has the delays of a data input
+(``pnr/reset_timing.tcl``). ``pnr/final_checks.tcl`` writes the worst setup
+and hold slack of each corner and the number of signal nets without wires.
+
+The units below were laid out with ``make pnr UNIT=<module> NUM_CORES=2`` and
+checked with ``make equiv UNIT=<module>`` on the RTL before the registered unit
+boundaries and the tile ports' queues, which changed the level-buffer tile,
+the configuration's control inputs and the cluster's wiring but none of the
+primitives. Cells are standard cells with tap cells, without fill. Slack is
+the worst over all paths at the corner, in ps, after detailed route.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 7 9 8 13 13 6 13
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util.
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - Equivalence
+   * - ``fb_isect``
+     - 3,343
+     - 0
+     - 438
+     - 51%
+     - 702 / 40
+     - 1018 / 13
+     - 0
+     - equivalent
+   * - ``fb_repeat``
+     - 1,391
+     - 0
+     - 180
+     - 51%
+     - 932 / 48
+     - 1030 / 13
+     - 0
+     - equivalent
+   * - ``fb_crd_drop``
+     - 1,586
+     - 0
+     - 203
+     - 52%
+     - 960 / 46
+     - 1033 / 13
+     - 0
+     - equivalent
+   * - ``fb_value_unit``
+     - 9,466
+     - 0
+     - 1,114
+     - 48%
+     - 222 / 42
+     - 1020 / 9
+     - 0
+     - equivalent
+   * - ``fb_reducer``
+     - 12,140
+     - 0
+     - 1,442
+     - 48%
+     - 400 / 46
+     - 1029 / 11
+     - 0
+     - equivalent
+   * - ``fb_writer``
+     - 5,877
+     - 0
+     - 760
+     - 51%
+     - 618 / 47
+     - 994 / 13
+     - 0
+     - equivalent
+   * - ``fb_xbar``
+     - 63,647
+     - 0
+     - 6,097
+     - 56%
+     - 605 / 40
+     - 1022 / 13
+     - 0
+     - equivalent
+   * - ``fb_ring_stop``
+     - 3,770
+     - 0
+     - 421
+     - 61%
+     - 832 / 42
+     - 959 / 13
+     - 0
+     - equivalent
+   * - ``fb_lb_tile``
+     - 20,637
+     - 4
+     - 15,034
+     - 31%
+     - 131 / 52
+     - 641 / 13
+     - 0
+     - equivalent
+   * - ``fb_scanner``
+     - 17,763
+     - 0
+     - 2,399
+     - 49%
+     - 307 / 23
+     - 989 / 7
+     - 0
+     - equivalent
+   * - ``fb_cluster_cfg``
+     - 62,511
+     - 0
+     - 7,694
+     - 52%
+     - 222 / 50
+     - 884 / 11
+     - 0
+     - equivalent
+
+Every unit above routed with no unrouted net. Two units with register-file
+macros have no passing layout. The command processor (``fb_cmd_proc``, 36,860
+cells from synthesis) routed with 556 router DRC violations at a 2 um macro
+halo and 45% core utilization, and with 472 at a 5 um halo and 35% (153 metal
+spacing, 129 end-of-line spacing and 105 shorts on M4, most of them at the
+register-file macros' pins). Extraction refuses a layout with shorts, so it
+has no slack figures and no equivalence run. The merge-accumulator
+(``fb_merge_acc``, 57,054 cells and eight register-file macros) still had 671
+router violations after the twelfth iteration of detailed route and was
+stopped there. The platform's LEF puts all 212 signal pins of
+``fakeregfile_128x64`` on one 33.6 um edge, one every 0.144 um on M4. The DMA
+(``fb_dma``), which uses the same macro, has not been laid out.
+
+``make gl-reset`` starts the whole-block netlist of ``make synth`` from X,
+releases reset with every input idle and checks that the AXI valid and ready
+outputs, the AXI4-Lite responses and the interrupt are known in each of 200
+cycles after the reset synchronizer. ``make gl-smoke`` runs the top-level test
+``smoke`` on that netlist with the ASAP7 cell models and the macros'
+simulation models. Neither has been run. ``gl-smoke`` leaves out the
+testbench's bind files, but the top-level testbench still names signals inside
+the block (the isolation test reads the command processor's cluster status and
+the DMA's tag counts), which the netlist does not keep as such, so its build on
+the netlist is expected to fail until those references can be left out.
+
+
+Continuous integration
+======================
+
+CI runs ``.ci/run`` on a clean clone with an empty home directory on eight
+cores. The script installs the Python packages of the generator, runs
+``make -k -j8 test-vlt-top lint elab mutants formal test-unit test-top
+coverage`` and closes the log with ``make test-summary``. The run is aimed at
+30 minutes of wall time, and a run longer than two hours does not land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Runs in CI
+   * - ``test-vlt-top``
+     - Every top-level test of the test list in Verilator, on one model of
+       the testbench with coverage counters
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the simulation build and on the
+       ASAP7 build, four jobs
+   * - ``elab``
+     - Structural checks of the synthesis build
+   * - ``mutants``
+     - Every active row of the planted-fault table, three rows at a time
+   * - ``formal``
+     - Every job of ``formal/``, one make job each
+   * - ``test-unit``
+     - Every unit test in the simulator and in Verilator
+   * - ``test-top``
+     - The random regression (the tests of the ``rand`` class) in the
+       simulator, and ``regs`` and ``smoke`` from a random two-state start
+   * - ``coverage``
+     - The merge of the Verilator runs of ``test-unit`` and
+       ``test-vlt-top``
+
+``make -j`` starts jobs in the order in which it meets them and starts a
+dependent job only on its next pass over the targets. The Verilator model of
+the top-level testbench is therefore built by a make of its own, which shares
+the job slots of the caller, so the build starts first and its runs start as
+soon as it is done. The longest runs of each target are listed first in the
+Makefile (``UNIT_FIRST``, ``TOP_FIRST``, ``FORMAL_FIRST``, and the slowest
+unit tests first in ``dv/mutants/run.sh``). The planted faults run outside
+the job slots of make, ``MUTANT_JOBS`` rows at a time.
+
+Runs outside CI
+---------------
+
+The random regression draws its jobs with the constraint solver, and the
+simulator and Verilator draw different jobs from one seed, so its tests run
+in both in CI. Every other top-level test runs the jobs of its generated
+case, the same in both, and CI runs it only in Verilator, whose runs also
+give coverage. Note that the memory model's latency and backpressure and the
+placement padding come from each simulator's own random sequence, so the
+simulator's runs of those tests see other timing than the Verilator runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Runs
+     - Why it is outside CI
+   * - ``test-sim-top``
+     - The simulator's run of every top-level test
+     - The Verilator run of CI checks the same jobs, and the simulator's
+       long gather and SpMM runs take several minutes each
+   * - ``test-full``
+     - ``test`` with ``test-sim-top``, under one summary
+     - As for ``test-sim-top``
+   * - ``synth``, ``synth-unit``, ``pnr``, ``equiv``
+     - Synthesis of the block, and the layout and equivalence of one unit
+     - Long runs, not part of the test command
+   * - ``gl-reset``, ``gl-smoke``
+     - Gate-level runs on the netlist of ``make synth``
+     - They need the netlist of ``make synth``
+
+The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
+coverage``.
