@@ -2303,7 +2303,7 @@ module tb_dma;
   // starts on cluster 0 right after the end
   task automatic phase_write_end_sweep();
     ends_with_pops_out = 0;
-    for (int k = 0; k < 56; k++) begin
+    for (int k = 0; k <= 56; k++) begin
       int unsigned since;
       int unsigned gone;
       int unsigned waited;
@@ -2332,7 +2332,17 @@ module tb_dma;
         if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the burst of job 1 was never picked");
       end
       sweep_last_write = 0;
-      repeat (k) @(negedge clk);
+      if (k < 56) begin
+        repeat (k) @(negedge clk);
+      end else begin
+        // The last pass ends the job at the last beat's write itself, because that write
+        // moves by a few cycles from pass to pass with job 2's use of the staging RAM.
+        while (!(dut.u_wr.u_stage.write_valid_q && dut.u_wr.u_stage.write_q.last &&
+                 dut.u_wr.u_stage.write_q.job == JOB_W'(1))) begin
+          @(negedge clk);
+          if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the last beat of job 1 was never written");
+        end
+      end
       discard_job_now(1);
       gone = cycle;
       if (sweep_last_write != 0 && sweep_last_write < gone - 1) end_after_staged++;
