@@ -435,9 +435,10 @@ Corner cases
        at once by a job on the cluster, a discard in the cycle a staged
        burst of the job gets its address, urgent bursts staged behind
        queued normal bursts. A job end in each cycle of one burst's drain,
-       from its pick to past its staging, while a job on another cluster
-       holds most staging buffers and takes freed ones at once, followed by
-       a new job on the ended job's cluster
+       from its pick to past its staging, and once more in the cycle of
+       its last beat's write, while a job on another cluster holds most
+       staging buffers and takes freed ones at once, followed by a new job
+       on the ended job's cluster
      - DMA unit test: every written byte and every untouched byte past an
        array's end, the error addresses, one address per burst, the bursts
        of each stream in address order, the urgent addresses ahead of the
@@ -1382,4 +1383,11 @@ cluster's input register (an INJECT lane toward a neighbour that ejects
 passes, and fails once the neighbour stops), M150 by sinks done read in
 reset, and M146 and M151, which make the unit copies of flush and start
 rise after reset, by assertions that those copies follow the port.
+Rows M152 to M161 were drawn with ``draw.py --since`` over the lines of the
+registered tile ports (the tile's port queues and credit registers, the
+DMA's fill queues and the drain engines' ports), five in control and five
+in datapath logic. With the tile's client requests renamed, M46 moved to
+its renamed line. After the ports took the DMA's registered discard, these
+rows and M135 to M151 were run against their unit tests, each on its own
+copy of the tree, and all 28 were killed.
 
