@@ -22,7 +22,7 @@ the fiber DMA was reviewed when it was sized for 400 cycles of write
 response latency (R8-1 to R8-3), the registered boundaries between the
 command processor, the DMA, the clusters and the ring links while their RTL
 was written (R9-1 to R9-8), and the registered ports between the DMA and
-the tiles in the same way (R10-1 to R10-7).
+the tiles in the same way (R10-1 to R10-7, of which R10-7 is still open).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
