@@ -24,7 +24,7 @@ command processor, the DMA, the clusters and the ring links (R9-1 to R9-8)
 and the registered ports between the DMA and the tiles (R10-1 to R10-5)
 while their RTL was written. These three changes were then reviewed from the
 requirements and the specification alone, and each case was worked through
-the RTL (R10-6, R10-7 and R11-1 to R11-8).
+the RTL (R10-6, R10-7 and R11-1 to R11-8). R10-7 is still open.
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
