@@ -461,12 +461,10 @@ module fb_dma
   logic [NUM_JOBS-1:0] job_active_q;
   logic [NUM_JOBS-1:0] job_starting;
   logic [NUM_JOBS-1:0] job_running;
-  logic [NUM_JOBS-1:0] fill_active;
 
   always_comb begin
     job_starting = '0;
     job_running  = '0;
-    fill_active  = '0;
     // a start still on its way already holds its job open
     for (int i = 0; i < START_STAGES; i++) begin
       if (start_pipe_q[i].valid) begin
@@ -480,11 +478,6 @@ module fb_dma
       if (run_q[c] && !cluster_discard[c]) begin
         job_running[cluster_job_q[c]] = 1'b1;
       end
-      for (int t = 0; t < NUM_TILES; t++) begin
-        if (fill_o[c][t].valid) begin
-          fill_active[fill_o[c][t].job] = 1'b1;
-        end
-      end
     end
   end
 
@@ -496,7 +489,8 @@ module fb_dma
     end else begin
       job_idle_q <= ~(job_starting | job_running | tag_job_busy | wr_busy);
       job_writes_done_q <= ~(job_starting | wr_pending);
-      job_active_q <= wr_active | fill_active;
+      // progress is an address or data beat on AXI, as the watchdog counts it
+      job_active_q <= wr_active;
       if (ar_fire && !ar_command) begin
         job_active_q[ar_job] <= 1'b1;
       end

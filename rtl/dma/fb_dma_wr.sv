@@ -128,8 +128,6 @@ module fb_dma_wr
   );
 
   // drain engines, one per tile
-  logic [DRAIN_ENGINES-1:0] engine_pop;
-  logic [DRAIN_ENGINES-1:0][JOB_W-1:0] engine_pop_job;
 
   for (genvar e = 0; e < DRAIN_ENGINES; e++) begin : gen_engine
     localparam int unsigned CLUSTER = e / NUM_TILES;
@@ -169,8 +167,6 @@ module fb_dma_wr
         .discard_job_i(discard_job_i)
     );
 
-    assign engine_pop[e] = drain_o[CLUSTER][TILE].valid;
-    assign engine_pop_job[e] = drain_o[CLUSTER][TILE].job;
   end
 
   // command write, one beat
@@ -612,11 +608,6 @@ module fb_dma_wr
     end
     if (b_fire && !b_done.command) begin
       job_active_o[b_done.job] = 1'b1;
-    end
-    for (int e = 0; e < DRAIN_ENGINES; e++) begin
-      if (engine_pop[e]) begin
-        job_active_o[engine_pop_job[e]] = 1'b1;
-      end
     end
   end
 
