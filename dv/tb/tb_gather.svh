@@ -132,7 +132,13 @@
   int unsigned hold_words = 0;
 
   always @(posedge clk) begin
-    if (hold_counting) hold_words += $countones(u_dut.u_dma.u_wr.engine_pop);
+    if (hold_counting) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int t = 0; t < NUM_TILES; t++) begin
+          hold_words += int'(u_dut.u_dma.u_wr.drain_o[c][t].valid);
+        end
+      end
+    end
   end
 
   // writes held for thousands of cycles: the merge, then scanner 2 stall, and gather rows land until
