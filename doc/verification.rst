@@ -478,14 +478,16 @@ Corner cases
        at once by a job on the cluster, a discard in the cycle a staged
        burst of the job gets its address, urgent bursts staged behind
        queued normal bursts. A job end in each cycle of one burst's drain,
-       from its pick to past its staging, and once more in the cycle of
-       its last beat's write, while a job on another cluster holds most
-       staging buffers and takes freed ones at once, followed by a new job
-       on the ended job's cluster
+       from its pick to past its staging, once more in the cycle of its
+       last beat's write and once in the cycle its staged burst gets its
+       address, while a job on another cluster holds most staging buffers
+       and takes freed ones at once, followed by a new job on the ended
+       job's cluster
      - DMA unit test: every written byte and every untouched byte past an
        array's end, the error addresses, one address per burst, the bursts
        of each stream in address order, the urgent addresses ahead of the
-       queued normal ones, and no address of the ended job after its end.
+       queued normal ones, no address of the ended job after its end, and
+       the burst whose address was chosen in the end cycle sent whole.
        Assertions that every staged-queue entry holds exactly one staged or
        dropped buffer, and that no burst is staged in its job's end cycle.
        Top-level ``write_bw``: SpMM at N = 512 on all four clusters at once,

@@ -2281,6 +2281,7 @@ module tb_dma;
   int unsigned end_at_last_write = 0;
   int unsigned end_after_staged = 0;
   int unsigned end_after_address = 0;
+  int unsigned end_at_address = 0;
   int unsigned sweep_last_write = 0;
 
   always @(posedge clk) begin
@@ -2298,14 +2299,19 @@ module tb_dma;
         end_at_last_write++;
       end
     end
+    if (rst_n && dut.u_wr.u_stage.discard_i && dut.u_wr.u_stage.issue_i[CLASS_NORMAL] &&
+        dut.u_wr.u_stage.staged_o[CLASS_NORMAL].job == dut.u_wr.u_stage.discard_job_i) begin
+      end_at_address++;
+    end
   end
 
-  // one burst of job 1 on cluster 0, ended in each cycle from its pick to past its staging, while
-  // job 2 on cluster 1 holds most staging buffers and takes each freed one at once, and job 3
-  // starts on cluster 0 right after the end
+  // one burst of job 1 on cluster 0, ended in each cycle from its pick to past its staging and
+  // once as its address is chosen, while job 2 on cluster 1 holds most staging buffers and takes
+  // each freed one at once, and job 3 starts on cluster 0 right after the end
   task automatic phase_write_end_sweep();
     ends_with_pops_out = 0;
-    for (int k = 0; k <= 56; k++) begin
+    end_at_address = 0;
+    for (int k = 0; k <= 57; k++) begin
       int unsigned since;
       int unsigned gone;
       int unsigned waited;
@@ -2336,13 +2342,21 @@ module tb_dma;
       sweep_last_write = 0;
       if (k < 56) begin
         repeat (k) @(negedge clk);
-      end else begin
-        // The last pass ends the job at the last beat's write itself, because that write
+      end else if (k == 56) begin
+        // Pass 56 ends the job at the last beat's write itself, because that write
         // moves by a few cycles from pass to pass with job 2's use of the staging RAM.
         while (!(dut.u_wr.u_stage.write_valid_q && dut.u_wr.u_stage.write_q.last &&
                  dut.u_wr.u_stage.write_q.job == JOB_W'(1))) begin
           @(negedge clk);
           if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the last beat of job 1 was never written");
+        end
+      end else begin
+        // Pass 57 ends the job in the cycle its staged burst is chosen for AW, which moves
+        // with job 2's W traffic, so it waits for the issue rather than counting cycles.
+        while (!(dut.u_wr.stage_issue[CLASS_NORMAL] &&
+                 dut.u_wr.u_stage.staged_o[CLASS_NORMAL].job == JOB_W'(1))) begin
+          @(negedge clk);
+          if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the burst of job 1 was never issued");
         end
       end
       discard_job_now(1);
@@ -2379,6 +2393,7 @@ module tb_dma;
         end
       end
       if (sent > 1) fail($sformatf("%0d addresses of the one burst of job 1", sent));
+      if (k == 57 && sent == 0) fail("burst of job 1 chosen for AW as its job ended not sent");
       if (sent == 1) begin
         check_writes(1);
         end_after_address++;
@@ -2388,11 +2403,13 @@ module tb_dma;
     if (end_at_pick == 0) fail("no end in the cycle of a pick");
     if (end_at_last_write == 0) fail("no end in the cycle of a last beat's write");
     if (end_after_staged == 0) fail("no end after the burst was staged");
+    if (end_at_address == 0) fail("no end in the cycle a staged burst of the job got its address");
     if (ends_with_pops_out == 0) fail("no end met pops queued at a tile or answering");
     if (stale_appends != 0) fail("stale appends seen");
     $display(
-        "tb_dma: write end sweep done, %0d ends at a pick, %0d at a last write, %0d after staging, %0d after the address, %0d with pops out",
-        end_at_pick, end_at_last_write, end_after_staged, end_after_address, ends_with_pops_out);
+        "tb_dma: write end sweep done, %0d ends at a pick, %0d at a last write, %0d after staging, %0d at the address, %0d after the address, %0d with pops out",
+        end_at_pick, end_at_last_write, end_after_staged, end_at_address, end_after_address,
+        ends_with_pops_out);
   endtask
 
   // cycles from the urgent array's count turning final to its first address on AW
