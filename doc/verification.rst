@@ -1404,9 +1404,9 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 96 rows (M01 to M99, three numbers
-left the table when their lines went away), drawn at several times across
-the units. A fault that no test kills gets a new test case with expected
+when that test fails. The table has 145 rows (M01 to M169; the numbers
+missing left the table when their lines went away), drawn at several times
+across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
 be waived, each with its reason in the table.
 

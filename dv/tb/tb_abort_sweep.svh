@@ -195,7 +195,8 @@
     fb_job       jobs[$];
     fb_sparse_mem scratch = new();
     logic [47:0] beats[$];
-    logic [47:0] beat = 'x;
+    logic [47:0] beat = '0;
+    bit          found = 0;
     int          n = num_case_jobs();
     for (int i = 0; i < NUM_CLUSTERS; i++) begin
       fb_job j = new_job($sformatf("%s_%0d", name, i), slot++, case_job(i % n));
@@ -207,9 +208,12 @@
     sweep_write_beats(jobs[victim_index], beats);
     foreach (beats[b]) begin
       if (beats[b] < jobs[victim_index].addr[A_X_VAL]) continue;
-      if (!first || beat === 'x) beat = beats[b];
+      // a flag rather than an unknown beat, because Verilator has no unknown values
+      if (!first || !found) beat = beats[b];
+      found = 1;
       if (first) break;
     end
+    if (!found) $fatal(1, "tb_top: %s: %s has no value beats", name, jobs[victim_index].name);
     u_mem.add_err_range(beat, beat + 31, first ? AXI_DECERR : AXI_SLVERR, 0, 1);
     $display("tb_top: %s: %s on the %s of %0d value beats of %s at %h", name, first ? "DECERR" : "SLVERR",
              first ? "first" : "last", beats.size(), jobs[victim_index].name, beat);
