@@ -7,7 +7,7 @@
       if (num_case_jobs() != 3) $fatal(1, "tb_top: spmm_measure wants three jobs, the case has %0d", num_case_jobs());
       for (int i = 0; i < 3; i++) begin
         fb_job j = new_job($sformatf("spmm_measure%0d", i), i, case_job(i));
-        string tag = $sformatf("%sspmm_%s", j.data.gather != null ? "gather_" : "", densities[i]);
+        string tag = {j.data.gather != null ? string'("gather_") : string'(""), "spmm_", densities[i]};
         longint unsigned products = longint'(j.data.arr[A_B_K_CRD].size()) * j.data.cols;
         j.build();
         if (j.data.gather != null) begin
