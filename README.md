@@ -195,6 +195,9 @@ Open:
 - Registering the stream tables and counts into the DMA and the tiles' port queues added about
   16,000 registers (the DMA alone grew from about 42,500 to about 58,000): copying the tables
   once at job load would cost less, and has not been done.
+- At the top level, `write_train` reaches at most 14 write bursts in flight at 400 cycles of
+  write latency, because its jobs' write-back is paced by the tiles' drains: errors with 50 or more
+  bursts in flight are tested in the DMA unit test only.
 - The simulator's runs of the directed top-level tests are not in CI (`make test-sim-top`): the
   Verilator runs of CI check the same jobs, but with the memory model's own random timing.
 - The rate tests are not shortened to the cycles their figures need, and `abort_sweep`,
