@@ -118,7 +118,7 @@ summary. Unit-test figures come from the simulator; top-level figures from the r
 | planted faults killed | all, at most two waived | 142 killed, 1 proved equivalent, 2 waived, of 145 | `make mutants` |
 | proofs passed | all | 21 of 21 tasks | `make formal` |
 | whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout for the whole design / worst path between top-level units | at least 0 | -358 ps (a path inside the DMA's read requests) / -20.7 ps between units | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 11 of 14 | `make pnr`, `make equiv` |
+| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 11 of 14, on the RTL before the registered unit boundaries | `make pnr`, `make equiv` |
 | `.ci/run` wall time on eight cores | about 30 minutes | 37 minutes, beside other work (load average up to 45) | `.ci/run` |
 
 ### Test results and whole-block timing
