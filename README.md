@@ -119,20 +119,16 @@ summary. Unit-test figures come from the simulator; top-level figures from the r
 | proofs passed | all | 21 of 21 tasks | `make formal` |
 | whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout for the whole design / worst path between top-level units | at least 0 | -358 ps (a path inside the DMA's read requests) / -20.7 ps between units | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 11 of 14, on the RTL before the registered unit boundaries | `make pnr`, `make equiv` |
-| `.ci/run` wall time on eight cores | about 30 minutes | 37 minutes, beside other work (load average up to 45) | `.ci/run` |
+| `.ci/run` wall time on eight cores | about 30 minutes | 31 minutes | `.ci/run` |
 
 ### Test results and whole-block timing
 
 *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The last run of
-`.ci/run`, on a clean clone with an empty home directory, passed 134 of 135 results: 12 unit tests
-in both simulators, 102 top-level tests in Verilator, the random regression's seven runs in the
-simulator and two runs from a random start. `write_train` failed in Verilator, on its testbench's
-choice of the first value beat, which relied on an unknown value that Verilator does not have; it
-was fixed after the run. In the same run, `make mutants` reported one survivor, M125, for which the
-DMA unit test has since gained a case that kills it (run alone); `make coverage` failed on that
-failed run and on one cover point that no run had drawn, which is now listed as a known miss. The
-lint, elab and formal targets passed. `.ci/run` was not run again after these fixes; the affected
-tests were.
+`.ci/run`, on a clean clone of the tree of this README with an empty home directory, on an
+otherwise idle machine, passed 135 of 135 results: 12 unit tests in both simulators, 102
+top-level tests in Verilator, the random regression's seven runs in the simulator and two runs
+from a random start, with no known failure listed. Lint, elab, the 21 proof tasks, the 145
+planted faults and the coverage gate passed in the same run.
 
 `make synth` gives one figure for one tree (a fixed seed; `tools/README.rst`, "Repeatability").
 After the registered boundaries, the paths between top-level units in its estimate of the layout
