@@ -124,7 +124,7 @@ summary. Unit-test figures come from the simulator; top-level figures from the r
 ### Test results and whole-block timing
 
 *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The last run of
-`.ci/run`, on a clean clone of the tree of this README with an empty home directory, on an
+`.ci/run`, on a clean clone of this tree's RTL and testbench with an empty home directory, on an
 otherwise idle machine, passed 135 of 135 results: 12 unit tests in both simulators, 102
 top-level tests in Verilator, the random regression's seven runs in the simulator and two runs
 from a random start, with no known failure listed. Lint, elab, the 21 proof tasks, the 145
