@@ -331,8 +331,8 @@ listed read as 0 and ignore writes.
    * - 0x000
      - ID
      - RO
-     - 0xFB5A0001
-     - Block identifier
+     - 0xFB5A0100
+     - Block identifier and release
    * - 0x004
      - CAPABILITY
      - RO
@@ -456,6 +456,15 @@ Register fields
    * - Register
      - Bits
      - Field
+   * - ID
+     - [7:0]
+     - Minor release number (0)
+   * -
+     - [15:8]
+     - Major release number (1)
+   * -
+     - [31:16]
+     - Block identifier (0xFB5A)
    * - CAPABILITY
      - [3:0]
      - Number of clusters (4)

@@ -33,9 +33,17 @@
 #define FB_REG_CLUSTER_STATUS(c) (0x0C0u + 4u * (uint32_t)(c))
 
 /* reset values */
-#define FB_ID_VALUE               0xFB5A0001u
+#define FB_ID_VALUE               0xFB5A0100u
 #define FB_URGENT_CLUSTERS_RESET  0x8u
 #define FB_WDOG_LIMIT_RESET       1000000u
+
+/* ID */
+#define FB_ID_MINOR_SHIFT 0
+#define FB_ID_MINOR_MASK  0x000000FFu
+#define FB_ID_MAJOR_SHIFT 8
+#define FB_ID_MAJOR_MASK  0x0000FF00u
+#define FB_ID_BLOCK_SHIFT 16
+#define FB_ID_BLOCK_MASK  0xFFFF0000u
 
 /* CAPABILITY */
 #define FB_CAP_CLUSTERS_SHIFT 0

@@ -43,7 +43,7 @@
   localparam logic [15:0] SPEC_RING_HEAD = 16'h00C;
   localparam logic [15:0] SPEC_RING_TAIL = 16'h010;
   localparam logic [15:0] SPEC_CLUSTER_STATUS = 16'h0C0;
-  localparam logic [31:0] SPEC_ID_VALUE = 32'hFB5A_0001;
+  localparam logic [31:0] SPEC_ID_VALUE = 32'hFB5A_0100;
   localparam logic [31:0] SPEC_CAPABILITY_VALUE = 32'h0000_4044;
   localparam logic [31:0] SPEC_WDOG_RESET = 32'h000F_4240;
   localparam logic [31:0] SPEC_URGENT_RESET = 32'h0000_0008;
@@ -512,6 +512,12 @@
       regs_header("FB_ID_VALUE", SPEC_ID_VALUE);
       regs_header("FB_URGENT_CLUSTERS_RESET", SPEC_URGENT_RESET);
       regs_header("FB_WDOG_LIMIT_RESET", SPEC_WDOG_RESET);
+      regs_header("FB_ID_MINOR_MASK", 32'h0000_00FF);
+      regs_header("FB_ID_MINOR_SHIFT", 0);
+      regs_header("FB_ID_MAJOR_MASK", 32'h0000_FF00);
+      regs_header("FB_ID_MAJOR_SHIFT", 8);
+      regs_header("FB_ID_BLOCK_MASK", 32'hFFFF_0000);
+      regs_header("FB_ID_BLOCK_SHIFT", 16);
       regs_header("FB_CAP_CLUSTERS_MASK", 32'h0000_000F);
       regs_header("FB_CAP_CLUSTERS_SHIFT", 0);
       regs_header("FB_CAP_TILES_MASK", 32'h0000_00F0);

@@ -645,7 +645,7 @@ package fb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CQ_TAIL         = 16'h0090;
   localparam logic [REG_ADDR_W-1:0] REG_CLUSTER_STATUS  = 16'h00C0;
 
-  localparam logic [31:0] ID_VALUE = 32'hFB5A_0001;
+  localparam logic [31:0] ID_VALUE = 32'hFB5A_0100;
 
   localparam int unsigned INT_NORMAL_DONE = 0;
   localparam int unsigned INT_URGENT_DONE = 1;
