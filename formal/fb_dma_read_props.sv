@@ -291,6 +291,26 @@ module fb_dma_read_props
       end
     end
     end_legal = !purge_i[watch_stream_i] && !(discard_i && discard_job_i == watch_job_i);
+
+    // a data stream's bursts in flight belong to its one job, and a job end
+    // purges exactly the streams with bursts of that job, as the read request
+    // state does
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (held_q[t] && !finished_q[t] && !discarded_q[t] && !command_q[t]) begin
+        if (alloc_req_i && !alloc.command && stream_q[t] == alloc_stream_i &&
+            job_q[t] != alloc_job_i) begin
+          alloc_legal = 1'b0;
+        end
+        if (purge_i[stream_q[t]] != (discard_i && job_q[t] == discard_job_i)) begin
+          end_legal = 1'b0;
+        end
+      end
+    end
+    for (int s = CMD_STREAM; s < NUM_STREAMS; s++) begin
+      if (purge_i[s]) begin
+        end_legal = 1'b0;
+      end
+    end
   end
 
   // watched stream at the outputs
@@ -423,6 +443,7 @@ module fb_dma_read_props
   `FB_ASSERT(alloc_rules_sva, alloc_legal)
   `FB_ASSERT(r_rules_sva, r_legal)
   `FB_ASSERT(pop_rules_sva, pop_legal)
+  `FB_ASSERT(end_rules_sva, end_legal)
   `FB_ASSERT(watched_in_order_sva, out_in_order)
   `FB_ASSERT(release_of_finished_sva, release_held)
   `FB_ASSERT(watched_tag_exclusive_sva, watched_tag_kept)
