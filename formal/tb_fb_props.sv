@@ -1,6 +1,7 @@
 module tb_fb_props;
   import fb_pkg::*;
   import fb_dma_pkg::*;
+  import fb_cmd_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned FIFO_SIZES = 4;
@@ -166,6 +167,7 @@ module tb_fb_props;
   logic        [      TAG_W-1:0] rd_watch_tag;
   int unsigned                   rd_watched_beats;
   int unsigned                   rd_tag_reuses;
+  logic                          rd_discard_q;
 
   fb_dma_read_props u_dma (
       .clk_i         (clk),
@@ -200,6 +202,7 @@ module tb_fb_props;
     if (rst_n && u_dma.alloc.valid && u_dma.alloc.tag == rd_watch_tag && u_dma.held_q[rd_watch_tag]) begin
       rd_tag_reuses <= rd_tag_reuses + 1;
     end
+    rd_discard_q <= rst_n && rd_discard;
     if (rst_n && rd_discard) begin
       rd_other_job <= (rd_other_job + JOB_W'(1) == rd_watch_job) ? rd_other_job + JOB_W'(2) :
           rd_other_job + JOB_W'(1);
@@ -217,6 +220,11 @@ module tb_fb_props;
 
     rd_alloc_req = ($urandom_range(2) == 0);
     pick = $urandom_range(3);
+    // the ended job's last burst is marked a cycle after its end, and the next
+    // job's bursts of that stream come after it
+    if (pick == 1 && rd_discard_q) begin
+      pick = 0;
+    end
     rd_alloc_beats = BURST_W'($urandom_range(1, BURST_BEATS));
     rd_alloc_cls = fb_class_e'($urandom_range(1));
     rd_alloc_entry = 1'b0;
@@ -281,6 +289,302 @@ module tb_fb_props;
     for (int d = 0; d < FILL_DESTS; d++) begin
       rd_fill_pop[d] = rst_n && u_dma.queued_q[d] != '0 && ($urandom_range(1) == 0);
     end
+  endtask
+
+  // read request and tag table harness
+  // single-cluster jobs start on idle clusters and end at random, their
+  // streams mostly fills; responses come on random held tags and deliveries go
+  // to random requesting tags
+  localparam int unsigned RQ_ADDR_W = 16;
+
+  logic                                      rq_start_valid;
+  logic        [       JOB_W-1:0]            rq_start_job;
+  fb_class_e                                 rq_start_cls;
+  logic        [NUM_CLUSTERS-1:0]            rq_start_clusters;
+  logic                                      rq_discard;
+  logic        [       JOB_W-1:0]            rq_discard_job;
+  fb_rd_kind_e [DATA_STREAMS-1:0]            rq_kind;
+  logic        [DATA_STREAMS-1:0][TILE_SEL_W-1:0] rq_tile;
+  logic        [   RQ_ADDR_W-1:0]            rq_addr;
+  logic        [   RQ_ADDR_W-1:0]            rq_len;
+  logic        [DATA_STREAMS-1:0]            rq_row_take;
+  logic        [   RQ_ADDR_W-1:0]            rq_row_addr;
+  logic        [ ROW_BEATS_W-1:0]            rq_row_beats;
+  logic        [             1:0]            rq_cmd_valid;
+  logic        [             1:0]            rq_cmd_entry;
+  logic        [             1:0][RQ_ADDR_W-1:0] rq_cmd_addr;
+  logic        [             1:0][       7:0] rq_cmd_beats;
+  logic                                      rq_ar_ready;
+  logic                                      rq_rx_valid;
+  logic        [       TAG_W-1:0]            rq_rx_tag;
+  logic        [   NUM_DESTS-1:0]            rq_room;
+  logic        [    NUM_TAGS-1:0]            rq_gnt;
+  logic        [    STREAM_W-1:0]            rq_watch;
+  logic        [       JOB_W-1:0]            rq_next_job;
+  int unsigned                               rq_grants;
+  int unsigned                               rq_watch_max;
+  int unsigned                               rq_normal_max;
+  int unsigned                               rq_cycle;
+  logic                                      rq_stall;
+  logic        [    NUM_TAGS-1:0]            rq_choice;
+
+  fb_dma_rd_req_props u_rq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .start_valid_i   (rq_start_valid),
+      .start_job_i     (rq_start_job),
+      .start_cls_i     (rq_start_cls),
+      .start_clusters_i(rq_start_clusters),
+      .discard_i       (rq_discard),
+      .discard_job_i   (rq_discard_job),
+      .stream_kind_i   (rq_kind),
+      .stream_tile_i   (rq_tile),
+      .stream_addr_i   (rq_addr),
+      .stream_len_i    (rq_len),
+      .row_take_i      (rq_row_take),
+      .row_addr_i      (rq_row_addr),
+      .row_beats_i     (rq_row_beats),
+      .cmd_valid_i     (rq_cmd_valid),
+      .cmd_entry_i     (rq_cmd_entry),
+      .cmd_addr_i      (rq_cmd_addr),
+      .cmd_beats_i     (rq_cmd_beats),
+      .ar_ready_i      (rq_ar_ready),
+      .rx_valid_i      (rq_rx_valid),
+      .rx_tag_i        (rq_rx_tag),
+      .rx_err_i        (1'b0),
+      .room_i          (rq_room),
+      .deliver_gnt_i   (rq_gnt),
+      .watch_stream_i  (rq_watch)
+  );
+
+  // room changes at the rising edge, so the delivery requests are settled when
+  // a grant is chosen
+  always @(posedge clk) begin
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      rq_room[d] <= ($urandom_range(3) != 0);
+    end
+    if (rst_n && u_rq.alloc.valid) begin
+      rq_grants <= rq_grants + 1;
+    end
+    if (rst_n && 32'(u_rq.held_watched) > rq_watch_max) begin
+      rq_watch_max <= 32'(u_rq.held_watched);
+    end
+    if (rst_n && 32'(u_rq.held_normal) > rq_normal_max) begin
+      rq_normal_max <= 32'(u_rq.held_normal);
+    end
+  end
+
+  task automatic drive_rd_req();
+    int unsigned pick;
+    int unsigned open;
+    logic [NUM_CLUSTERS-1:0] ending;
+
+    // job ends, then starts on idle clusters with a number no running job holds
+    rq_discard = 1'b0;
+    rq_discard_job = '0;
+    ending = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (rst_n && !rq_discard && u_rq.run_q[c] && $urandom_range(299) == 0) begin
+        rq_discard = 1'b1;
+        rq_discard_job = u_rq.cluster_job_q[c];
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      ending[c] = u_rq.run_q[c] && rq_discard && u_rq.cluster_job_q[c] == rq_discard_job;
+    end
+    rq_start_valid = 1'b0;
+    rq_start_clusters = '0;
+    rq_start_job = rq_next_job;
+    rq_start_cls = fb_class_e'($urandom_range(7) == 0);
+    pick = $urandom_range(NUM_CLUSTERS - 1);
+    if (rst_n && (!u_rq.run_q[pick] || ending[pick]) && $urandom_range(7) == 0) begin
+      rq_start_valid = 1'b1;
+      rq_start_clusters[pick] = 1'b1;
+    end
+
+    // few streams per job and the watched one always, so that long jobs reach
+    // the stream cap
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      pick = $urandom_range(31);
+      rq_kind[s] = (pick < 2 || s == 32'(rq_watch)) ? RD_FILL : (pick < 3 ? RD_GATHER : RD_OFF);
+      rq_tile[s] = TILE_SEL_W'($urandom());
+      // a stream's rows arrive only while it has no beats left to request
+      rq_row_take[s] = rst_n && u_rq.row_idle[s] && ($urandom_range(15) == 0);
+    end
+    rq_addr = RQ_ADDR_W'($urandom());
+    rq_len = ($urandom_range(1) == 0) ? RQ_ADDR_W'($urandom_range(4096, 16384)) :
+        RQ_ADDR_W'($urandom_range(1, 256));
+    rq_row_addr = RQ_ADDR_W'($urandom());
+    rq_row_beats = ROW_BEATS_W'($urandom_range(1, 40));
+
+    for (int c = 0; c < 2; c++) begin
+      // the front end's credit keeps its command reads in flight to about 21
+      rq_cmd_valid[c] = ($urandom_range(c == 0 ? 7 : 63) == 0) &&
+          u_rq.u_rd_req.count_q[CMD_STREAM+c] < 16;
+      rq_cmd_entry[c] = 1'($urandom());
+      rq_cmd_addr[c] = RQ_ADDR_W'($urandom());
+      rq_cmd_beats[c] = rq_cmd_entry[c] ? 8'd1 : 8'($urandom_range(1, 24));
+    end
+    rq_ar_ready = ($urandom_range(3) != 0);
+
+    // one beat of a random burst still owing beats
+    rq_rx_valid = 1'b0;
+    rq_rx_tag = '0;
+    open = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (u_rq.held_q[t] && u_rq.received_q[t] < u_rq.beats_q[t]) begin
+        open++;
+      end
+    end
+    if (rst_n && open != 0 && !rq_stall && $urandom_range(3) != 0) begin
+      pick = $urandom_range(open - 1);
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (u_rq.held_q[t] && u_rq.received_q[t] < u_rq.beats_q[t]) begin
+          if (pick == 0) begin
+            rq_rx_tag = TAG_W'(t);
+          end
+          pick--;
+        end
+      end
+      rq_rx_valid = 1'b1;
+    end
+
+    // one delivery to a random requesting tag, among the preferred class's
+    // tags if it has one, as the reorder buffer chooses
+    rq_gnt = '0;
+    rq_choice = u_rq.deliver_req;
+    if ((u_rq.deliver_req & u_rq.deliver_urgent) != '0) begin
+      rq_choice = u_rq.deliver_req & u_rq.deliver_urgent;
+    end
+    open = $countones(rq_choice);
+    if (rst_n && open != 0 && $urandom_range(4) != 0) begin
+      pick = $urandom_range(open - 1);
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (rq_choice[t]) begin
+          if (pick == 0) begin
+            rq_gnt[t] = 1'b1;
+          end
+          pick--;
+        end
+      end
+    end
+  endtask
+
+  // responses stop for a while now and then, so the classes and streams fill
+  // up to their caps
+  always @(posedge clk) begin
+    if (rst_n && rq_start_valid) begin
+      rq_next_job <= rq_next_job + 1'b1;
+    end
+    rq_cycle <= rq_cycle + 1;
+    if (rq_cycle % 512 == 511) begin
+      rq_stall <= ($urandom_range(1) == 0);
+    end
+  end
+
+  // job controller harness
+  // front ends take numbers that no live job holds, clusters finish and fail
+  // at random, and the urgent clusters change now and then
+  logic [NUM_CLUSTERS-1:0]                      cj_urgent;
+  logic [             1:0]                      cj_take;
+  logic [             1:0][          JOB_W-1:0] cj_take_job;
+  logic [             1:0][CLUSTER_COUNT_W-1:0] cj_take_count;
+  logic [             1:0]                      cj_give_up;
+  logic [             1:0]                      cj_load_done;
+  logic [             1:0]                      cj_load_fail;
+  logic [NUM_CLUSTERS-1:0]                      cj_sinks_done;
+  logic [NUM_CLUSTERS-1:0]                      cj_cluster_err;
+  logic [NUM_CLUSTERS-1:0]                      cj_cluster_active;
+  logic [    NUM_JOBS-1:0]                      cj_writes_done;
+  logic [    NUM_JOBS-1:0]                      cj_job_active;
+  logic                                         cj_dma_err;
+  logic [       JOB_W-1:0]                      cj_dma_err_job;
+  logic [             1:0]                      cj_end_ready;
+  int unsigned                                  cj_starts;
+  int unsigned                                  cj_ends;
+
+  fb_cmd_jobs_props u_cj (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .urgent_clusters_i(cj_urgent),
+      .take_i           (cj_take),
+      .take_job_i       (cj_take_job),
+      .take_count_i     (cj_take_count),
+      .give_up_i        (cj_give_up),
+      .load_done_i      (cj_load_done),
+      .load_fail_i      (cj_load_fail),
+      .sinks_done_i     (cj_sinks_done),
+      .cluster_err_i    (cj_cluster_err),
+      .cluster_active_i (cj_cluster_active),
+      .job_writes_done_i(cj_writes_done),
+      .job_active_i     (cj_job_active),
+      .dma_err_i        (cj_dma_err),
+      .dma_err_job_i    (cj_dma_err_job),
+      .end_ready_i      (cj_end_ready),
+      .wdog_limit_i     (32'd40)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && u_cj.job_start.valid) begin
+      cj_starts <= cj_starts + 1;
+    end
+    if (rst_n && u_cj.job_discard) begin
+      cj_ends <= cj_ends + 1;
+    end
+  end
+
+  function automatic logic cj_live(logic [JOB_W-1:0] job);
+    for (int k = 0; k < 2; k++) begin
+      if (u_cj.front_live[k] && u_cj.front_job_q[k] == job) begin
+        return 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if ((!u_cj.shadow_free[c] && u_cj.shadow_job_q[c] == job) ||
+          (u_cj.running_q[c] && u_cj.running_job_q[c] == job)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drive_jobs();
+    logic [JOB_W-1:0] job;
+
+    if ($urandom_range(499) == 0) begin
+      cj_urgent = NUM_CLUSTERS'($urandom());
+    end
+    for (int k = 0; k < 2; k++) begin
+      cj_take[k] = 1'b0;
+      cj_take_job[k] = '0;
+      cj_take_count[k] = CLUSTER_COUNT_W'($urandom_range(1, 2));
+      if ($urandom_range(7) == 0) begin
+        cj_take_count[k] = CLUSTER_COUNT_W'($urandom_range(1, NUM_CLUSTERS));
+      end
+      job = JOB_W'($urandom());
+      for (int n = 0; n < NUM_JOBS; n++) begin
+        if (!cj_take[k] && !cj_live(job) && !(k == 1 && cj_take[0] && cj_take_job[0] == job)) begin
+          cj_take[k] = ($urandom_range(3) == 0);
+          cj_take_job[k] = job;
+        end
+        job++;
+      end
+      cj_give_up[k] = ($urandom_range(63) == 0);
+      cj_load_done[k] = ($urandom_range(7) == 0);
+      cj_load_fail[k] = ($urandom_range(15) == 0);
+      cj_end_ready[k] = ($urandom_range(3) != 0);
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      cj_sinks_done[c] = ($urandom_range(15) == 0);
+      cj_cluster_err[c] = ($urandom_range(255) == 0);
+      cj_cluster_active[c] = ($urandom_range(1) == 0);
+    end
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      cj_writes_done[j] = ($urandom_range(1) == 0);
+      cj_job_active[j] = ($urandom_range(1) == 0);
+    end
+    cj_dma_err = ($urandom_range(255) == 0);
+    cj_dma_err_job = JOB_W'($urandom());
   endtask
 
   // crossbar harness; a source keeps its valid until it is taken
@@ -385,6 +689,8 @@ module tb_fb_props;
     end
 
     drive_read();
+    drive_rd_req();
+    drive_jobs();
 
     xbar_flush = ($urandom_range(255) == 0);
     for (int r = 0; r < 3; r++) begin
@@ -413,6 +719,18 @@ module tb_fb_props;
     rd_other_job = JOB_W'(2);
     rd_watched_beats = 0;
     rd_tag_reuses = 0;
+    rd_discard_q = 1'b0;
+    rq_room = '1;
+    rq_watch = STREAM_W'($urandom_range(DATA_STREAMS - 1));
+    rq_next_job = '0;
+    rq_grants = 0;
+    rq_watch_max = 0;
+    rq_normal_max = 0;
+    rq_cycle = 0;
+    rq_stall = 1'b0;
+    cj_urgent = NUM_CLUSTERS'(4'b1000);
+    cj_starts = 0;
+    cj_ends = 0;
     for (int i = 0; i < 2; i++) begin
       node_watch[i] = DATA_W'($urandom_range(4, 12));
       node_sums[i]  = 0;
@@ -457,6 +775,17 @@ module tb_fb_props;
     end
     if (rd_tag_reuses == 0) begin
       $error("read harness: the watched tag was never reused");
+    end
+    if (rq_grants < CYCLES / 20) begin
+      $error("read request harness: only %0d bursts granted", rq_grants);
+    end
+    if (rq_watch_max != STREAM_TAG_CAP || rq_normal_max != CLASS_TAG_CAP) begin
+      $error("read request harness: the watched stream or the normal class never reached its cap");
+    end
+    $display("read request harness: %0d grants, watched stream held up to %0d tags, normal class up to %0d",
+             rq_grants, rq_watch_max, rq_normal_max);
+    if (cj_starts < CYCLES / 100 || cj_ends < CYCLES / 100) begin
+      $error("job controller harness: only %0d starts and %0d ends", cj_starts, cj_ends);
     end
     if (lb_grants < CYCLES / 2) begin
       $error("tile arbiter granted only %0d accesses", lb_grants);
