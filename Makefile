@@ -300,7 +300,7 @@ mutants:
 # but PASS fails the target. The wall-clock limits are far above the proofs' CPU time, because CI
 # runs them beside every other check
 FORMAL_TIMEOUT ?= 4500
-FORMAL_FIRST := fb_merge_node fb_dma_read fb_ring fb_xbar
+FORMAL_FIRST := fb_dma_rd_req fb_merge_node fb_dma_read fb_cmd_jobs fb_ring fb_xbar
 FORMAL_ALL := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 
