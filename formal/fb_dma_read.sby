@@ -4,20 +4,22 @@
 # grant order, each once, at the stream's destination; a release takes a
 # finished burst of its class; a watched tag is not offered again while its
 # burst runs
-# prove is bounded (smtbmc bmc, depth 10 cycles from reset); cover searches to
-# depth 10 and writes no traces, because a trace of the reorder buffer's RAM
-# takes minutes
+# a data stream's bursts belong to one job, and a job end purges exactly the
+# streams with bursts of that job, as the read request state does
+# prove is bounded (smtbmc bmc, depth 11 cycles from reset, the deepest that
+# stays near five minutes of CPU time); cover searches to depth 10 and writes
+# no traces, because a trace of the reorder buffer's RAM takes minutes
 [tasks]
 prove
 cover
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 11
 cover: mode cover
 cover: depth 10
 vcd off
-timeout 1500
+timeout 3600
 
 [engines]
 smtbmc bitwuzla

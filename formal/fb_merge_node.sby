@@ -5,7 +5,8 @@
 # a watched coordinate of a watched pass leaves exactly once if either input
 # held it, never otherwise, with the sum of both values (integer) or a lone
 # value unchanged (both modes)
-# prove tasks are bounded (smtbmc bmc, depth 14 cycles from reset);
+# prove tasks are bounded (smtbmc bmc, depth 15 cycles from reset, the deepest
+# that stays near five minutes of CPU time per task; abc pdr found no proof);
 # cover searches to depth 14
 [tasks]
 prove_int prove int
@@ -14,10 +15,10 @@ cover_int cover int
 
 [options]
 prove: mode bmc
-prove: depth 14
+prove: depth 15
 cover: mode cover
 cover: depth 14
-timeout 1500
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
