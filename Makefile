@@ -255,14 +255,13 @@ equiv:
 
 # gate level, outside CI: the whole-block netlist of make synth with the ASAP7 cell models and the
 # macros' own simulation models; gl-reset starts it from X and checks its control outputs after
-# reset, gl-smoke runs the smoke test on it
+# reset, gl-smoke runs the smoke test on it. FB_GATE_LEVEL leaves out of the testbench the binds
+# into the block's units and the tests that name signals inside it
 GL := $(BUILD)/gl
 GL_NETLIST := $(SYN_OUT)/fb_top.v
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GL_PACKAGES := rtl/pkg/fb_pkg.sv rtl/cluster/fb_scanner_pkg.sv rtl/dma/fb_dma_pkg.sv rtl/cmd/fb_cmd_pkg.sv
-# the bind files reach into RTL modules that the netlist does not have
-GL_TB_SKIP := dv/tb/fb_tb_bind.sv dv/tb/fb_cov_bind.sv
 
 .PHONY: gl-reset gl-smoke
 $(GL)/design.f: FORCE
@@ -282,8 +281,7 @@ gl-reset: $(GL)/design.f
 
 gl-smoke: $(GL)/design.f
 	@mkdir -p $(GL)/smoke
-	@grep -v -x -F $(addprefix -e ,$(GL_TB_SKIP)) dv/tb/tb.f > $(GL)/tb-raw.f
-	@dv/tests/flatten.sh $(GL)/tb-raw.f | cat $< - > $(GL)/smoke.f
+	@{ echo +define+FB_GATE_LEVEL; cat $<; dv/tests/flatten.sh dv/tb/tb.f; } > $(GL)/smoke.f
 	@( read -r seed args < <(dv/tests/top_case.sh smoke $(GL)/smoke) && \
 	  cd $(GL)/smoke && timeout 3600 $(call gl_run,$(abspath $(GL))/smoke.f,tb_top,$$seed,$$args) ) \
 	  > $(GL)/smoke.log 2>&1; echo $$? > $(GL)/smoke.rc; true

@@ -1,3 +1,4 @@
+`ifndef FB_GATE_LEVEL
 bind fb_xbar fb_xbar_cov u_fb_xbar_cov (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -10,6 +11,7 @@ bind fb_xbar fb_xbar_cov u_fb_xbar_cov (
     .dst_token_o(dst_token_o),
     .dst_ready_i(dst_ready_i)
 );
+`endif
 
 bind fb_axi_mem fb_axi_cov u_fb_axi_cov (
     .clk_i    (clk_i),
@@ -35,6 +37,7 @@ bind fb_axi_mem fb_axi_cov u_fb_axi_cov (
     .rready_i (rready_i)
 );
 
+`ifndef FB_GATE_LEVEL
 bind fb_xbar fb_ring_xbar_cov u_fb_ring_xbar_cov (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -112,3 +115,4 @@ bind fb_cmd_regs fb_regs_cov u_fb_regs_cov (
     .ring_head_i     (ring_head_i),
     .int_set_i       (int_set_i)
 );
+`endif

@@ -1,3 +1,4 @@
+`ifndef FB_GATE_LEVEL
 bind fb_xbar fb_xbar_mon u_fb_xbar_mon (
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
@@ -19,3 +20,4 @@ bind fb_xbar fb_port_mon u_fb_port_mon (
     .dst_valid_o(dst_valid_o),
     .dst_ready_i(dst_ready_i)
 );
+`endif

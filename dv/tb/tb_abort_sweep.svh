@@ -111,6 +111,10 @@
   // reads data, and its descriptor has arrived before its first fill address, so every R beat from
   // then on is one of its fills
   class abort_wdog_fill_test extends top_test;
+    function new();
+      uses_monitors = 1;
+    endfunction
+
     virtual task run();
       fb_job           hang;
       fb_job           after;

@@ -127,6 +127,7 @@
     endtask
   endclass
 
+`ifndef FB_GATE_LEVEL
   // words of X the write path takes from the output regions while writes are held
   bit hold_counting = 0;
   int unsigned hold_words = 0;
@@ -183,6 +184,7 @@
                                          gather_wait_max);
     endtask
   endclass
+`endif
 
   // an address of a row that the model reads about halfway through the job
   function automatic logic [47:0] middle_row(fb_job j, int g);

@@ -55,6 +55,10 @@ endfunction
 
 // normal jobs on clusters 0 and 1, urgent ones on 2 and 3, so two jobs use lanes 0 to 2 at once
 class mttkrp_test extends top_test;
+  function new();
+    uses_monitors = 1;
+  endfunction
+
   virtual task run();
     fb_job jobs[$];
     drv.wr(REG_URGENT_CLUSTERS, 32'hC);
@@ -198,6 +202,10 @@ endclass
 // output feeds the rest of the graph in its own cluster; writes are held, so writer 0's region
 // of eight lines fills and the lane stalls
 class ring_fork_stall_test extends top_test;
+  function new();
+    uses_monitors = 1;
+  endfunction
+
   virtual task run();
     fb_mttkrp_job j;
     setup(.wdog(60000));

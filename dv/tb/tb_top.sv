@@ -435,11 +435,15 @@ module tb_top;
 
   // A test is a class that extends top_test and overrides run, which starts after reset and
   // setup(). It is added to the registry under its +test= name in register_tests(), and a test
-  // that needs no generated case, no setup() or no block at all clears the flag in its new().
+  // that needs no generated case, no setup() or no block at all clears the flag in its new(). A test
+  // that reads the counters of the monitors bound inside the block sets uses_monitors, and a test
+  // that names signals inside the block is left out of the gate-level build, whose netlist has
+  // neither.
   virtual class top_test;
     bit uses_case = 1;
     bit uses_setup = 1;
     bit uses_block = 1;
+    bit uses_monitors = 0;
 
     pure virtual task run();
   endclass
@@ -578,6 +582,10 @@ module tb_top;
   // two-cluster jobs whose values cross the ring and come back, beside one-cluster jobs; the
   // urgent class owns clusters 2 and 3, so its two-cluster jobs run beside the normal ones
   class ring_test extends top_test;
+    function new();
+      uses_monitors = 1;
+    endfunction
+
     virtual task run();
       int max_busy = 0;
       drv.wr(REG_URGENT_CLUSTERS, 32'hC);
@@ -889,6 +897,10 @@ module tb_top;
   endclass
 
   class fork_stall_test extends top_test;
+    function new();
+      uses_monitors = 1;
+    endfunction
+
     virtual task run();
       fb_job a;
       fb_job b;
@@ -983,7 +995,9 @@ module tb_top;
     endtask
   endclass
 
+`ifndef FB_GATE_LEVEL
   `include "tb_isolation.svh"
+`endif
   `include "tb_gather.svh"
   `include "tb_spmm_measure.svh"
 
@@ -994,7 +1008,9 @@ module tb_top;
 
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
+`ifndef FB_GATE_LEVEL
   `include "tb_write_bw.svh"
+`endif
   `include "tb_closure.svh"
   `include "tb_closure_faults.svh"
   `include "tb_closure_load.svh"
@@ -1015,7 +1031,9 @@ module tb_top;
     fork_stall_test            fork_stall = new();
     fill_in_flight_test        fill_in_flight = new();
     urgent_test                urgent = new();
+`ifndef FB_GATE_LEVEL
     isolation_test             isolation = new();
+`endif
     reg_map_test               reg_map = new();
     reg_timing_test            reg_timing = new();
     reg_size_field_test        reg_size_field = new();
@@ -1030,8 +1048,10 @@ module tb_top;
     gather_test                gather = new();
     gather_measure_test        gather_measure = new();
     spmm_measure_test          spmm_measure = new();
+`ifndef FB_GATE_LEVEL
     write_bw_test              write_bw = new();
     gather_stall_test          gather_stall = new();
+`endif
     gather_abort_test          gather_abort = new();
     gather_err_test            gather_err = new();
     gather_desc_test           gather_desc = new();
@@ -1079,7 +1099,9 @@ module tb_top;
     tests["fork_stall"] = fork_stall;
     tests["fill_in_flight"] = fill_in_flight;
     tests["urgent"] = urgent;
+`ifndef FB_GATE_LEVEL
     tests["isolation"] = isolation;
+`endif
     tests["reg_map"] = reg_map;
     tests["reg_timing"] = reg_timing;
     tests["reg_size_field"] = reg_size_field;
@@ -1094,8 +1116,10 @@ module tb_top;
     tests["gather"] = gather;
     tests["gather_measure"] = gather_measure;
     tests["spmm_measure"] = spmm_measure;
+`ifndef FB_GATE_LEVEL
     tests["write_bw"] = write_bw;
     tests["gather_stall"] = gather_stall;
+`endif
     tests["gather_abort"] = gather_abort;
     tests["gather_err"] = gather_err;
     tests["gather_desc"] = gather_desc;
@@ -1135,6 +1159,9 @@ module tb_top;
     register_tests();
     if (!tests.exists(test_name)) $fatal(1, "tb_top: unknown test %s", test_name);
     test = tests[test_name];
+`ifdef FB_GATE_LEVEL
+    if (test.uses_monitors) $fatal(1, "tb_top: %s reads monitors inside the block, not in the gate-level build", test_name);
+`endif
     drv = new(axil);
     irq_mon = new(axil);
     sb = new();
