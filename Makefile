@@ -256,14 +256,15 @@ equiv:
 # gate level, outside CI: the whole-block netlist of make synth with the ASAP7 cell models and the
 # macros' own simulation models; gl-reset starts it from X and checks its control outputs after
 # reset, gl-smoke runs the smoke test on it. FB_GATE_LEVEL leaves out of the testbench the binds
-# into the block's units and the tests that name signals inside it
+# into the block's units and the tests that name signals inside it. gl-macros checks the macros'
+# models alone: contents not reset, and unknown enables and addresses corrupting
 GL := $(BUILD)/gl
 GL_NETLIST := $(SYN_OUT)/fb_top.v
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GL_PACKAGES := rtl/pkg/fb_pkg.sv rtl/cluster/fb_scanner_pkg.sv rtl/dma/fb_dma_pkg.sv rtl/cmd/fb_cmd_pkg.sv
 
-.PHONY: gl-reset gl-smoke
+.PHONY: gl-reset gl-smoke gl-macros
 $(GL)/design.f: FORCE
 	@test -s $(GL_NETLIST) || { echo "gate level: no netlist $(GL_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(GL)
@@ -287,6 +288,15 @@ gl-smoke: $(GL)/design.f
 	  > $(GL)/smoke.log 2>&1; echo $$? > $(GL)/smoke.rc; true
 	@dv/tests/judge.sh gl-smoke $(GL)/smoke.log $(GL)/smoke.rc | tee $(GL)/smoke.result
 	@grep -q ' PASS$$' $(GL)/smoke.result
+
+# the macros' simulation models from X, without the netlist
+gl-macros:
+	@mkdir -p $(GL)/macros
+	@realpath $(RAM_MODELS) syn/tb_gl_macros.sv > $(GL)/macros.f
+	@cd $(GL)/macros && timeout 300 $(call sim_run,$(abspath $(GL))/macros.f,tb_gl_macros,$(SEED),) \
+	  > ../macros.log 2>&1; echo $$? > ../macros.rc; true
+	@dv/tests/judge.sh gl-macros $(GL)/macros.log $(GL)/macros.rc | tee $(GL)/macros.result
+	@grep -q ' PASS$$' $(GL)/macros.result
 
 # planted faults, each applied to a copy of the tree; the rows run MUTANT_JOBS at a time, outside
 # the job slots of make
