@@ -3,12 +3,13 @@
 module tb_gl_reset;
   import fb_pkg::*;
 
+  localparam int unsigned START_CYCLES = 4;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned SETTLE_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 200;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   logic s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid;
   logic [1:0] s_axil_bresp, s_axil_rresp;
@@ -80,15 +81,23 @@ module tb_gl_reset;
       .irq_o           (irq)
   );
 
-  wire [16:0] controls = {
+  wire [14:0] controls = {
     s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_bresp, s_axil_arready, s_axil_rvalid,
     s_axil_rresp, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, irq
   };
 
   int unsigned unknown_cycles;
 
+  // The clock runs for a few cycles before reset is asserted, so that every register has been
+  // clocked from X. A netlist whose control outputs are all known by then did not start from X.
   initial begin
     unknown_cycles = 0;
+
+    repeat (START_CYCLES) @(posedge clk);
+    @(negedge clk);
+    $display("tb_gl_reset: control outputs before reset %b", controls);
+    if (!$isunknown(controls)) $error("tb_gl_reset: control outputs known before reset");
+    rst_n <= 1'b0;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
