@@ -280,14 +280,18 @@ gl-reset: $(GL)/design.f
 	@dv/tests/judge.sh gl-reset $(GL)/reset.log $(GL)/reset.rc | tee $(GL)/reset.result
 	@grep -q ' PASS$$' $(GL)/reset.result
 
+# the test of tests.txt that gl-smoke runs; make gl-smoke GL_TEST=regs
+GL_TEST ?= smoke
+GL_TOP = $(GL)/top-$(GL_TEST)
+
 gl-smoke: $(GL)/design.f
-	@mkdir -p $(GL)/smoke
-	@{ echo +define+FB_GATE_LEVEL; cat $<; dv/tests/flatten.sh dv/tb/tb.f; } > $(GL)/smoke.f
-	@( read -r seed args < <(dv/tests/top_case.sh smoke $(GL)/smoke) && \
-	  cd $(GL)/smoke && timeout 3600 $(call gl_run,$(abspath $(GL))/smoke.f,tb_top,$$seed,$$args) ) \
-	  > $(GL)/smoke.log 2>&1; echo $$? > $(GL)/smoke.rc; true
-	@dv/tests/judge.sh gl-smoke $(GL)/smoke.log $(GL)/smoke.rc | tee $(GL)/smoke.result
-	@grep -q ' PASS$$' $(GL)/smoke.result
+	@mkdir -p $(GL_TOP)
+	@{ echo +define+FB_GATE_LEVEL; cat $<; dv/tests/flatten.sh dv/tb/tb.f; } > $(GL_TOP).f
+	@( read -r seed args < <(dv/tests/top_case.sh $(GL_TEST) $(GL_TOP)) && \
+	  cd $(GL_TOP) && timeout 3600 $(call gl_run,$(abspath $(GL_TOP)).f,tb_top,$$seed,$$args) ) \
+	  > $(GL_TOP).log 2>&1; echo $$? > $(GL_TOP).rc; true
+	@dv/tests/judge.sh gl-$(GL_TEST) $(GL_TOP).log $(GL_TOP).rc | tee $(GL_TOP).result
+	@grep -q ' PASS$$' $(GL_TOP).result
 
 # the macros' simulation models from X, without the netlist
 gl-macros:
