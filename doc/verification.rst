@@ -1709,6 +1709,83 @@ simulator's runs of those tests see other timing than the Verilator runs.
    * - ``gl-reset``, ``gl-smoke``
      - Gate-level runs on the netlist of ``make synth``
      - They need the netlist of ``make synth``
+   * - ``gl-macros``
+     - The macros' simulation models from X
+     - Part of the gate-level runs
 
 The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
 coverage``.
+
+The gate-level runs were last made on a netlist of ``make synth
+NUM_CORES=4`` with 1,521,370 cells and 320,567 registers, which took 8
+minutes of wall time and 6.2 GB at its peak. The simulator builds and runs
+that netlist from X with the ASAP7 cell models and the macros' models. The
+times below were taken on a machine shared with other builds and runs, and
+include the build. In ``make gl-reset`` most control outputs were still
+unknown after four clock cycles before reset, and all were known in every
+one of the 200 cycles checked after it. The job of ``make gl-smoke`` ended in
+the same cycle as in the simulator's run on RTL, and its four output elements
+matched SciPy. With one read bit of the tile macro's model inverted, the same
+run failed on the job's record.
+
+The testbench is built for the netlist with ``FB_GATE_LEVEL``, which leaves
+out the binds into the block's units and the tests that name signals inside
+the block (``isolation``, ``write_bw`` and ``gather_stall``). Its checks there
+are the scoreboard on memory contents, the completion records, the interrupt
+and the AXI handshakes in and after reset. Tests that read the bound
+monitors' counters (``ring``, ``fork_stall``, ``mttkrp``, ``ring_fork_stall``
+and ``abort_wdog_fill``) stop with an error in that build. ``GL_TEST`` names
+another test of the test list for ``make gl-smoke``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Run
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``make gl-macros``
+     - 1 s
+     - 0.02 GB
+     - Pass
+   * - ``make gl-reset``
+     - 39 s
+     - 3.0 GB
+     - Pass
+   * - ``make gl-smoke``
+     - 59 s
+     - 3.0 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=regs``
+     - 35 s
+     - 2.8 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=reset``
+     - 2 min 37 s
+     - 4.0 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=reg_reset``
+     - 4 min 59 s
+     - 3.2 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=axi_err``
+     - 2 min 53 s
+     - 3.3 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=wdog``
+     - 3 min 20 s
+     - 3.2 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=multi``
+     - 17 min 55 s
+     - 3.7 GB
+     - Pass
+
+``make gl-macros`` runs the macros' simulation models alone. It checks that
+their contents start unknown, that their output holds from one read to the
+next, that the 1R1W macro returns the old word for a read beside a write of
+the same word, and that an access with an unknown enable or address makes
+unknown whatever it may have touched, as a macro would. An unknown enable or
+address in the netlist therefore shows in the data rather than passing as an
+idle cycle.
