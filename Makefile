@@ -255,16 +255,16 @@ equiv:
 
 # gate level, outside CI: the whole-block netlist of make synth with the ASAP7 cell models and the
 # macros' own simulation models; gl-reset starts it from X and checks its control outputs after
-# reset, gl-smoke runs the smoke test on it
+# reset, gl-smoke runs the smoke test on it. FB_GATE_LEVEL leaves out of the testbench the binds
+# into the block's units and the tests that name signals inside it. gl-macros checks the macros'
+# models alone: contents not reset, and unknown enables and addresses corrupting
 GL := $(BUILD)/gl
 GL_NETLIST := $(SYN_OUT)/fb_top.v
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GL_PACKAGES := rtl/pkg/fb_pkg.sv rtl/cluster/fb_scanner_pkg.sv rtl/dma/fb_dma_pkg.sv rtl/cmd/fb_cmd_pkg.sv
-# the bind files reach into RTL modules that the netlist does not have
-GL_TB_SKIP := dv/tb/fb_tb_bind.sv dv/tb/fb_cov_bind.sv
 
-.PHONY: gl-reset gl-smoke
+.PHONY: gl-reset gl-smoke gl-macros
 $(GL)/design.f: FORCE
 	@test -s $(GL_NETLIST) || { echo "gate level: no netlist $(GL_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(GL)
@@ -280,15 +280,27 @@ gl-reset: $(GL)/design.f
 	@dv/tests/judge.sh gl-reset $(GL)/reset.log $(GL)/reset.rc | tee $(GL)/reset.result
 	@grep -q ' PASS$$' $(GL)/reset.result
 
+# the test of tests.txt that gl-smoke runs; make gl-smoke GL_TEST=regs
+GL_TEST ?= smoke
+GL_TOP = $(GL)/top-$(GL_TEST)
+
 gl-smoke: $(GL)/design.f
-	@mkdir -p $(GL)/smoke
-	@grep -v -x -F $(addprefix -e ,$(GL_TB_SKIP)) dv/tb/tb.f > $(GL)/tb-raw.f
-	@dv/tests/flatten.sh $(GL)/tb-raw.f | cat $< - > $(GL)/smoke.f
-	@( read -r seed args < <(dv/tests/top_case.sh smoke $(GL)/smoke) && \
-	  cd $(GL)/smoke && timeout 3600 $(call gl_run,$(abspath $(GL))/smoke.f,tb_top,$$seed,$$args) ) \
-	  > $(GL)/smoke.log 2>&1; echo $$? > $(GL)/smoke.rc; true
-	@dv/tests/judge.sh gl-smoke $(GL)/smoke.log $(GL)/smoke.rc | tee $(GL)/smoke.result
-	@grep -q ' PASS$$' $(GL)/smoke.result
+	@mkdir -p $(GL_TOP)
+	@{ echo +define+FB_GATE_LEVEL; cat $<; dv/tests/flatten.sh dv/tb/tb.f; } > $(GL_TOP).f
+	@( read -r seed args < <(dv/tests/top_case.sh $(GL_TEST) $(GL_TOP)) && \
+	  cd $(GL_TOP) && timeout 3600 $(call gl_run,$(abspath $(GL_TOP)).f,tb_top,$$seed,$$args) ) \
+	  > $(GL_TOP).log 2>&1; echo $$? > $(GL_TOP).rc; true
+	@dv/tests/judge.sh gl-$(GL_TEST) $(GL_TOP).log $(GL_TOP).rc | tee $(GL_TOP).result
+	@grep -q ' PASS$$' $(GL_TOP).result
+
+# the macros' simulation models from X, without the netlist
+gl-macros:
+	@mkdir -p $(GL)/macros
+	@realpath $(RAM_MODELS) syn/tb_gl_macros.sv > $(GL)/macros.f
+	@cd $(GL)/macros && timeout 300 $(call sim_run,$(abspath $(GL))/macros.f,tb_gl_macros,$(SEED),) \
+	  > ../macros.log 2>&1; echo $$? > ../macros.rc; true
+	@dv/tests/judge.sh gl-macros $(GL)/macros.log $(GL)/macros.rc | tee $(GL)/macros.result
+	@grep -q ' PASS$$' $(GL)/macros.result
 
 # planted faults, each applied to a copy of the tree; the rows run MUTANT_JOBS at a time, outside
 # the job slots of make
