@@ -412,6 +412,19 @@ A writer stalls while its output region is full. Input 0 of writer 1 has a
 FIFO of 16 entries, and the other writer inputs the primitives' four (see
 `Gather streams`_).
 
+A full word passes a FIFO of two words and the writer's port register on its
+way to the tile. The port takes the lowest array with a word first (segment,
+coordinate, value) and holds its append until the tile grants it. The
+writer keeps two counts of each array. The element count, which gives the
+segment entries and the capacity check, counts an element when the writer
+takes it. The count that the writer reports to the DMA and the command
+processor counts an element only once the word that holds it has been
+appended to the region, so it includes the last, partly filled word only
+after that word's grant. Its register takes each grant in the cycle after
+it. The reported count of an array is therefore never ahead of the array's
+words in the tile, and it equals the element count when the writer reports
+done.
+
 Examples (values v):
 
 .. list-table::
@@ -1665,24 +1678,52 @@ cluster fills its destination stages.
 Write drain
 -----------
 
-A write burst is picked on its writer's count, which counts an element as
-the writer takes it. Up to three words of an array can then still be on
-their way to the tile, two in the writer's word FIFO and one in its port
-register. A pop for such a word waits at the head of its tile's drain queue
-while the region is empty, and the pops behind it and the engine wait with
-it. The wait ends when the word is appended. The append needs a grant of the
-tile, which comes within eight cycles, and room in the pop's own region,
-which is empty.
+A write burst is picked on the count that its writer reports, which counts
+an element only once its word has been appended to the region (see
+`Writer`_). Every word of a picked burst is then in its region, so a pop
+never waits at the head of its tile's drain queue, and each pop is granted
+within eight cycles, because the tile's round robin has eight other
+clients (see `Level-buffer tile`_). A drain engine therefore
+moves through its bursts whatever the writers do, and a writer whose port
+waits for room in a full region gets it. A region that its array can
+outgrow holds at least eight lines, because the configuration check rejects
+a smaller one. When such a region is full, either some of its words belong
+to a picked burst and leave with it, or the words of the stream's next
+burst are all in the region, counted and ready to be picked. The pick then
+waits only for engine room and a staging buffer, which the engines and W
+free.
 
-The writer's port takes the lowest array with a word first and holds its
-request until the tile grants it, so the missing word can also queue behind
-a word of another array of the same writer. That array's region drains
-independently when it lies in another tile. When both arrays of the writer
-lie in one tile and the region of the lower array is full, its pops queue
-behind the waiting pop in the same engine, and neither moves. The
-configuration check does not reject this placement, so such a job can stop
-until the watchdog ends it. No test places two arrays of one writer in one
-tile with the lower array's region full.
+A word granted in cycle g is held by the region from g + 1 and counted in
+the writer's count register in g + 1. The DMA's input register has it in
+g + 2, and the stream's array size and next burst, one register each, in
+g + 3 and g + 4. The earliest pick is in g + 4, so the burst's first pop
+reaches the drain port after g + 4. The level's last burst is picked only
+on the final count, which the writer raises once its word FIFOs are empty
+and its port holds no append, so the last word, partly filled or not, is in
+its region by then. Both classes read the same counts,
+so the rule holds for urgent and normal jobs alike.
+
+Take writer 0 in WRITE_CRD with its segment and coordinate arrays in regions
+of one tile, the segment region eight lines long and full, and a segment
+word in the writer's port. The engine holds a coordinate burst ahead of the
+segment burst. The coordinate burst was picked only when its 32 words were
+in their region, so its pops are granted one after another, and the segment
+burst follows. Its first pop frees a word of the segment region, the port's
+append becomes eligible, and the coordinate words behind it in the writer
+move on. If the count counted words still in the writer, the coordinate
+burst could wait at the head for a word that queues behind the segment word,
+while the pops that would free the segment region queue behind it, and the
+job would stop until the watchdog ended it.
+
+A job end flushes the writer's counts, word FIFOs and port register in the
+same cycle in which the tiles empty their queues and the DMA drops the job's
+streams and engine bursts. The tile holds back the grant of the flush
+cycle, so no append of that cycle is counted. A count of the ended job that
+is still on its way reaches a stream that is no longer active and is
+ignored. The count reaches the pick a few cycles after the element is
+taken, by the word's time in the writer's FIFO and port register, and each
+burst is picked that much later. The final count waits for the last append
+in any case, so a level's end is not delayed.
 
 Watchdog limit
 --------------
@@ -1929,8 +1970,8 @@ zero.
 Each class picks at most one burst a cycle, round robin over its write
 streams whose writer's count covers the burst's words, whose tile's drain
 engine has room, and while the class has a free staging buffer. The count
-includes the words still in the writer's word FIFO and port register, so a
-pop can reach its tile before its word (see `Write drain`_). A stream is
+covers only words already appended to the region, so every pop finds its
+word (see `Write drain`_). A stream is
 not picked again in the cycle right after its own pick, because its burst
 state is updated in that cycle. The burst takes one of its class's 16 staging
 buffers of eight beats and joins the queue of its tile's drain engine.

@@ -24,7 +24,7 @@ command processor, the DMA, the clusters and the ring links (R9-1 to R9-8)
 and the registered ports between the DMA and the tiles (R10-1 to R10-5)
 while their RTL was written. These three changes were then reviewed from the
 requirements and the specification alone, and each case was worked through
-the RTL (R10-6, R10-7 and R11-1 to R11-8). R10-7 is still open.
+the RTL (R10-6, R10-7 and R11-1 to R11-8).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -818,23 +818,35 @@ in the README, and a test that fails there is listed among the known issues.
    * - R10-7
      - The interface lets a pop wait at the head of a tile's drain queue
        while its region is empty, but the architecture picked a burst only
-       when its region held the burst's words. The pick reads the writer's
-       count, which counts an element when the writer takes it, so up to
-       three words of a picked burst can still be in the writer's word
-       FIFO and port register and the wait does arise. When the writer's
-       port holds a word of a lower array whose region is full and lies in
-       the same tile, that region's pops queue behind the waiting pop in
-       the same engine, and the job stops until the watchdog ends it.
+       when its region held the burst's words. The pick read the writer's
+       count, which counted an element when the writer took it, so up to
+       three words of a picked burst could still be in the writer's word
+       FIFO and port register and the wait did arise. When the writer's
+       port held a word of a lower array whose region was full and lay in
+       the same tile, that region's pops queued behind the waiting pop in
+       the same engine, and the job stopped until the watchdog ended it.
+       The configuration check did not reject the placement.
      - high
-     - The architecture states that the pick reads the writer's count and
-       argues under "Write drain" that the wait ends when the port is free
-       or the other array lies in another tile. The case of two arrays of
-       one writer in one tile with the lower array's region full is left
-       open. It needs a change of the pick, the writer's count or the
-       configuration check, which has not been made.
-     - None yet. The wait that ends is met by the DMA unit test's drain
-       stand-in (pops granted only while their region holds a word) and the
-       top-level write tests. No test builds the case that stops
+     - The count that the writer reports counts an element only once its
+       word has been appended to the region. The writer's port reports
+       each grant of an append, and the count register takes it in the
+       next cycle. Every word of a picked burst is then in its region, so
+       a pop never waits and a drain engine always moves. The final count
+       still waits for the last append, so the level's last, partly filled
+       word is in its region before the last burst is picked. The pick,
+       the tile and the configuration check are unchanged. The summary of
+       a job that ends with an error counts the elements whose words
+       reached the level buffer.
+     - Cluster unit test: writer 0 with its segment and coordinate arrays
+       in one tile and the segment region of eight lines, and a drain
+       stand-in that picks bursts on the reported count and takes
+       coordinate bursts ahead of segment bursts while the segment region
+       fills, for each beat offset of the coordinate array's address. The
+       job must finish and both arrays must match. On the count of taken
+       elements it stops. The tile asserts that a
+       pop at the head of its drain queue finds a word in its region
+       (``drain_pop_has_word``), in every test with tiles. Planted faults
+       M170 and M171
    * - R11-1
      - Job A ends on cluster 0 in E and job B starts there in E + 1. If the
        end conditions of B were read one cycle earlier than S + 6, they

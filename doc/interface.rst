@@ -691,7 +691,8 @@ The summary holds one 32-byte beat per logical cluster c, at summary address
 
 The counts of a disabled writer are zero. A summary is written for each job
 that started, whatever its status, and its counts are exact only for
-STATUS_OK.
+STATUS_OK. For another status a count covers the elements whose words had
+reached the level buffer when the job ended.
 
 Completion record
 -----------------
@@ -1776,11 +1777,11 @@ Where requests meet
    * - A credit returns to the DMA in the cycle of a job end on the cluster
      - It is ignored, and the count is set to four
    * - A pop at the head of a tile's drain queue while its output region is
-       empty. This arises when a burst is picked on the writer's count
-       while its last words are still in the writer
-     - The pop waits at the head until the region holds a word. The pops
-       behind it wait too, and the engine sends no more once its credits
-       are spent
+       empty
+     - Does not arise. The writer counts an element only once its word has
+       been appended to the region, and a burst is picked on that count, so
+       every pop finds its word. The tile would hold such a pop at the head
+       until the region held a word
    * - A reader reaches an input region's fill pointer
      - The reader stalls until the word has been filled
    * - A GATHER scanner reaches a row not yet filled
