@@ -518,6 +518,16 @@ module fb_cluster
                ))
   end
   `FB_ASSERT_KNOWN(sinks_done_known, sinks_done_o)
+
+  // The DMA pops only words that the writer has counted as appended, so a pop at the head of
+  // a tile's drain queue always finds its word. A tile alone lets such a pop wait, so the check
+  // sits here, where the writers and the tiles meet.
+  for (genvar t = 0; t < NUM_TILES; t++) begin : gen_drain_assert
+    `FB_ASSERT(drain_pop_has_word,
+               gen_tile[t].u_tile.drain_head_valid
+               && region_cfg[t][gen_tile[t].u_tile.drain_head.region].kind == REGION_OUTPUT
+               |-> !gen_tile[t].u_tile.empty[gen_tile[t].u_tile.drain_head.region])
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -86,6 +86,8 @@ module fb_writer
   logic [ARRAYS-1:0] word_valid;
   logic [ARRAYS-1:0][WORD_W-1:0] word_data;
   logic [ARRAYS-1:0] word_pop;
+  logic [ARRAYS-1:0] append;
+  logic [ARRAYS-1:0][DATA_W-1:0] appended;
   logic [ARRAYS-1:0][DATA_W-1:0] cap;
   logic [ARRAYS-1:0] wide;
   fb_array_loc_t [ARRAYS-1:0] loc;
@@ -119,7 +121,9 @@ module fb_writer
         .count_o      (count[a]),
         .word_valid_o (word_valid[a]),
         .word_data_o  (word_data[a]),
-        .word_pop_i   (word_pop[a])
+        .word_pop_i   (word_pop[a]),
+        .append_i     (append[a]),
+        .appended_o   (appended[a])
     );
   end
 
@@ -216,6 +220,7 @@ module fb_writer
   // level state
   logic [NUM_TILES-1:0] port_busy;
   logic [NUM_TILES-1:0][ARRAYS-1:0] word_pop_part;
+  logic [NUM_TILES-1:0][ARRAYS-1:0] append_part;
 
   assign close = state_q == STATE_CLOSE;
 
@@ -286,11 +291,11 @@ module fb_writer
   assign err_o  = err_q;
   assign done_o = state_q == STATE_DONE;
 
-  // counts
+  // counts, of elements whose words are in their regions
   always_comb begin
     for (int a = 0; a < ARRAYS; a++) begin
       count_o[a].final_count = state_q == STATE_DONE;
-      count_o[a].elements = count[a];
+      count_o[a].elements = appended[a];
       count_o[a].elem_bytes = (a == int'(ARRAY_VAL) && !cfg_i.val_wide) ? 3'd2 : 3'd4;
     end
   end
@@ -321,18 +326,22 @@ module fb_writer
         .take_o    (word_pop_part[t]),
         .tile_req_o(tile_req_o[t]),
         .tile_gnt_i(tile_gnt_i[t]),
+        .append_o  (append_part[t]),
         .busy_o    (port_busy[t])
     );
   end
 
   always_comb begin
     word_pop = '0;
+    append   = '0;
     for (int t = 0; t < NUM_TILES; t++) begin
       word_pop |= word_pop_part[t];
+      append |= append_part[t];
     end
   end
 
   `FB_ASSERT(nothing_after_done, done_o |-> !(|entry_valid))
   `FB_ASSERT(step_when_running, step |-> state_q == STATE_RUN)
+  `FB_ASSERT(final_count_exact, done_o |-> appended == count)
 
 endmodule

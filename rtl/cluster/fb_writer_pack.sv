@@ -21,7 +21,9 @@ module fb_writer_pack
     output logic [DATA_W-1:0] count_o,
     output logic              word_valid_o,
     output logic [WORD_W-1:0] word_data_o,
-    input  logic              word_pop_i
+    input  logic              word_pop_i,
+    input  logic              append_i,
+    output logic [DATA_W-1:0] appended_o
 );
 
   localparam int unsigned HALF_W = DATA_W / 2;
@@ -111,8 +113,37 @@ module fb_writer_pack
   assign drained_o = (slot_q == '0) && !word_valid_o;
   assign count_o   = count_q;
 
+  // elements in appended words
+  // An append takes the smaller of the words' elements and the count. The count covers every
+  // full word by then, and the last, partly filled word is pushed only after the count is final.
+  logic [DATA_W-1:0] words_q;
+  logic [DATA_W-1:0] words_next;
+  logic [DATA_W+1:0] held_next;
+  logic [DATA_W-1:0] appended_q;
+  logic [DATA_W-1:0] appended_next;
+
+  assign words_next = words_q + 1'b1;
+  assign held_next = wide_i ? {1'b0, words_next, 1'b0} : {words_next, 2'b00};
+  assign appended_next = (held_next < {2'b00, count_q}) ? held_next[DATA_W-1:0] : count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      words_q <= '0;
+      appended_q <= '0;
+    end else if (flush_i) begin
+      words_q <= '0;
+      appended_q <= '0;
+    end else if (append_i) begin
+      words_q <= words_next;
+      appended_q <= appended_next;
+    end
+  end
+
+  assign appended_o = appended_q;
+
   `FB_ASSERT(push_has_room, queue_push |-> queue_ready)
   `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
   `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
+  `FB_ASSERT(appended_within_count, appended_q <= count_q)
 
 endmodule

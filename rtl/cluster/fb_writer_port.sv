@@ -16,6 +16,7 @@ module fb_writer_port
     output logic         [ARRAYS-1:0]               take_o,
     output fb_tile_req_t                            tile_req_o,
     input  logic                                    tile_gnt_i,
+    output logic         [ARRAYS-1:0]               append_o,
     output logic                                    busy_o
 );
 
@@ -24,6 +25,8 @@ module fb_writer_port
   fb_tile_req_t req_q;
   fb_tile_req_t req_d;
   logic [ARRAY_W-1:0] owner;
+  logic [ARRAY_W-1:0] owner_q;
+  logic [ARRAY_W-1:0] owner_d;
   logic free;
 
   // lowest array first: segments, then coordinates, then values
@@ -34,11 +37,13 @@ module fb_writer_port
         owner = ARRAY_W'(a);
       end
     end
-    free   = !req_q.valid || tile_gnt_i;
+    free = !req_q.valid || tile_gnt_i;
     take_o = '0;
-    req_d  = req_q;
+    req_d = req_q;
+    owner_d = owner_q;
     if (free) begin
       take_o[owner] = |ready_i;
+      owner_d = owner;
       req_d.valid = |ready_i;
       req_d.op = TILE_APPEND;
       req_d.region = region_i[owner];
@@ -53,10 +58,18 @@ module fb_writer_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q <= '0;
+      req_q   <= '0;
+      owner_q <= '0;
     end else begin
-      req_q <= req_d;
+      req_q   <= req_d;
+      owner_q <= owner_d;
     end
+  end
+
+  // the grant appends the held word to its array's region
+  always_comb begin
+    append_o = '0;
+    append_o[owner_q] = tile_gnt_i;
   end
 
   assign tile_req_o = req_q;
