@@ -1002,6 +1002,212 @@ module tb_cluster;
     cfg_write(UNIT_CLUSTER, 0, 32'b111);
   endtask
 
+  // two arrays of writer 0 in one tile, drained on the writer's reported count
+  // Scanner 0 gives the row references and scanner 1 the rows' coordinates, which writer 0
+  // writes into tile 0: the segment array into an output region of eight lines, the coordinate
+  // array into a second one. The stand-in picks bursts on the reported count as the DMA does,
+  // but takes a coordinate burst first and holds each segment burst back until its region has
+  // been full for a while, so a pop that waited for its word would stop the drain.
+  localparam int unsigned TWO_ROWS = 100;
+  localparam int unsigned TWO_ROW_LENGTH = 3;
+  localparam int unsigned TWO_SEG_REGION = 4;
+  localparam int unsigned TWO_SEG_LINES = 8;
+  localparam int unsigned TWO_CRD_LINES = 16;
+  localparam int unsigned TWO_ENGINE_BURSTS = 2;
+  localparam int unsigned TWO_HOLD_CYCLES = 16;
+  localparam int unsigned TWO_QUIET_CYCLES = 2000;
+
+  task automatic input_entries(int unsigned stream, int unsigned tile, int unsigned r,
+                               int unsigned base, int unsigned lines, logic [31:0] entries[$]);
+    automatic int unsigned words = ((entries.size() + 1) / 2 + LINE_WORDS - 1) / LINE_WORDS
+        * LINE_WORDS;
+    region(tile, r, base, lines, REGION_INPUT);
+    cfg_write(UNIT_RDSTREAM, 8 * stream + 0, 32'h1000_0000 + 32'h1000 * stream);
+    cfg_write(UNIT_RDSTREAM, 8 * stream + 2, 8 * words);
+    cfg_write(UNIT_RDSTREAM, 8 * stream + 3, RD_FILL | (tile << 2) | (r << 4));
+  endtask
+
+  task automatic fill_entries(int unsigned tile, int unsigned r, logic [31:0] entries[$],
+                              logic [JOB_W-1:0] fill_job);
+    automatic int unsigned words = ((entries.size() + 1) / 2 + LINE_WORDS - 1) / LINE_WORDS
+        * LINE_WORDS;
+    for (int w = 0; w < words; w++) begin
+      automatic fb_tile_req_t req = '0;
+      req.valid = 1'b1;
+      req.op = TILE_APPEND;
+      req.region = REGION_W'(r);
+      req.job = fill_job;
+      for (int e = 0; e < 2; e++) begin
+        if (2 * w + e < entries.size()) req.wdata[32*e+:32] = entries[2*w+e];
+      end
+      fill_queue[tile].push_back(req);
+    end
+  endtask
+
+  task automatic drain_two_arrays(int unsigned lead, int unsigned offset, logic [JOB_W-1:0] number);
+    automatic string name = $sformatf(
+        "two arrays in one tile, first row of %0d, coordinates at beat %0d", TWO_ROW_LENGTH + lead,
+        offset);
+    logic [31:0] row_seg[$];
+    logic [31:0] row_crd[$];
+    logic [31:0] col_seg[$];
+    logic [31:0] col_crd[$];
+    logic [31:0] got[2][$];
+    int unsigned written[2];
+    int unsigned addr[2];
+    int unsigned burst_end[$];
+    int unsigned owner[$];
+    int unsigned taken;
+    int unsigned back;
+    int unsigned quiet;
+    int unsigned waits;
+    int unsigned full_cycles;
+    bit stopped;
+
+    // one root fiber of all rows, then each row's coordinates
+    row_seg = '{0, TWO_ROWS};
+    col_seg = '{0};
+    for (int r = 0; r < TWO_ROWS; r++) begin
+      row_crd.push_back(r);
+      for (int j = 0; j < TWO_ROW_LENGTH + (r == 0 ? lead : 0); j++) begin
+        col_crd.push_back(4 * j + r % 4);
+      end
+      col_seg.push_back(col_crd.size());
+    end
+
+    pulse(cfg_clear);
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CTRL,
+              1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 7));
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_SEG, loc_word(1, 0));
+    cfg_write(UNIT_SCANNER + 0, SCAN_REG_CRD, loc_word(1, 1));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CTRL, 1 | (SCAN_COMPRESSED << 1) | (1 << 6));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_SEG, loc_word(2, 0));
+    cfg_write(UNIT_SCANNER + 1, SCAN_REG_CRD, loc_word(2, 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_CRD << 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG, loc_word(0, TWO_SEG_REGION));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(0, TWO_SEG_REGION + 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG_CAP, 1000);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD_CAP, 1000);
+    route(DST_SCANNER + 1, SRC_SCANNER + 1);
+    route(DST_WRITER + 0, SRC_SCANNER + 2);
+    input_entries(0, 1, 0, 0, 16, row_seg);
+    input_entries(1, 1, 1, 16, 16, row_crd);
+    input_entries(2, 2, 0, 0, 16, col_seg);
+    input_entries(3, 2, 1, 16, 48, col_crd);
+    region(0, TWO_SEG_REGION, 0, TWO_SEG_LINES, REGION_OUTPUT);
+    region(0, TWO_SEG_REGION + 1, TWO_SEG_LINES, TWO_CRD_LINES, REGION_OUTPUT);
+    for (int a = 0; a < 2; a++) begin
+      cfg_write(UNIT_WRSTREAM, 4 * a + 0, 32'h3000_0000 + 32'h1_0000 * a + 32 * a * offset);
+      cfg_write(UNIT_WRSTREAM, 4 * a + 2, 1 | (a << 2) | ((TWO_SEG_REGION + a) << 6));
+    end
+    cfg_write(UNIT_CLUSTER, 0, 32'b001);
+    expect_shadow(name, 1'b0, 0, 0, 0, 0);
+
+    start_job(number);
+    fill_entries(1, 0, row_seg, number);
+    fill_entries(1, 1, row_crd, number);
+    fill_entries(2, 0, col_seg, number);
+    fill_entries(2, 1, col_crd, number);
+
+    // the stand-in's pick and the drain engine of tile 0, one burst picked a cycle
+    drained[0].delete();
+    written = '{0, 0};
+    addr = '{0, offset};
+    taken = 0;
+    back = 0;
+    quiet = 0;
+    waits = 0;
+    full_cycles = 0;
+    stopped = 1'b0;
+    forever begin
+      automatic bit picked = 1'b0;
+      automatic bit finished = 1'b1;
+      @(negedge clk);
+      while (burst_end.size() != 0 && burst_end[0] <= drained[0].size()) begin
+        void'(burst_end.pop_front());
+      end
+      if (dut.gen_tile[0].u_tile.drain_head_valid
+          && dut.gen_tile[0].u_tile.empty[dut.gen_tile[0].u_tile.drain_head.region]) begin
+        waits++;
+      end
+      full_cycles = dut.gen_tile[0].u_tile.full[TWO_SEG_REGION] ? full_cycles + 1 : 0;
+
+      // coordinates first, segments only once their region has been full for a while or the
+      // count is final
+      for (int p = 0; p < 2; p++) begin
+        automatic int unsigned a = (p == 0) ? ARRAY_CRD : ARRAY_SEG;
+        automatic fb_array_count_t count = array_count[0][a];
+        automatic int unsigned bytes = 4 * count.elements;
+        automatic int unsigned total = bytes / 32 + int'(count.final_count && bytes % 32 != 0);
+        automatic int unsigned left = total - written[a];
+        automatic int unsigned boundary = 8 - addr[a] % 8;
+        automatic int unsigned beats = (left < boundary) ? left : boundary;
+        automatic int unsigned words = 4 * beats;
+        if (!count.final_count || left != 0) finished = 1'b0;
+        if (picked || burst_end.size() >= TWO_ENGINE_BURSTS || left == 0) continue;
+        if (!count.final_count && left < boundary) continue;
+        if (a == ARRAY_SEG && !count.final_count && full_cycles < TWO_HOLD_CYCLES) continue;
+        if (count.final_count && beats == left && bytes % 32 != 0) begin
+          words = 4 * (beats - 1) + (bytes % 32 + 7) / 8;
+        end
+        for (int n = 0; n < words; n++) begin
+          automatic fb_tile_req_t req = '0;
+          req.valid = 1'b1;
+          req.op = TILE_POP;
+          req.region = REGION_W'(TWO_SEG_REGION + a);
+          req.job = number;
+          drain_queue[0].push_back(req);
+          owner.push_back(a);
+        end
+        taken += words;
+        burst_end.push_back(taken);
+        written[a] += beats;
+        addr[a] += beats;
+        picked = 1'b1;
+      end
+
+      if (finished && burst_end.size() == 0) break;
+      quiet = (picked || drained[0].size() != back) ? 0 : quiet + 1;
+      back = drained[0].size();
+      if (quiet > TWO_QUIET_CYCLES) begin
+        $error("tb_cluster: %s: the drain stopped with %0d of %0d words back", name, back, taken);
+        errors++;
+        stopped = 1'b1;
+        break;
+      end
+    end
+
+    // the words in pop order, each to its array
+    if (!stopped) begin
+      wait_sinks(name);
+      foreach (drained[0][n]) begin
+        for (int e = 0; e < 2; e++) got[owner[n]].push_back(drained[0][n][32*e+:32]);
+      end
+      for (int a = 0; a < 2; a++) begin
+        automatic logic [31:0] want[$] = (a == ARRAY_SEG) ? col_seg : col_crd;
+        if (array_count[0][a].elements != want.size() || got[a].size() < want.size()) begin
+          $error("tb_cluster: %s: array %0d has %0d elements and %0d drained, expected %0d",
+                 name, a, array_count[0][a].elements, got[a].size(), want.size());
+          errors++;
+          continue;
+        end
+        foreach (want[n]) begin
+          if (got[a][n] !== want[n]) begin
+            $error("tb_cluster: %s: array %0d entry %0d is %h, expected %h", name, a, n,
+                   got[a][n], want[n]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    $display("tb_cluster: %s: %0d words drained, %0d cycles with a pop waiting at the head",
+             name, drained[0].size(), waits);
+    pulse(flush);
+    drain_queue[0].delete();
+    repeat (4) @(negedge clk);
+  endtask
+
   ip_example first;
   ip_example second;
   ip_example third;
@@ -1443,6 +1649,12 @@ module tb_cluster;
     wait_sinks("third job");
     drain_and_compare("third job", third);
     pulse(flush);
+
+    // the lower array's region full while the higher array's burst drains, at every word
+    // offset of the coordinates against their burst boundaries
+    for (int offset = 0; offset < 8; offset++) begin
+      for (int lead = 0; lead < 8; lead += 2) drain_two_arrays(lead, offset, JOB_W'(4 + lead));
+    end
 
     // gather rows: references 0 to the last that fits the stream's length, with
     // EMPTY tokens and stops between them, through both inputs
