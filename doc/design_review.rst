@@ -837,16 +837,16 @@ in the README, and a test that fails there is listed among the known issues.
        the tile and the configuration check are unchanged. The summary of
        a job that ends with an error counts the elements whose words
        reached the level buffer.
-     - Cluster unit test: writer 0 with its segment and coordinate arrays
-       in one tile and the segment region of eight lines, and a drain
-       stand-in that picks bursts on the reported count and takes
-       coordinate bursts ahead of segment bursts while the segment region
-       fills, for each beat offset of the coordinate array's address. The
-       job must finish and both arrays must match. On the count of taken
-       elements it stops. The tile asserts that a
-       pop at the head of its drain queue finds a word in its region
-       (``drain_pop_has_word``), in every test with tiles. Planted faults
-       M170 and M171
+     - Cluster unit test: 32 jobs of writer 0 with its segment and
+       coordinate arrays in one tile and the segment region of eight lines,
+       drained by a stand-in that picks bursts on the reported count, takes
+       coordinate bursts first and holds each segment burst until its
+       region has been full for 16 cycles, at every word offset of the
+       coordinates against their burst boundaries. Each job must finish
+       with both arrays exact. On the count of taken elements two of them
+       stop. The cluster asserts that a pop at the head of a tile's drain
+       queue finds a word in its region (``drain_pop_has_word``). Planted
+       faults M170 and M171
    * - R11-1
      - Job A ends on cluster 0 in E and job B starts there in E + 1. If the
        end conditions of B were read one cycle earlier than S + 6, they

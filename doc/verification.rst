@@ -610,6 +610,19 @@ Corner cases
        intersect 1 and code 1, and the next job on the cluster must pass
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
+   * - Two arrays of one writer in one tile, the lower array's region full
+       while a burst of the higher array drains (*Finback-SpTA
+       architecture*, "Write drain")
+     - Cluster unit test, 32 jobs of writer 0 with its segment array in an
+       output region of eight lines and its coordinate array in a second
+       region of tile 0. A drain stand-in picks bursts on the writer's
+       reported count, takes coordinate bursts first and holds each segment
+       burst until its region has been full for 16 cycles. The jobs cover
+       every word offset of the coordinates against their burst boundaries,
+       and each must finish with both arrays exact. The cluster's assertion
+       ``drain_pop_has_word`` (a pop at the head of a tile's drain queue
+       finds a word in its region) runs in this test and every top-level
+       test
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
