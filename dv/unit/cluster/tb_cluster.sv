@@ -1062,6 +1062,7 @@ module tb_cluster;
     int unsigned quiet;
     int unsigned waits;
     int unsigned full_cycles;
+    int unsigned appended[2];
     bit stopped;
 
     // one root fiber of all rows, then each row's coordinates
@@ -1118,6 +1119,7 @@ module tb_cluster;
     quiet = 0;
     waits = 0;
     full_cycles = 0;
+    appended = '{0, 0};
     stopped = 1'b0;
     forever begin
       automatic bit picked = 1'b0;
@@ -1131,6 +1133,18 @@ module tb_cluster;
         waits++;
       end
       full_cycles = dut.gen_tile[0].u_tile.full[TWO_SEG_REGION] ? full_cycles + 1 : 0;
+
+      // the reported count, a cycle behind the tile's grants, covers only appended words
+      for (int a = 0; a < 2; a++) begin
+        if (array_count[0][a].elements > 2 * appended[a]) begin
+          $error("tb_cluster: %s: array %0d count %0d ahead of its %0d appended words", name, a,
+                 array_count[0][a].elements, appended[a]);
+          errors++;
+        end
+      end
+      if (dut.gen_tile[0].u_tile.gnt_o[CLIENT_WRITER0]) begin
+        appended[dut.gen_tile[0].u_tile.req_i[CLIENT_WRITER0].region - TWO_SEG_REGION]++;
+      end
 
       // coordinates first, segments only once their region has been full for a while or the
       // count is final
