@@ -843,8 +843,9 @@ in the README, and a test that fails there is listed among the known issues.
        coordinate bursts first and holds each segment burst until its
        region has been full for 16 cycles, at every word offset of the
        coordinates against their burst boundaries. Each job must finish
-       with both arrays exact. On the count of taken elements two of them
-       stop. The cluster asserts that a pop at the head of a tile's drain
+       with both arrays exact, and the reported count must never exceed the
+       words that the tile has granted. On the count of taken elements two
+       of the jobs stop. The cluster asserts that a pop at the head of a tile's drain
        queue finds a word in its region (``drain_pop_has_word``). Planted
        faults M170 and M171
    * - R11-1

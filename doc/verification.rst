@@ -619,7 +619,9 @@ Corner cases
        reported count, takes coordinate bursts first and holds each segment
        burst until its region has been full for 16 cycles. The jobs cover
        every word offset of the coordinates against their burst boundaries,
-       and each must finish with both arrays exact. The cluster's assertion
+       and each must finish with both arrays exact. In every cycle the
+       reported count of each array must stay within the words that the
+       tile has granted to the writer for it. The cluster's assertion
        ``drain_pop_has_word`` (a pop at the head of a tile's drain queue
        finds a word in its region) runs in this test and every top-level
        test
@@ -1405,7 +1407,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 145 rows (M01 to M169; the numbers
+when that test fails. The table has 147 rows (M01 to M171; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -1455,6 +1457,12 @@ Rows M162 to M169 were drawn over the lines added for the kept unit copies
 of flush and start and for the start that the DMA drops behind a discard,
 all eight in control logic because none of those lines is datapath. They
 were run two at a time against their unit tests, and all eight were killed.
+Rows M170 and M171 were drawn with ``draw.py --since`` over the writer's
+count of appended words, one in control and one in datapath logic, and were
+run one at a time against the cluster unit test. Both were killed. M171,
+which steps the count of appended words down, first survived, and is now
+killed by the test's check that the reported count stays within the words
+the tile has granted.
 
 Layout
 ------
