@@ -412,18 +412,27 @@ A writer stalls while its output region is full. Input 0 of writer 1 has a
 FIFO of 16 entries, and the other writer inputs the primitives' four (see
 `Gather streams`_).
 
-A full word passes a FIFO of two words and the writer's port register on its
-way to the tile. The port takes the lowest array with a word first (segment,
-coordinate, value) and holds its append until the tile grants it. The
-writer keeps two counts of each array. The element count, which gives the
-segment entries and the capacity check, counts an element when the writer
-takes it. The count that the writer reports to the DMA and the command
-processor counts an element only once the word that holds it has been
-appended to the region, so it includes the last, partly filled word only
-after that word's grant. Its register takes each grant in the cycle after
-it. The reported count of an array is therefore never ahead of the array's
-words in the tile, and it equals the element count when the writer reports
-done.
+Each array has its own FIFO of two words, and a full word passes it and
+then the writer's port register on its way to the tile. The port takes the
+lowest array with a word first (segment, coordinate, value) and holds its
+append until the tile grants it. The writer keeps two counts of each array.
+The element count, which gives the segment entries and the capacity check,
+counts an element when the writer takes it. The count that the writer
+reports to the DMA and the command processor counts an element only once the
+word that holds it has been appended to the region, so it includes the last,
+partly filled word only after that word's grant. Its register takes each
+grant in the cycle after it. The reported count of an array is therefore
+never ahead of the array's words in the tile, and it equals the element
+count when the writer reports done.
+
+The final flag is a bit of the reported count and is set in the same
+register as done. After the done token the writer pushes each array's
+partly filled word into its FIFO, and it raises done once every FIFO is
+empty, no partly filled word is left and its port holds no append. The last
+grant g is therefore in the count register in g + 1, and done and the final
+flag follow in g + 2 at the earliest, so the flag never reaches the DMA
+ahead of the count it closes. A flush clears the count and the flag in the
+next cycle.
 
 Examples (values v):
 
@@ -1681,32 +1690,48 @@ Write drain
 A write burst is picked on the count that its writer reports, which counts
 an element only once its word has been appended to the region (see
 `Writer`_). Every word of a picked burst is then in its region, so a pop
-never waits at the head of its tile's drain queue, and each pop is granted
-within eight cycles, because the tile's round robin has eight other
-clients (see `Level-buffer tile`_). A drain engine therefore
-moves through its bursts whatever the writers do, and a writer whose port
-waits for room in a full region gets it. A region that its array can
-outgrow holds at least eight lines, because the configuration check rejects
-a smaller one. When such a region is full, either some of its words belong
-to a picked burst and leave with it, or the words of the stream's next
-burst are all in the region, counted and ready to be picked. The pick then
-waits only for engine room and a staging buffer, which the engines and W
-free.
+never waits at the head of its tile's drain queue. The tile's round robin
+has nine clients, so a pop at the head waits at most eight cycles for its
+grant (see `Level-buffer tile`_). A drain engine therefore moves through its
+bursts whatever the writers do, and a writer whose port waits for room in a
+full region gets it. A region that its array can outgrow holds at least
+eight lines, because the configuration check rejects a smaller one. When
+such a region is full, either some of its words belong to a picked burst and
+leave with it, or the words of the stream's next burst are all in the
+region, counted and ready to be picked. The pick then waits only for engine
+room and a staging buffer, which the engines and W free.
+
+These arguments hold for a configuration that keeps the placement rules of
+*Finback-SpTA interface*, "Unit registers". The configuration check enforces
+only the region kind and the minimum size of an output region, and the
+other rules are the descriptor's to keep.
 
 A word granted in cycle g is held by the region from g + 1 and counted in
 the writer's count register in g + 1. The DMA's input register has it in
 g + 2, and the stream's array size and next burst, one register each, in
-g + 3 and g + 4. The earliest pick is in g + 4, so the burst's first pop
-reaches the drain port after g + 4. The level's last burst is picked only
-on the final count, which the writer raises once its word FIFOs are empty
-and its port holds no append, so the last word, partly filled or not, is in
-its region by then. Both classes read the same counts,
-so the rule holds for urgent and normal jobs alike.
+g + 3 and g + 4. The earliest pick on that count is in g + 4, so the burst's
+first pop reaches the drain port after g + 4. A burst that runs to its
+256-byte boundary is picked on the count alone, the level's last burst
+included. Only a burst that ends short of its boundary waits for the final
+flag, which passes the same registers one cycle behind the last grant's
+count (see `Writer`_), so it is picked in g + 5 at the earliest and the
+last word, partly filled or not, is in its region by then. In the cycles
+between, a whole burst of another stream can be picked first, and the short
+burst then queues behind it when both drain through one engine. Both
+classes read the same counts, so the rule holds for urgent and normal jobs
+alike.
+
+A burst covers exactly the words of its beats, so a burst that starts on a
+boundary takes 32 pops and the first burst of an unaligned array fewer. The
+last beat of an array takes ceil(b / 8) pops, where b is the array's bytes
+in that beat, so a one-entry array of 32-bit segments takes one pop. The
+beat's lanes past the last pop are not filled, and their bytes are strobed
+off and driven as zero (see `Fiber DMA`_).
 
 Take writer 0 in WRITE_CRD with its segment and coordinate arrays in regions
 of one tile, the segment region eight lines long and full, and a segment
 word in the writer's port. The engine holds a coordinate burst ahead of the
-segment burst. The coordinate burst was picked only when its 32 words were
+segment burst. The coordinate burst was picked only when all its words were
 in their region, so its pops are granted one after another, and the segment
 burst follows. Its first pop frees a word of the segment region, the port's
 append becomes eligible, and the coordinate words behind it in the writer
@@ -1717,13 +1742,27 @@ job would stop until the watchdog ended it.
 
 A job end flushes the writer's counts, word FIFOs and port register in the
 same cycle in which the tiles empty their queues and the DMA drops the job's
-streams and engine bursts. The tile holds back the grant of the flush
-cycle, so no append of that cycle is counted. A count of the ended job that
-is still on its way reaches a stream that is no longer active and is
-ignored. The count reaches the pick a few cycles after the element is
-taken, by the word's time in the writer's FIFO and port register, and each
-burst is picked that much later. The final count waits for the last append
-in any case, so a level's end is not delayed.
+streams and engine bursts (E + 3). The tile holds back the grant of the
+flush cycle, so no append of that cycle is counted. The count path is
+cleared as follows, and no count or final flag of the ended job reaches a
+stream of the next job:
+
+* The writer's count and final flag read zero from E + 4, and the DMA's
+  input register, which carries no job number, from E + 5.
+* A stream's array size, tail and final flag are held at zero while the
+  stream is not active and in the cycle of its load, and its next burst is
+  computed and picked only while the stream is active. The discard clears
+  the stream's active bit in E + 3.
+* A job started on the cluster in S = E + 1, the earliest, loads its streams
+  in S + 5 = E + 6. A stream takes its first count in S + 6 from the input
+  register, which then holds the writer's count of S + 5. That count is
+  zero or the new job's own, so the input register has held no count of
+  the ended job for two cycles when the stream first reads it.
+
+The reported count lags the element's take by the word's time in the
+writer's FIFO and port register, so each burst, the level's last burst
+included, is picked that much later than on the count of taken elements.
+A level therefore ends a few cycles later than with that count.
 
 Watchdog limit
 --------------
@@ -1757,9 +1796,11 @@ or a response back.
 A beat in the reorder buffer waits at most 39 cycles for room in its fill
 queue. A slot of the DMA's fill queue frees when the last of its four words
 is sent to the tile port, and each word needs a credit from the grant of a
-word ahead of it in the tile's queue (see `Tile ports`_). The tile grants a
-fill word at least every nine cycles, so the fourth grant comes within 36
-cycles, and its credit frees the slot three cycles later. After that the
+word ahead of it in the tile's queue (see `Tile ports`_). A fill word at
+the head of the queue waits at most eight cycles for its grant, the bound
+that *Finback-SpTA interface*, "Where requests meet", gives for every tile
+client, so the tile grants one at least every nine cycles and the fourth
+grant comes within 36 cycles, and its credit frees the slot three cycles later. After that the
 beat waits at most for one beat of each of the other 63 data streams, and
 each normal beat leaves within 16 cycles of being chosen, because the normal
 class gets at least one delivery in 16 (see `Tag classes`_). This gives
@@ -1971,9 +2012,13 @@ Each class picks at most one burst a cycle, round robin over its write
 streams whose writer's count covers the burst's words, whose tile's drain
 engine has room, and while the class has a free staging buffer. The count
 covers only words already appended to the region, so every pop finds its
-word (see `Write drain`_). A stream is
-not picked again in the cycle right after its own pick, because its burst
-state is updated in that cycle. The burst takes one of its class's 16 staging
+word (see `Write drain`_). A pick in cycle p writes the stream's address
+and its count of picked beats at the end of p, and the stream's next-burst
+register takes them at the end of p + 1. The stream is therefore not picked
+in p + 1, whose next burst still shows the picked one, and from p + 2 its
+next burst is the one after it. One cycle of exclusion is enough, because
+the array size, the other input of the next burst, does not depend on the
+pick. The burst takes one of its class's 16 staging
 buffers of eight beats and joins the queue of its tile's drain engine.
 
 Each of the 16 tiles has its own drain engine, so streams in different

@@ -458,13 +458,16 @@ Register fields
      - Field
    * - ID
      - [7:0]
-     - Minor release number (0)
+     - Minor release number (0). A minor release only adds to what
+       software sees
    * -
      - [15:8]
-     - Major release number (1)
+     - Major release number (1). A new major release changes what
+       software sees incompatibly
    * -
      - [31:16]
-     - Block identifier (0xFB5A)
+     - Block identifier (0xFB5A). Software identifies the block by these
+       bits alone
    * - CAPABILITY
      - [3:0]
      - Number of clusters (4)
@@ -700,8 +703,11 @@ The summary holds one 32-byte beat per logical cluster c, at summary address
 
 The counts of a disabled writer are zero. A summary is written for each job
 that started, whatever its status, and its counts are exact only for
-STATUS_OK. For another status a count covers the elements whose words had
-reached the level buffer when the job ended.
+STATUS_OK. For another status a count is the writer's reported count of the
+cycle before the end (E - 1 for an end in E), which covers the elements
+whose words were appended to the level buffer by E - 2. Words appended from
+E - 1 until the flush in E + 3 are not counted, so such a count can be up to
+a few words short of what the level buffer and memory hold.
 
 Completion record
 -----------------
@@ -923,8 +929,10 @@ of the class on other clusters can start before it.
    the DMA and every burst of it has been sent and answered. For a job that
    ends in cycle E, its clusters are flushed and its DMA requests not yet
    issued and its reads still in flight are discarded, in the same cycle,
-   E + 3. Read bursts of the job granted up to that cycle may still appear
-   on AR one cycle later. Their data is dropped like that of any
+   E + 3. The flush also clears the writers' array counts and final flags,
+   and no count of the ended job reaches a write stream of the next job,
+   even one that starts on the same writer array in E + 1. Read bursts of
+   the job granted up to that cycle may still appear on AR one cycle later. Their data is dropped like that of any
    discarded read and never reaches a tile. The clusters are free for
    the next job from the cycle after the end, and its start reaches them
    after the flush. This is the same for every end, normal or not. The end
@@ -1292,10 +1300,26 @@ address rounded down to a multiple of 32 to the end rounded up, into an
 input region from the region's start. A write stream drains an output region
 to memory from its address onward, in bursts that end at 256-byte
 boundaries, as the writer fills it, and finishes when the writer's count of
-that array is final. An output region must hold at least 8 lines (256 bytes)
+that array is final. It takes exactly ceil(n / 8) words from the region for
+an array of n bytes, so the last beat of an array can hold fewer than four
+words. That beat's bytes past the array are strobed off and driven as zero. An output region must hold at least 8 lines (256 bytes)
 when its array can outgrow it, because a burst is written only when it is
 whole. A smaller region that its array can outgrow would hold its writer for
 ever, so the configuration check rejects it (code 12).
+
+The write drain also relies on the placement rules below. The configuration
+check tests only the kind of a write stream's source region (code 9) and the
+size of an output region (code 12), so a descriptor that breaks one of them
+is accepted, and the job can stop until the watchdog ends it or write an
+array that is not its writer's. Descriptors must keep them:
+
+* The source tile and region of an enabled write stream are the location of
+  the array that its ``writer`` and ``array`` fields name.
+* An array is drained by at most one enabled write stream, and an output
+  region holds at most one array.
+* An array that its enabled writer uses and that can outgrow its region has
+  an enabled write stream, and an enabled write stream names an enabled
+  writer whose mode uses the array.
 
 Crossbar numbering
 ------------------
@@ -1769,8 +1793,9 @@ Where requests meet
        room for the beat. After 15 urgent beats in a row that left while a
        normal beat was ready, one normal beat goes first
    * - Two clients request one tile in the same cycle
-     - One access a cycle, round robin. A client that stays eligible is
-       granted within eight cycles
+     - One access a cycle, round robin over the nine clients. A client that
+       stays eligible waits at most eight cycles, so it is granted at least
+       once in every nine cycles
    * - A job end while fill words of the job are queued in a tile or on its
        fill port
      - Dropped, and none is written. From the next cycle the tile's fill
@@ -1785,9 +1810,17 @@ Where requests meet
      - Both take effect, and the count is unchanged
    * - A credit returns to the DMA in the cycle of a job end on the cluster
      - It is ignored, and the count is set to four
+   * - An array count of the ended job still on its way to the DMA when the
+       next job starts on the cluster in E + 1 with a write stream on the
+       same writer array
+     - Never reaches the new stream. The writer's count and final flag are
+       zero from E + 4 and the DMA's input register from E + 5. The stream
+       loads in E + 6, holds its array size and final flag at zero until
+       then, and takes its first count in E + 7
    * - A pop at the head of a tile's drain queue while its output region is
        empty
-     - Does not arise. The writer counts an element only once its word has
+     - Does not arise while the descriptor keeps the placement rules of
+       "Unit registers". The writer counts an element only once its word has
        been appended to the region, and a burst is picked on that count, so
        every pop finds its word. The tile would hold such a pop at the head
        until the region held a word
