@@ -2858,6 +2858,114 @@ module tb_dma;
     $display("tb_dma: start and discard together done");
   endtask
 
+  // a count of an ended job that is still in the DMA's input register when the next job's start
+  // passes the start registers, with a write stream on the same writer array
+  bit stale_watch = 1'b0;
+  int unsigned stale_since = 0;
+  int stale_new = 0;
+  int stale_array = 0;
+  int stale_old_elements = 0;
+  int unsigned stale_in_input = 0;
+  int unsigned stale_load_cycle = 0;
+  int unsigned stale_clear_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stale_watch) begin
+      fb_array_count_t seen;
+      logic new_start;
+      bit empty;
+      seen = dut.array_count_q[0][0][stale_array];
+      new_start = 1'b0;
+      for (int i = 0; i < CTL_LATENCY + 1; i++) begin
+        if (dut.start_pipe_q[i].valid && dut.start_pipe_q[i].job == JOB_W'(13)) new_start = 1'b1;
+      end
+      if (new_start && seen.final_count && seen.elements == 32'(stale_old_elements)) begin
+        stale_in_input++;
+      end
+      if (stale_clear_cycle == 0 && stale_in_input != 0 && !seen.final_count) begin
+        stale_clear_cycle = cycle;
+      end
+      if (dut.u_wr.u_pick.load_i[0]) stale_load_cycle = cycle;
+
+      empty = writers[stale_new].pushed == 0;
+      if (empty && dut.u_wr.u_pick.active_q[0] &&
+          (dut.u_wr.u_pick.total_q[0] != '0 || dut.u_wr.u_pick.final_q[0] ||
+           dut.u_wr.u_pick.ready_q[0])) begin
+        fail("stream of the new job holds a count before its writer appended a word");
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (empty && dut.u_wr.u_pick.burst_o[c].valid &&
+            dut.u_wr.u_pick.burst_o[c].job == JOB_W'(13)) begin
+          fail("burst of the new job picked on the ended job's count");
+        end
+      end
+      if (cycle >= stale_since + 3 && job_writes_done[13] &&
+          writers[stale_new].pushed != writers[stale_new].words) begin
+        fail("writes of the new job done before its writer's count was final");
+      end
+    end
+  end
+
+  task automatic phase_write_stale_count();
+    int old_elements[3] = '{0, 64, 100};
+    int new_elements[3] = '{1, 10, 70};
+    int arrays[3] = '{ARRAY_SEG, ARRAY_VAL, ARRAY_VAL};
+    for (int k = 0; k < 3; k++) begin
+      int unsigned since;
+      int unsigned waited;
+      writers.delete();
+      since = cycle;
+      wready_rate = 100;
+      awready_rate = 100;
+      writer_rate = 100;
+      drain_rate = 100;
+      stale_array = arrays[k];
+      stale_old_elements = old_elements[k];
+      stale_in_input = 0;
+      stale_load_cycle = 0;
+      stale_clear_cycle = 0;
+
+      // the old job's array is counted to its final count, and no stream drains it
+      add_write(12, 0, 0, 0, 4, 0, arrays[k], 4, old_elements[k], wb_base(100 + k, 0, 0));
+      wr_table[0][0] = '0;
+      @(negedge clk);
+      start_job(12, CLASS_NORMAL, 4'b0001);
+      waited = 0;
+      while (writers[0].pushed != writers[0].words) begin
+        @(negedge clk);
+        if (++waited > PHASE_CYCLES) $fatal(1, "tb_dma: the old job's writer never finished");
+      end
+      repeat (4) @(negedge clk);
+
+      // end and start one cycle apart at the ports, as the controller issues an end in E and a
+      // start in E + 1; the new job's writer appends nothing for 60 cycles
+      writer_rate = 0;
+      add_write(13, 0, 0, 0, 4, 0, arrays[k], 4, new_elements[k], wb_base(100 + k, 0, 1));
+      stale_new = writers.size() - 1;
+      job_discard = 1'b1;
+      job_discard_job = JOB_W'(12);
+      @(negedge clk);
+      job_discard = 1'b0;
+      stale_since = cycle;
+      stale_watch = 1'b1;
+      start_job(13, CLASS_NORMAL, 4'b0001);
+      repeat (60) @(negedge clk);
+      if (stale_in_input == 0) fail($sformatf("pass %0d: the old count never met the new start", k));
+      if (stale_load_cycle == 0) fail($sformatf("pass %0d: the new streams never loaded", k));
+      $display("tb_dma: stale count pass %0d, old count cleared %0d cycles before the load", k,
+               int'(stale_load_cycle) - int'(stale_clear_cycle));
+      writer_rate = 100;
+      wait_job(13, 1'b0);
+      stale_watch = 1'b0;
+      wait_job(12, 1'b1);
+      check_writes(13);
+      check_bursts(13, 1'b0, since);
+      end_jobs(13, 1);
+    end
+    if (stale_appends != 0) fail("stale appends seen");
+    $display("tb_dma: stale count done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -2896,6 +3004,7 @@ module tb_dma;
     phase_write_error_trains();
     phase_error_overlap();
     phase_start_discard();
+    phase_write_stale_count();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
