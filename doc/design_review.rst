@@ -24,7 +24,9 @@ command processor, the DMA, the clusters and the ring links (R9-1 to R9-8)
 and the registered ports between the DMA and the tiles (R10-1 to R10-5)
 while their RTL was written. These three changes were then reviewed from the
 requirements and the specification alone, and each case was worked through
-the RTL (R10-6, R10-7 and R11-1 to R11-8).
+the RTL (R10-6, R10-7 and R11-1 to R11-8). The write drain's count of
+appended words, the fix of R10-7, was reviewed in the same way (R12-1 to
+R12-9).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -936,6 +938,123 @@ in the README, and a test that fails there is listed among the known issues.
      - Command processor unit test (doorbell moving TAIL by three).
        Top-level ``urgent`` and ``isolation`` (first urgent read within 40
        cycles of the doorbell)
+   * - R12-1
+     - Job A on cluster 0 ends in E with a writer's count of one array at
+       c and final, and job B starts in S = E + 1 with a write stream on the
+       same array. The count carries no job number and is still in the
+       DMA's input register in S + 3. The specification did not say that
+       anything cleared the stream's array size, next burst or final flag,
+       so a stale c of 64 or more could pick B's first burst from an empty
+       region, and a stale final count of 0 could end B with its array
+       never written.
+     - high
+     - No RTL change. The writer clears its count and final flag in the
+       cycle after the flush (zero from E + 4), so the input register
+       holds no count of A from E + 5. A stream's array size, tail and
+       final flag are held at zero while it is not active and in its load
+       cycle, the discard clears it in E + 3, and its next burst is worked
+       out and picked only while it is active. B's streams load in S + 5
+       and take their first count in S + 6, two cycles after the input
+       register last held A's count. Both documents now state the path.
+     - DMA unit test (stale count phase: A counted to 0 final, 64 and 100
+       elements with no stream, B started one cycle after A's discard at
+       the ports on the same array, its writer holding back for 60 cycles).
+       The test checks that A's final count met B's start in the input
+       register, that B's stream holds no count and picks no burst before
+       its writer appends, and that B's writes are done only after its
+       final count. On a copy of the DMA whose count input was three
+       registers longer the test failed in every pass, and with two it
+       passed, which is the margin of two cycles
+   * - R12-2
+     - The claim that every pop finds its word rests on placement rules
+       that the configuration check does not test: a write stream whose
+       source region is not its array's, two enabled streams on one array
+       or two arrays in one output region, an array that can outgrow its
+       region with no stream, or a stream of a disabled writer. The region
+       fills, the writer's port blocks its other arrays, and the job stops
+       until the watchdog ends it.
+     - medium
+     - The interface lists the rules under "Unit registers" as the
+       descriptor's to keep and narrows the drain's guarantee to
+       configurations that keep them. The check is not extended, because
+       new codes change the walk of the configuration check, the command
+       processor's model of the check and its tests, more than this change
+       could verify. It is a known weakness.
+     - None. No test builds a configuration that breaks the rules
+   * - R12-3
+     - The specification did not say when the final flag rises or which
+       path it takes. If it reached the pick by a shorter path than the
+       count, a short last burst could be picked on a size without its
+       last word.
+     - medium
+     - No RTL change. The final flag is a bit of the reported count, set
+       with done once every word FIFO is empty, no partly filled word is
+       left and the port holds no append, so it rises in g + 2 at the
+       earliest for a last grant in g, one cycle after that grant's count.
+       It passes the DMA's input register and the stream's array-size
+       register with the count. The architecture now says so.
+     - Writer assertion ``final_count_exact`` (the reported count equals
+       the element count whenever done is set) in the cluster unit test
+       and every top-level test. Cluster unit test (two-array drain test,
+       arrays exact at every word offset)
+   * - R12-4
+     - How many pops the last beat of an array takes was not specified. An
+       engine that popped a whole beat would wait for ever on a one-entry
+       array of 32-bit segments.
+     - low
+     - No RTL change. A burst pops exactly the words of its beats, and the
+       last beat ceil(b / 8) words for b bytes of the array in it. Its
+       bytes past the array are strobed off and driven as zero. Both
+       documents now say so.
+     - DMA unit test (stale count phase, a one-entry 32-bit segment array;
+       arrays checked byte by byte, no byte past an array written)
+   * - R12-5
+     - The drain text said that a level's end is not delayed, that the last
+       burst is picked only on the final count, and that a coordinate
+       burst holds 32 words. A whole last burst is picked on the count, a
+       short last burst can queue behind a later whole burst, and an
+       unaligned first burst holds fewer words.
+     - low
+     - Wording corrected in the architecture. The reported count delays
+       every burst, the last included, by the word's time in the writer.
+     - None. Wording only
+   * - R12-6
+     - For a status other than STATUS_OK the summary's counts were given
+       "when the job ended", which names no cycle, and the counts can
+       differ by a few words between cycles.
+     - low
+     - No RTL change. The command processor captures the reported counts
+       of E - 1 in the end cycle E, which cover the appends granted by
+       E - 2. The interface now names these cycles.
+     - None. The capture was read in the RTL of the job controller
+   * - R12-7
+     - The writer's word FIFO was described as "a FIFO of two words",
+       which could be read as one FIFO for all arrays.
+     - low
+     - Each array has its own FIFO of two words, as in the RTL. Wording
+       corrected.
+     - None. Wording only
+   * - R12-8
+     - The pick excludes a stream for the cycle after its pick, but the
+       specification did not say when the burst state and the next-burst
+       register are written. The tile's grant bound was given as "within
+       eight cycles" in one place and "every nine cycles" in another.
+     - low
+     - No RTL change. A pick in p writes the address and picked beats at
+       the end of p and the next burst at the end of p + 1, so one cycle
+       of exclusion is enough. A tile client that stays eligible waits at
+       most eight cycles and is granted at least once in nine, now stated
+       once in the interface.
+     - DMA unit test (one stream alone, bursts picked back to back and
+       checked by address and size)
+   * - R12-9
+     - The ID register's new release field did not say which bits identify
+       the block or what a major or minor release means to software.
+     - low
+     - The interface says that bits [31:16] identify the block, that a
+       new major release changes what software sees incompatibly and that
+       a minor one only adds to it.
+     - None. Documentation only
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

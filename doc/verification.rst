@@ -625,6 +625,18 @@ Corner cases
        ``drain_pop_has_word`` (a pop at the head of a tile's drain queue
        finds a word in its region) runs in this test and every top-level
        test
+   * - A writer array's count of an ended job still on its way when the
+       next job starts in E + 1 with a write stream on the same array
+       (*Finback-SpTA architecture*, "Write drain")
+     - DMA unit test, three passes on cluster 0: the old job's array
+       counted to 0 (final, the new array a single 32-bit segment), 64 and
+       100 elements with no stream draining it, and the new job started one
+       cycle after the old job's discard at the ports. The new job's writer
+       appends nothing for 60 cycles. The old final count must meet the new
+       start in the DMA's input register, and the new stream must hold no
+       array size, final flag or ready burst and pick nothing until its
+       writer appends. Its writes must not be done before its count is
+       final, and the array must be exact
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
