@@ -706,8 +706,8 @@ that started, whatever its status, and its counts are exact only for
 STATUS_OK. For another status a count is the writer's reported count of the
 cycle before the end (E - 1 for an end in E), which covers the elements
 whose words were appended to the level buffer by E - 2. Words appended from
-E - 1 until the flush in E + 3 are not counted, so such a count can be up to
-a few words short of what the level buffer and memory hold.
+E - 1 until the flush in E + 3 are not counted, so such a count can be a few
+words short of what the level buffer and memory hold.
 
 Completion record
 -----------------
@@ -932,8 +932,9 @@ of the class on other clusters can start before it.
    E + 3. The flush also clears the writers' array counts and final flags,
    and no count of the ended job reaches a write stream of the next job,
    even one that starts on the same writer array in E + 1. Read bursts of
-   the job granted up to that cycle may still appear on AR one cycle later. Their data is dropped like that of any
-   discarded read and never reaches a tile. The clusters are free for
+   the job granted up to that cycle may still appear on AR one cycle later.
+   Their data is dropped like that of any discarded read and never reaches
+   a tile. The clusters are free for
    the next job from the cycle after the end, and its start reaches them
    after the flush. This is the same for every end, normal or not. The end
    conditions and the stream errors of the clusters are evaluated from
@@ -1302,9 +1303,9 @@ to memory from its address onward, in bursts that end at 256-byte
 boundaries, as the writer fills it, and finishes when the writer's count of
 that array is final. It takes exactly ceil(n / 8) words from the region for
 an array of n bytes, so the last beat of an array can hold fewer than four
-words. That beat's bytes past the array are strobed off and driven as zero. An output region must hold at least 8 lines (256 bytes)
-when its array can outgrow it, because a burst is written only when it is
-whole. A smaller region that its array can outgrow would hold its writer for
+words. That beat's bytes past the array are strobed off and driven as zero.
+An output region must hold at least 8 lines (256 bytes) when its array can
+outgrow it, because a burst is written only when it is whole. A smaller region that its array can outgrow would hold its writer for
 ever, so the configuration check rejects it (code 12).
 
 The write drain also relies on the placement rules below. The configuration
