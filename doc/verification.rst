@@ -610,6 +610,33 @@ Corner cases
        intersect 1 and code 1, and the next job on the cluster must pass
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
+   * - Two arrays of one writer in one tile, the lower array's region full
+       while a burst of the higher array drains (*Finback-SpTA
+       architecture*, "Write drain")
+     - Cluster unit test, 32 jobs of writer 0 with its segment array in an
+       output region of eight lines and its coordinate array in a second
+       region of tile 0. A drain stand-in picks bursts on the writer's
+       reported count, takes coordinate bursts first and holds each segment
+       burst until its region has been full for 16 cycles. The jobs cover
+       every word offset of the coordinates against their burst boundaries,
+       and each must finish with both arrays exact. In every cycle the
+       reported count of each array must stay within the words that the
+       tile has granted to the writer for it. The cluster's assertion
+       ``drain_pop_has_word`` (a pop at the head of a tile's drain queue
+       finds a word in its region) runs in this test and every top-level
+       test
+   * - A writer array's count of an ended job still on its way when the
+       next job starts in E + 1 with a write stream on the same array
+       (*Finback-SpTA architecture*, "Write drain")
+     - DMA unit test, three passes on cluster 0: the old job's array
+       counted to 0 (final, the new array a single 32-bit segment), 64 and
+       100 elements with no stream draining it, and the new job started one
+       cycle after the old job's discard at the ports. The new job's writer
+       appends nothing for 60 cycles. The old final count must meet the new
+       start in the DMA's input register, and the new stream must hold no
+       array size, final flag or ready burst and pick nothing until its
+       writer appends. Its writes must not be done before its count is
+       final, and the array must be exact
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
@@ -1392,7 +1419,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 145 rows (M01 to M169; the numbers
+when that test fails. The table has 147 rows (M01 to M171; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -1442,6 +1469,12 @@ Rows M162 to M169 were drawn over the lines added for the kept unit copies
 of flush and start and for the start that the DMA drops behind a discard,
 all eight in control logic because none of those lines is datapath. They
 were run two at a time against their unit tests, and all eight were killed.
+Rows M170 and M171 were drawn with ``draw.py --since`` over the writer's
+count of appended words, one in control and one in datapath logic, and were
+run one at a time against the cluster unit test. Both were killed. M171,
+which steps the count of appended words down, first survived, and is now
+killed by the test's check that the reported count stays within the words
+the tile has granted.
 
 Layout
 ------
