@@ -43,6 +43,12 @@ package fb_tb_pkg;
   // token moves at any crossbar destination, counted by the crossbar monitors
   longint unsigned xbar_moves;
 
+  // the same per physical cluster, with the cluster's flushes, for crossbars whose instance path
+  // names their cluster
+  longint unsigned xbar_moves_cluster[NUM_CLUSTERS];
+  longint unsigned xbar_flushes_cluster[NUM_CLUSTERS];
+  int unsigned     xbar_mons_placed;
+
   typedef enum int {
     A_B_I_SEG, A_B_I_CRD, A_B_K_SEG, A_B_K_CRD, A_B_VAL,
     A_C_J_SEG, A_C_J_CRD, A_C_K_SEG, A_C_K_CRD, A_C_VAL,
@@ -341,9 +347,16 @@ package fb_tb_pkg;
     // a job that does not fit stops the run, unless the caller draws it again
     bit          must_fit = 1;
     bit          fits = 1;
+    // tile and lines of an array fixed by the test, where not negative
+    int          fixed_tile[NUM_IP_ARRAYS];
+    int          fixed_lines[NUM_IP_ARRAYS];
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;
+      foreach (fixed_tile[a]) begin
+        fixed_tile[a]  = -1;
+        fixed_lines[a] = -1;
+      end
     endfunction
 
     function fb_array_loc_t loc(int a);
@@ -410,6 +423,8 @@ package fb_tb_pkg;
         end
         t = shuffle ? $urandom_range(NUM_TILES - 1) : default_tile[a];
         if (alone >= 0) t = (a == alone) ? NUM_TILES - 1 : t % (NUM_TILES - 1);
+        if (fixed_lines[a] > 0) lines = fixed_lines[a];
+        if (fixed_tile[a] >= 0) t = fixed_tile[a];
         while (!room(a, t, lines)) begin
           t = (t + 1) % NUM_TILES;
           if (++tries > NUM_TILES) return 0;
@@ -461,6 +476,8 @@ package fb_tb_pkg;
     int unsigned    alloc[NUM_IP_ARRAYS];
     int unsigned    cap[NUM_IP_ARRAYS];
     int unsigned    cap_slack = 4;
+    // bytes left free in memory ahead of each output array, a multiple of 32
+    int unsigned    out_skew[5];
     fb_model_config model_cfg;
     fb_model_cluster model;
     fb_sparse_mem   expect_mem;
@@ -529,6 +546,7 @@ package fb_tb_pkg;
       end
       for (int o = 0; o < 5; o++) begin
         int a = A_X_I_SEG + o;
+        at += out_skew[o];
         addr[a] = at;
         alloc[a] = ((cap[a] * 4 + 31) / 32) * 32 + 64;
         at += alloc[a];

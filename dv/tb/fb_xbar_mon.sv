@@ -182,6 +182,34 @@ module fb_xbar_mon
     if (rst_ni && |(dst_valid_o & dst_ready_i)) fb_tb_pkg::xbar_moves++;
   end
 
+  // the cluster from the generate index in the instance path (g_cluster[c]), or -1
+  int   cluster = -1;
+  logic flush_q;
+
+  initial begin
+    string path;
+    path = $sformatf("%m");
+    for (int i = 0; i + 10 < path.len(); i++) begin
+      if (path.substr(i, i + 9) == "g_cluster[") begin
+        cluster = path.substr(i + 10, i + 10).atoi();
+        break;
+      end
+    end
+    if (cluster >= 0 && cluster < NUM_CLUSTERS) fb_tb_pkg::xbar_mons_placed++;
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+      if (cluster >= 0 && cluster < NUM_CLUSTERS) begin
+        if (|(dst_valid_o & dst_ready_i)) fb_tb_pkg::xbar_moves_cluster[cluster]++;
+        if (flush_i && !flush_q) fb_tb_pkg::xbar_flushes_cluster[cluster]++;
+      end
+    end
+  end
+
   `FB_ASSERT(xbar_no_token_lost_or_duplicated, !lost_or_extra)
 
 endmodule
