@@ -999,6 +999,7 @@ module tb_top;
   `include "tb_closure_faults.svh"
   `include "tb_closure_load.svh"
   `include "tb_abort_sweep.svh"
+  `include "tb_wdog_desc.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1058,6 +1059,7 @@ module tb_top;
     abort_sweep_test           abort_sweep = new();
     abort_wdog_fill_test       abort_wdog_fill = new();
     write_train_test           write_train = new();
+    wdog_desc_test             wdog_desc = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1122,6 +1124,7 @@ module tb_top;
     tests["abort_sweep"] = abort_sweep;
     tests["abort_wdog_fill"] = abort_wdog_fill;
     tests["write_train"] = write_train;
+    tests["wdog_desc"] = wdog_desc;
   endfunction
 
   initial begin
