@@ -580,6 +580,18 @@ def build_case(name, rng):
             job.b.data = draw_subnormal(rng, job.b.nnz, job.kernel)
             job.c.data = draw_subnormal(rng, job.c.nnz, job.kernel)
         return jobs
+    if name == "drain_tile":
+        # element-wise add with C zero, so that writer 1 gets exactly the rows of B: rows of 1, 2
+        # and 3 elements each, then rows of 0 to 4
+        m, n = 512, 64
+        jobs = []
+        for r in (1, 2, 3, None):
+            counts = rng.integers(0, 5, m) if r is None else np.full(m, r)
+            rows = np.repeat(np.arange(m), counts)
+            cols = np.concatenate([np.sort(rng.choice(n, k, replace=False)) for k in counts])
+            b = sp.csr_matrix((draw_values(rng, len(rows), VT_BF16), (rows, cols)), shape=(m, n))
+            jobs.append(Job(VT_BF16, b, sp.csr_matrix((m, n)), True, True, kernel=KERNEL_ADD))
+        return jobs
     if name == "urgent":
         # long fills and short compute keep the read engine busy, then one small urgent job
         return [random_job(rng, vtype=0, size=(4, 7000, 4), density=0.15, skew=False, keep=True)

@@ -1000,6 +1000,7 @@ module tb_top;
   `include "tb_closure_load.svh"
   `include "tb_abort_sweep.svh"
   `include "tb_wdog_desc.svh"
+  `include "tb_drain_tile.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1060,6 +1061,7 @@ module tb_top;
     abort_wdog_fill_test       abort_wdog_fill = new();
     write_train_test           write_train = new();
     wdog_desc_test             wdog_desc = new();
+    drain_tile_test            drain_tile = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1125,6 +1127,7 @@ module tb_top;
     tests["abort_wdog_fill"] = abort_wdog_fill;
     tests["write_train"] = write_train;
     tests["wdog_desc"] = wdog_desc;
+    tests["drain_tile"] = drain_tile;
   endfunction
 
   initial begin
