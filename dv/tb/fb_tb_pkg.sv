@@ -476,8 +476,9 @@ package fb_tb_pkg;
     int unsigned    alloc[NUM_IP_ARRAYS];
     int unsigned    cap[NUM_IP_ARRAYS];
     int unsigned    cap_slack = 4;
-    // bytes left free in memory ahead of each output array, a multiple of 32
+    // bytes left free in memory ahead of each output array, a multiple of 32, and its write stream
     int unsigned    out_skew[5];
+    int             out_stream[5] = '{0, 1, 2, 3, 4};
     fb_model_config model_cfg;
     fb_model_cluster model;
     fb_sparse_mem   expect_mem;
@@ -596,10 +597,11 @@ package fb_tb_pkg;
         int a = A_X_I_SEG + o;
         int w = (o < 2) ? 0 : 1;
         fb_array_e arr = (o == 0 || o == 2) ? ARRAY_SEG : (o == 4) ? ARRAY_VAL : ARRAY_CRD;
+        int s = out_stream[o];
         if (fb_rowwise::dense_c(this) && (o == 2 || o == 3)) continue;
-        desc.add(0, UNIT_WRSTREAM, 4 * o + 0, addr[a][31:0]);
-        desc.add(0, UNIT_WRSTREAM, 4 * o + 1, 32'(addr[a][47:32]));
-        desc.add(0, UNIT_WRSTREAM, 4 * o + 2, 32'h1 | (32'(w) << 1) | (32'(arr) << 2) |
+        desc.add(0, UNIT_WRSTREAM, 4 * s + 0, addr[a][31:0]);
+        desc.add(0, UNIT_WRSTREAM, 4 * s + 1, 32'(addr[a][47:32]));
+        desc.add(0, UNIT_WRSTREAM, 4 * s + 2, 32'h1 | (32'(w) << 1) | (32'(arr) << 2) |
                  (32'(place.tile[a]) << 4) | (32'(place.region[a]) << 6));
       end
 
