@@ -15,6 +15,8 @@
   longint unsigned wdesc_flush;
   longint unsigned wdesc_progress;
   longint unsigned wdesc_progress_gap;
+  longint unsigned wdesc_last_b;
+  bit              wdesc_b_ours[2][$];
   longint unsigned wdesc_moves;
   longint unsigned wdesc_flushes;
   bit              wdesc_tag_ours[int];
@@ -81,7 +83,13 @@
         end
       end
       if (rvalid && rready && wdesc_tag_ours.exists(int'(rid)) && wdesc_tag_ours[int'(rid)]) wdesc_note(cycle);
+      // write responses come in address order per AWID; they are not progress by the interface's
+      // rule, and only the last one of the job is kept for the report
+      if (bvalid && bready && wdesc_b_ours[bid[0]].size() > 0) begin
+        if (wdesc_b_ours[bid[0]].pop_front() && wdesc_on) wdesc_last_b = cycle;
+      end
       if (awvalid && awready) begin
+        wdesc_b_ours[awid[0]].push_back(wdesc_in_job(awaddr));
         wdesc_burst_ours[wdesc_aw_bursts] = wdesc_in_job(awaddr);
         if (wdesc_in_job(awaddr)) begin
           wdesc_note(cycle);
@@ -122,6 +130,7 @@
     wdesc_tag_wait = 0;
     wdesc_queued_run = 0;
     wdesc_queued_max = 0;
+    wdesc_last_b = 0;
   endfunction
 
   // a small job with a descriptor of 4,096 entries
@@ -244,6 +253,7 @@
         $display("MEASURE wdog_desc_hang_loads_within=%0d", wdesc_loads_within(wdesc_start, wdesc_flush));
         $display("MEASURE wdog_desc_hang_tag_wait_cycles=%0d", wdesc_tag_wait);
         $display("MEASURE wdog_desc_hang_flush_after_progress=%0d", ended);
+        if (wdesc_last_b > wdesc_progress) $display("MEASURE wdog_desc_hang_flush_after_last_b=%0d", wdesc_flush - wdesc_last_b);
         if (hang.record.cycles < HANG_LIMIT) begin
           sb.fail(hang, $sformatf("ended after %0d cycles, below WDOG_LIMIT %0d", hang.record.cycles, HANG_LIMIT));
         end
