@@ -581,12 +581,12 @@ def build_case(name, rng):
             job.c.data = draw_subnormal(rng, job.c.nnz, job.kernel)
         return jobs
     if name == "drain_tile":
-        # element-wise add with C zero, so that writer 1 gets exactly the rows of B: rows of 1, 2
-        # and 3 elements each, then rows of 0 to 4
+        # element-wise add with C zero, so that writer 1 gets exactly the rows of B, each of 4, 5, 6
+        # or 7 elements
         m, n = 512, 64
         jobs = []
-        for r in (1, 2, 3, None):
-            counts = rng.integers(0, 5, m) if r is None else np.full(m, r)
+        for r in (4, 5, 6, 7):
+            counts = np.full(m, r)
             rows = np.repeat(np.arange(m), counts)
             cols = np.concatenate([np.sort(rng.choice(n, k, replace=False)) for k in counts])
             b = sp.csr_matrix((draw_values(rng, len(rows), VT_BF16), (rows, cols)), shape=(m, n))

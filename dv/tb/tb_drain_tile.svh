@@ -1,15 +1,17 @@
   // two output arrays of one writer in one tile, included in tb_top
 
   // Writer 1's segment and coordinate arrays share tile 3, the segment region at eight lines (one
-  // burst) and the coordinate region at 64 lines, with the values at 64 lines in tile 2. The rows
-  // of a job hold equal numbers of elements (1, 2 or 3, then 0 to 4 drawn), so the coordinate
-  // words that arrive just after a segment burst fills its region sit at the same place in their
-  // bursts throughout a job, and each of eight runs of a job moves the coordinate array by 32 more
-  // bytes in memory to move that place across the ends of the coordinate bursts. Four jobs run at
-  // once, one a cluster, with writes at 400 cycles of latency and W ready in three cycles of ten,
-  // so the staging buffers stay taken, the segment region fills behind its next word at the
-  // writer's port, and coordinate bursts are picked on counts that include words still behind it.
-  // Every job must end with STATUS_OK and outputs equal to the model's.
+  // burst) and the coordinate region at 64 lines, with the values at 64 lines in tile 2. The
+  // coordinate array takes write stream 2 and the segment array stream 3, so that the class's round
+  // robin over its write streams meets the coordinate stream first when both have a burst. Every
+  // row of a job holds the same number of elements (4, 5, 6 or 7), so the coordinate words that
+  // wait behind a segment word at the writer's port sit at the same place in their burst throughout
+  // the job, and each of eight runs of a job moves the coordinate array by 32 more bytes in memory
+  // to move that place across the end of a coordinate burst. Jobs are rung four at a time, with
+  // writes at 400 cycles of latency and AW, W and AR ready in three cycles of ten, so the staging
+  // buffers stay taken, the segment region fills behind its next word, and a coordinate burst can
+  // be picked on a count that includes words still behind that word. Every job must end with
+  // STATUS_OK and outputs equal to the model's.
   class drain_tile_test extends top_test;
     virtual task run();
       localparam int SKEWS = 8;
@@ -38,6 +40,8 @@
           j.place.fixed_tile[A_X_VAL] = 2;
           j.place.fixed_lines[A_X_VAL] = 64;
           j.out_skew[3] = 32 * k;
+          j.out_stream[2] = 3;
+          j.out_stream[3] = 2;
           j.build();
           if (j.place.tile[A_X_J_SEG] != TILE || j.place.tile[A_X_J_CRD] != TILE ||
               j.place.size[A_X_J_SEG] != MIN_OUT_LINES) begin
