@@ -1015,6 +1015,8 @@ module tb_top;
   `include "tb_closure_faults.svh"
   `include "tb_closure_load.svh"
   `include "tb_abort_sweep.svh"
+  `include "tb_wdog_desc.svh"
+  `include "tb_drain_tile.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1078,6 +1080,8 @@ module tb_top;
     abort_sweep_test           abort_sweep = new();
     abort_wdog_fill_test       abort_wdog_fill = new();
     write_train_test           write_train = new();
+    wdog_desc_test             wdog_desc = new();
+    drain_tile_test            drain_tile = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1146,6 +1150,8 @@ module tb_top;
     tests["abort_sweep"] = abort_sweep;
     tests["abort_wdog_fill"] = abort_wdog_fill;
     tests["write_train"] = write_train;
+    tests["wdog_desc"] = wdog_desc;
+    tests["drain_tile"] = drain_tile;
   endfunction
 
   initial begin
