@@ -35,6 +35,14 @@ ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc),)
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib
 endif
 export MACRO_PLACE_HALO ?= 2 2
+
+# register files are placed by pnr/regfile_place.tcl, and the macro placer gives such fixed macros
+# no halo, so rows keep 6 um off their sides instead and leave no cell, rail or rail via in front
+# of the pins
+ifneq ($(findstring fakeregfile,$(ADDITIONAL_LEFS)),)
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/regfile_place.tcl
+  export MACRO_ROWS_HALO_X = 6
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
