@@ -412,7 +412,7 @@ A writer stalls while its output region is full. Input 0 of writer 1 has a
 FIFO of 16 entries, and the other writer inputs the primitives' four (see
 `Gather streams`_).
 
-A full word passes a FIFO of two words and the writer's port register on its
+Each word passes a FIFO of two words and the writer's port register on its
 way to the tile. The port takes the lowest array with a word first (segment,
 coordinate, value) and holds its append until the tile grants it. The
 writer keeps two counts of each array. The element count, which gives the
@@ -420,10 +420,10 @@ segment entries and the capacity check, counts an element when the writer
 takes it. The count that the writer reports to the DMA and the command
 processor counts an element only once the word that holds it has been
 appended to the region, so it includes the last, partly filled word only
-after that word's grant. Its register takes each grant in the cycle after
-it. The reported count of an array is therefore never ahead of the array's
-words in the tile, and it equals the element count when the writer reports
-done.
+after that word's grant. A grant in cycle g is in the reported count from
+g + 1. The reported count of an array is therefore never ahead of the
+array's words in the tile, and it equals the element count when the writer
+reports done.
 
 Examples (values v):
 
@@ -1682,10 +1682,10 @@ A write burst is picked on the count that its writer reports, which counts
 an element only once its word has been appended to the region (see
 `Writer`_). Every word of a picked burst is then in its region, so a pop
 never waits at the head of its tile's drain queue, and each pop is granted
-within eight cycles, because the tile's round robin has eight other
-clients (see `Level-buffer tile`_). A drain engine therefore
-moves through its bursts whatever the writers do, and a writer whose port
-waits for room in a full region gets it. A region that its array can
+within eight cycles, because the tile's round robin has eight other clients
+(see `Level-buffer tile`_). A drain engine therefore moves through its
+bursts whatever the writers do, and a writer whose port waits for room in a
+full region gets it. A region that its array can
 outgrow holds at least eight lines, because the configuration check rejects
 a smaller one. When such a region is full, either some of its words belong
 to a picked burst and leave with it, or the words of the stream's next
