@@ -2950,7 +2950,8 @@ module tb_dma;
       stale_watch = 1'b1;
       start_job(13, CLASS_NORMAL, 4'b0001);
       repeat (60) @(negedge clk);
-      if (stale_in_input == 0) fail($sformatf("pass %0d: the old count never met the new start", k));
+      if (stale_in_input == 0)
+        fail($sformatf("pass %0d: the old count never met the new start", k));
       if (stale_load_cycle == 0) fail($sformatf("pass %0d: the new streams never loaded", k));
       $display("tb_dma: stale count pass %0d, old count cleared %0d cycles before the load", k,
                int'(stale_load_cycle) - int'(stale_clear_cycle));
