@@ -460,7 +460,22 @@ Corner cases
    * - Normal descriptor bursts and normal fills waiting for freed tags
        (R4-9)
      - DMA unit test: no two normal command reads in a row while a fill
-       waits
+       waits. Top-level ``wdog_desc``, at a fixed read latency of 400
+       cycles with backpressure. Normal jobs with descriptors of 4,096
+       entries are rung so that two whose descriptors have not been read
+       always wait, beside a normal job with long fills on cluster 0, under
+       WDOG_LIMIT 130,000. That job must end with STATUS_OK and outputs
+       equal to the model's, a stream of its cluster must wait in some
+       cycles while the normal class holds its 56 tags
+       (``wdog_desc_tag_wait_cycles``), and at least one descriptor must be
+       read wholly within its run (``wdog_desc_loads_within``). Then a hung
+       normal job on cluster 0 beside the same load, under WDOG_LIMIT
+       20,000, must end with STATUS_TIMEOUT, and the flush of its cluster
+       must reach the crossbar 20,000 to 20,010 cycles after its last token
+       or AXI beat (``wdog_desc_hang_flush_after_progress``). The ten
+       cycles are two for the counter to see progress, four for the end,
+       three for the flush to reach the clusters and one for the
+       testbench, which reads the token count a cycle late
    * - Urgent descriptors of 256 and 4,096 entries just after normal fills
        took 56 tags (R4-10)
      - DMA unit test, measured and reported
@@ -501,6 +516,24 @@ Corner cases
        STATUS_WRITE and the failed burst's address, and the other jobs are
        compared with the model. The most write bursts awaiting responses is
        reported (``write_train_bursts_in_flight_max``)
+   * - Two arrays of one writer in one tile, the lower array's region
+       full while words of the higher array wait behind its next word at
+       the writer's port (*Finback-SpTA architecture*, "Write drain",
+       R10-7)
+     - Top-level ``drain_tile``: element-wise add with C zero, whose rows
+       hold 4, 5, 6 or 7 elements each, one count a job. Writer 1's segment
+       region (8 lines, one burst) and coordinate region (64 lines) share
+       tile 3, its value region (64 lines) is in tile 2, and the
+       coordinate array takes write stream 2 and the segment array stream
+       3, so that the pick's round robin meets the coordinate stream first.
+       Each job runs eight times with the coordinate array moved by 0 to
+       224 bytes in memory, so that the coordinate words waiting behind a
+       segment word at the writer's port fall at each 32-byte step of a
+       coordinate burst. Jobs are rung four at a time, with writes at 400
+       cycles of latency and AR, AW and W ready in three cycles of ten,
+       under WDOG_LIMIT 20,000. Every job must end with STATUS_OK and
+       outputs equal to the model's (``drain_tile_timeouts`` counts
+       watchdog ends)
    * - Write errors with 50 or more bursts in flight: SLVERR on the last
        burst of a train of 64 bursts of one job with responses at 400
        cycles, and DECERR on the first burst of such a train with
