@@ -5,9 +5,9 @@
 # a watched coordinate of a watched pass leaves exactly once if either input
 # held it, never otherwise, with the sum of both values (integer) or a lone
 # value unchanged (both modes)
-# prove tasks are bounded (smtbmc bmc, depth 15 cycles from reset, the deepest
-# that stays near five minutes of CPU time per task; abc pdr found no proof);
-# cover searches to depth 14
+# prove tasks are bounded (smtbmc bmc from reset, 15 cycles with integer sums
+# and 14 with FP32 sums, the deepest that stay near five minutes of CPU time
+# per task; abc pdr found no proof); cover searches to depth 14
 [tasks]
 prove_int prove int
 prove_fp prove fp
@@ -15,7 +15,8 @@ cover_int cover int
 
 [options]
 prove: mode bmc
-prove: depth 15
+prove_int: depth 15
+prove_fp: depth 14
 cover: mode cover
 cover: depth 14
 timeout 3600
