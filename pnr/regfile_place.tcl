@@ -1,8 +1,8 @@
 # register files in columns along the left and right core edges, pin edge towards the core centre
 
-# all 212 signal pins of fakeregfile_128x64 sit on one 33.6 um M4 edge, one every 0.144 um, so two
-# such edges facing each other across a narrow channel, or an edge at the core boundary, leave the
-# router too little room; every pin edge gets the open core in front of it instead
+# all 212 signal pins of fakeregfile_128x64 sit on one 33.6 um M4 edge, one every 0.144 um. Two such
+# edges facing each other across a narrow channel, or an edge at the core boundary, leave the router
+# too little room, so every pin edge gets the open core in front of it instead.
 set regfile_back_space 1.0
 set regfile_column_pitch 20.0
 set regfile_min_gap 3.0
@@ -21,36 +21,31 @@ proc regfile_pins_on_left {master} {
   return [expr {$count > 0 && $sum / $count < [$master getWidth] / 2}]
 }
 
-# pin layer's track grid, so that the pins land on tracks
-proc regfile_snap_y {block master y} {
-  set pin_layer ""
-  set pin_y 0
+proc regfile_pin_box {master} {
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] ne "SIGNAL"} {
       continue
     }
     foreach mpin [$mterm getMPins] {
       foreach box [$mpin getGeometry] {
-        set pin_layer [$box getTechLayer]
-        set pin_y [expr {([$box yMin] + [$box yMax]) / 2}]
-        break
+        return $box
       }
-      break
     }
-    break
   }
-  if {$pin_layer eq ""} {
-    return $y
-  }
-  set grid [$block findTrackGrid $pin_layer]
-  set tracks [$grid getGridY]
+  return ""
+}
+
+proc regfile_snap {coordinate tracks} {
   if {[llength $tracks] < 2} {
-    return $y
+    return 0
   }
   set origin [lindex $tracks 0]
   set step [expr {[lindex $tracks 1] - $origin}]
-  set offset [expr {($y + $pin_y - $origin) % $step}]
-  return [expr {$y - $offset}]
+  set offset [expr {($coordinate - $origin) % $step}]
+  if {$offset > $step / 2} {
+    set offset [expr {$offset - $step}]
+  }
+  return $offset
 }
 
 set block [ord::get_db_block]
@@ -76,6 +71,17 @@ if {[llength $macros] > 0} {
   set back_space [ord::microns_to_dbu $regfile_back_space]
   set column_pitch [expr {$width + [ord::microns_to_dbu $regfile_column_pitch]}]
   set pins_left [regfile_pins_on_left $master]
+  set pin_box [regfile_pin_box $master]
+
+  # the pin layer's tracks for y, those of the layer above for the pins' outer edge in x
+  set x_tracks {}
+  set y_tracks {}
+  if {$pin_box ne ""} {
+    set pin_layer [$pin_box getTechLayer]
+    set y_tracks [[$block findTrackGrid $pin_layer] getGridY]
+    set via_layer [[$pin_layer getUpperLayer] getUpperLayer]
+    set x_tracks [[$block findTrackGrid $via_layer] getGridX]
+  }
 
   set index 0
   foreach entry $macros {
@@ -94,7 +100,18 @@ if {[llength $macros] > 0} {
       set orientation [expr {$pins_left ? "R0" : "MY"}]
     }
     set y [expr {[$core yMin] + $gap / 2 + $row * ($height + $gap)}]
-    set y [regfile_snap_y $block $master $y]
+
+    # a via on a track along the pins' inner edge reaches the macro's own M4 supply pins 0.024 um
+    # further in, so the outer edge is put on a track and the inner edge falls between two
+    if {$pin_box ne ""} {
+      if {$orientation eq "R0"} {
+        set edge [expr {$x + ($pins_left ? [$pin_box xMin] : [$pin_box xMax])}]
+      } else {
+        set edge [expr {$x + $width - ($pins_left ? [$pin_box xMin] : [$pin_box xMax])}]
+      }
+      set x [expr {$x - [regfile_snap $edge $x_tracks]}]
+      set y [expr {$y - [regfile_snap [expr {$y + ([$pin_box yMin] + [$pin_box yMax]) / 2}] $y_tracks]}]
+    }
 
     place_macro -macro_name [$inst getName] \
       -location [list [ord::dbu_to_microns $x] [ord::dbu_to_microns $y]] \
