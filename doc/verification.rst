@@ -1477,9 +1477,11 @@ to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
      - 45% at the floorplan (30% for the level-buffer tile, 35% for the
        units with register files), placement density 0.60
    * - Macros
-     - ``fakeram7_2048x39`` for the level-buffer tile with a 2 um halo,
-       ``fakeregfile_128x64`` for the merge-accumulator, the DMA and the
-       command processor with a 5 um halo
+     - ``fakeram7_2048x39`` for the level-buffer tile, placed by the macro
+       placer with a 2 um halo, ``fakeregfile_128x64`` for the
+       merge-accumulator, the DMA and the command processor, placed by
+       ``pnr/regfile_place.tcl`` with rows 6 um off their sides
+       (``MACRO_ROWS_HALO_X``)
 
 The minimum input delay stands for a neighbouring unit that launches from the
 same clock tree. Up to placement only the data pins are timed. The reset
@@ -1488,12 +1490,30 @@ buffered it yet, and from then on it has the delays of a data input
 (``pnr/reset_timing.tcl``). ``pnr/final_checks.tcl`` writes the worst setup
 and hold slack of each corner and the number of signal nets without wires.
 
-The units below were laid out with ``make pnr UNIT=<module> NUM_CORES=2`` and
-checked with ``make equiv UNIT=<module>`` on the RTL before the registered unit
-boundaries and the tile ports' queues, which changed the level-buffer tile,
-the configuration's control inputs and the cluster's wiring but none of the
-primitives. Cells are standard cells with tap cells, without fill. Slack is
-the worst over all paths at the corner, in ps, after detailed route.
+The platform's LEF puts all 212 signal pins of ``fakeregfile_128x64`` on one
+33.6 um edge, one every 0.144 um on M4, and ends the macro's M4 supply pins
+0.024 um inside them. The macro placer set these macros in pairs with their
+pin edges facing each other across 10 to 16 um, and the router left
+violations at those edges, most of them shorts to the supply pins and
+spacing on M4 (44 on the command processor with a 5 um halo, 472 on its RTL
+before the registered unit boundaries).
+``pnr/regfile_place.tcl`` therefore places the register files itself, in a
+column along the left and one along the right edge of the core, each with
+its pin edge turned towards the core. Further columns stand 20 um inward
+where a column is full. The pins are put on M4 tracks, and their outer edge
+on an M5 track. An M5 track along the inner edge had the router drop access
+vias there, which reached the supply pins (672 violations on the
+merge-accumulator). The macro placer gives fixed macros no halo, so rows
+keep 6 um off the macros' sides instead, and no cell, rail or rail via sits
+in front of the pins.
+
+The units below were laid out with ``make pnr UNIT=<module> NUM_CORES=3`` and
+checked with ``make equiv UNIT=<module>`` on the RTL with the registered unit
+boundaries and the tile ports' queues. The command processor and the
+merge-accumulator were run on commit 3558287, the other units on its parent,
+whose RTL differs only in the value of the ID register, which none of them
+contains. Cells are standard cells with tap cells, without fill. Slack is the
+worst over all paths at the corner, in ps, after detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -1581,12 +1601,12 @@ the worst over all paths at the corner, in ps, after detailed route.
      - 0
      - equivalent
    * - ``fb_lb_tile``
-     - 20,637
+     - 22,277
      - 4
-     - 15,034
+     - 15,220
      - 31%
-     - 131 / 52
-     - 641 / 13
+     - 102 / 45
+     - 609 / 14
      - 0
      - equivalent
    * - ``fb_scanner``
@@ -1599,27 +1619,35 @@ the worst over all paths at the corner, in ps, after detailed route.
      - 0
      - equivalent
    * - ``fb_cluster_cfg``
-     - 62,511
+     - 40,404
      - 0
-     - 7,694
+     - 5,685
      - 52%
-     - 222 / 50
-     - 884 / 11
+     - 395 / 41
+     - 1046 / 5
+     - 0
+     - equivalent
+   * - ``fb_merge_acc``
+     - 72,899
+     - 8
+     - 11,384
+     - 39%
+     - 104 / 41
+     - 877 / 10
+     - 0
+     - equivalent
+   * - ``fb_cmd_proc``
+     - 62,985
+     - 8
+     - 10,534
+     - 43%
+     - 401 / 41
+     - 796 / 9
      - 0
      - equivalent
 
-Every unit above routed with no unrouted net. Two units with register-file
-macros have no passing layout. The command processor (``fb_cmd_proc``, 36,860
-cells from synthesis) routed with 556 router DRC violations at a 2 um macro
-halo and 45% core utilization, and with 472 at a 5 um halo and 35% (153 metal
-spacing, 129 end-of-line spacing and 105 shorts on M4, most of them at the
-register-file macros' pins). Extraction refuses a layout with shorts, so it
-has no slack figures and no equivalence run. The merge-accumulator
-(``fb_merge_acc``, 57,054 cells and eight register-file macros) still had 671
-router violations after the twelfth iteration of detailed route and was
-stopped there. The platform's LEF puts all 212 signal pins of
-``fakeregfile_128x64`` on one 33.6 um edge, one every 0.144 um on M4. The DMA
-(``fb_dma``), which uses the same macro, has not been laid out.
+Every unit above routed with no unrouted net. The DMA (``fb_dma``) and its
+units are not in the table.
 
 ``make gl-reset`` starts the whole-block netlist of ``make synth`` from X,
 releases reset with every input idle and checks that the AXI valid and ready
