@@ -475,7 +475,9 @@ Corner cases
        or AXI beat (``wdog_desc_hang_flush_after_progress``). The ten
        cycles are two for the counter to see progress, four for the end,
        three for the flush to reach the clusters and one for the
-       testbench, which reads the token count a cycle late
+       testbench, which reads the token count a cycle late. Write
+       responses are not progress, and the flush after the job's last one
+       is reported (``wdog_desc_hang_flush_after_last_b``)
    * - Urgent descriptors of 256 and 4,096 entries just after normal fills
        took 56 tags (R4-10)
      - DMA unit test, measured and reported
