@@ -1781,6 +1781,14 @@ another test of the test list for ``make gl-smoke``.
      - 17 min 55 s
      - 3.7 GB
      - Pass
+   * - ``make gl-smoke GL_TEST=gather_spmm_64``
+     - 14 min 17 s
+     - 3.8 GB
+     - Pass
+   * - ``make gl-smoke GL_TEST=urgent``
+     - 10 min 14 s
+     - 3.2 GB
+     - Pass
 
 ``make gl-macros`` runs the macros' simulation models alone. It checks that
 their contents start unknown, that their output holds from one read to the
