@@ -60,10 +60,10 @@ module tb_gl_macros;
   endtask
 
   task automatic ram_cycle(logic enable, logic write, logic [10:0] address, logic [38:0] data);
-    ce = enable;
-    we = write;
+    ce   = enable;
+    we   = write;
     addr = address;
-    wd = data;
+    wd   = data;
     @(posedge clk);
     #0.1;
     ce = 1'b0;
@@ -73,11 +73,12 @@ module tb_gl_macros;
     ram_cycle(1'b1, 1'b0, address, 'x);
   endtask
 
-  task automatic regfile_cycle(logic read, logic [6:0] read_address, logic write, logic [6:0] write_address,
-                               logic [63:0] data, logic [63:0] mask = '1);
-    ren = read;
+  task automatic regfile_cycle(logic read, logic [6:0] read_address, logic write,
+                               logic [6:0] write_address, logic [63:0] data,
+                               logic [63:0] mask = '1);
+    ren   = read;
     raddr = read_address;
-    wen = write;
+    wen   = write;
     waddr = write_address;
     wdata = data;
     wmask = mask;
@@ -92,7 +93,7 @@ module tb_gl_macros;
   endtask
 
   initial begin
-    ce = 1'b0;
+    ce  = 1'b0;
     ren = 1'b0;
     wen = 1'b0;
     @(negedge clk);
