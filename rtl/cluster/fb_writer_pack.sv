@@ -114,27 +114,21 @@ module fb_writer_pack
   assign count_o   = count_q;
 
   // elements in appended words
-  // An append takes the smaller of the words' elements and the count. The count covers every
-  // full word by then, and the last, partly filled word is pushed only after the count is final.
-  logic [DATA_W-1:0] words_q;
-  logic [DATA_W-1:0] words_next;
-  logic [DATA_W+1:0] held_next;
+  // An append adds a word's elements, at most up to the count. The count covers every full
+  // word by then, and the last, partly filled word is pushed only after the count is final.
   logic [DATA_W-1:0] appended_q;
+  logic [  DATA_W:0] appended_sum;
   logic [DATA_W-1:0] appended_next;
 
-  assign words_next = words_q + 1'b1;
-  assign held_next = wide_i ? {1'b0, words_next, 1'b0} : {words_next, 2'b00};
-  assign appended_next = (held_next < {2'b00, count_q}) ? held_next[DATA_W-1:0] : count_q;
+  assign appended_sum  = {1'b0, appended_q} + (DATA_W + 1)'(wide_i ? 2 : 4);
+  assign appended_next = (appended_sum < {1'b0, count_q}) ? appended_sum[DATA_W-1:0] : count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      words_q <= '0;
       appended_q <= '0;
     end else if (flush_i) begin
-      words_q <= '0;
       appended_q <= '0;
     end else if (append_i) begin
-      words_q <= words_next;
       appended_q <= appended_next;
     end
   end
