@@ -847,7 +847,7 @@ in the README, and a test that fails there is listed among the known issues.
        words that the tile has granted. On the count of taken elements two
        of the jobs stop. The cluster asserts that a pop at the head of a tile's drain
        queue finds a word in its region (``drain_pop_has_word``). Planted
-       faults M170 and M171
+       faults M170 to M172
    * - R11-1
      - Job A ends on cluster 0 in E and job B starts there in E + 1. If the
        end conditions of B were read one cycle earlier than S + 6, they

@@ -1407,7 +1407,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 147 rows (M01 to M171; the numbers
+when that test fails. The table has 148 rows (M01 to M172; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -1457,12 +1457,12 @@ Rows M162 to M169 were drawn over the lines added for the kept unit copies
 of flush and start and for the start that the DMA drops behind a discard,
 all eight in control logic because none of those lines is datapath. They
 were run two at a time against their unit tests, and all eight were killed.
-Rows M170 and M171 were drawn with ``draw.py --since`` over the writer's
-count of appended words, one in control and one in datapath logic, and were
-run one at a time against the cluster unit test. Both were killed. M171,
-which steps the count of appended words down, first survived, and is now
-killed by the test's check that the reported count stays within the words
-the tile has granted.
+Rows M170 to M172 were drawn with ``draw.py --since`` over the lines of the
+writer's count of appended words and its port, M170 in control and M171
+and M172 in datapath logic, which is every datapath line of the change.
+M170 was run against the cluster unit test and killed. M171 and M172 are
+proved equivalent (a select between two equal values, and an increment of
+2 or 4 under a narrower cast), each with its proof in ``dv/mutants/eqy``.
 
 Layout
 ------
