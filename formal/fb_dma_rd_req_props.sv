@@ -451,10 +451,28 @@ module fb_dma_rd_req_props
         end
       end
     end
+    // a start in the harness's register has already taken its clusters
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (start_valid_q && start_clusters_q[c] && !(run_q[c] && cluster_job_q[c] == start_job_q)) begin
+        burst_faults[4] = 1'b1;
+      end
+    end
+    // an active stream's cluster runs a job whose streams are not being loaded
+    for (int r = 0; r < DATA_STREAMS; r++) begin
+      if (u_rd_req.active_q[r] && !(run_q[r/RD_STREAMS] &&
+                                    !(start_valid_q && start_clusters_q[r/RD_STREAMS]))) begin
+        burst_faults[4] = 1'b1;
+      end
+    end
     if ((u_tags.retire_q.valid && !(held_q[u_tags.retire_q.tag] &&
         stream_q[u_tags.retire_q.tag] == u_tags.retire_q.stream &&
         delivered_q[u_tags.retire_q.tag] == beats_q[u_tags.retire_q.tag] &&
         !killed_q[u_tags.retire_q.tag])) ||
+        u_tags.append_valid_q != granted_q ||
+        (granted_q && (u_tags.append_tag_q != granted_tag_q ||
+                       u_tags.append_command_q != command_q[granted_tag_q] ||
+                       u_tags.append_job_q != job_q[granted_tag_q] ||
+                       u_tags.append_stream_q != stream_q[granted_tag_q])) ||
         (granted_q && !(held_q[granted_tag_q] && received_q[granted_tag_q] == '0 &&
                         delivered_q[granted_tag_q] == '0 && !killed_q[granted_tag_q]))) begin
       burst_faults[5] = 1'b1;
