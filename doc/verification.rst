@@ -1371,21 +1371,63 @@ number of cycles after reset and says nothing beyond them.
        watched pass leaves exactly once if either input holds it and never
        otherwise, with the sum of both values if both hold it (integer
        sums) and a lone value unchanged (both kinds)
-     - Bounded, 14 cycles
+     - Bounded, 15 cycles (integer sums) and 14 cycles (FP32 sums)
    * - ``fb_dma_read``
      - Read tag table and reorder buffer, wired as in the DMA, 64 tags with
        at most four bursts in flight, bursts answered in any order between
-       tags
+       tags. The bursts of a data stream in flight belong to one job, and a
+       job end purges exactly the streams that hold bursts of that job
      - A watched stream's beats leave in grant order, each exactly once, at
        the stream's destination. Every release takes a burst of its class
        whose beats have all left (or, once discarded, all arrived). A
        watched tag is never offered for a new burst while its burst runs
-     - Bounded, 10 cycles
+     - Bounded, 11 cycles
+   * - ``fb_dma_rd_req``
+     - Read request state and read tag table, wired as in the DMA, at full
+       size (64 tags, 64 data streams, two command streams). Jobs start
+       only on clusters whose job has ended. Stream tables are narrowed to
+       16 bits of address and length, one gather row serves every stream,
+       responses come on any held tag and deliveries go to any requesting
+       tag
+     - Each class holds at most 56 tags, urgent reads other than ring
+       entries at most 52, and at least four tags are free or held by
+       urgent ring-entry reads. A watched data stream holds at most 16 tags
+       whose last beat has not left. A granted tag is not held, and every
+       release frees one held tag whose burst has ended, of the class and
+       kind it reports. The class and stream counters of the read request
+       state equal the tags held
+     - Bounded, 8 cycles
+   * - ``fb_cmd_jobs``
+     - Job controller, four clusters. Each front end is reduced to taking a
+       job number that no live job holds, allocation, and a load that ends
+       loaded or released. The watchdog counters are cut, so a timeout can
+       come in any cycle of a running job
+     - A grant takes only free shadow copies of clusters that its class
+       owns, as one run of the job's count. A start takes exactly the
+       loaded clusters of one job, none of which runs a job. An end flushes
+       exactly the running clusters of its job, once. A release returns
+       only clusters that its front end was granted
+     - Bounded, 11 cycles
 
-Not proved: the class caps of *Finback-SpTA architecture*, "Tag classes",
-which the read request state enforces and which no harness contains yet,
-FP32 sums in the merge tree node (the FP32 adder has its own unit test), and
-exclusive ownership of clusters by jobs.
+The ``fb_dma_rd_req`` harness also asserts that the counters and the tag
+table agree with its record of every burst. These are the strengthening
+invariants for a proof by k-induction, and they run in simulation as well.
+The induction did not close (over one cycle it ends in a counterexample to
+induction that was not resolved, over two cycles it ran past ten minutes of
+CPU time), so the job is bounded. Because at most one tag is granted a
+cycle, no cap can be reached within its 8 cycles. The bounded proof
+therefore covers the exclusive grant, the release and the agreement of the
+counters, and the caps are checked in the ``fb_props`` unit test, whose
+stimulus takes the normal class to 56 tags and the watched stream to 16.
+
+The other bounded jobs were first tried as full proofs with abc pdr, which did
+not converge within 15 to 25 minutes on the merge node's integer task, the
+read harness or the job controller. Their bounds are the deepest that stay
+near five minutes of CPU time per task.
+
+Not proved: the class and stream caps of *Finback-SpTA architecture*, "Tag
+classes", beyond the simulation of the ``fb_props`` unit test, and FP32 sums
+in the merge tree node (the FP32 adder has its own unit test).
 
 Planted faults
 --------------

@@ -7,8 +7,7 @@
 # the counters and the tag table agree with the harness's record of every
 # burst, the strengthening invariants for a k-induction proof
 # prove is bounded (smtbmc bmc, depth 8 cycles from reset, near five minutes
-# of CPU time), because the induction step did not close in ten minutes;
-# cover searches to depth 8
+# of CPU time), because k-induction did not close; cover searches to depth 8
 [tasks]
 prove
 cover
