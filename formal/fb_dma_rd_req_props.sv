@@ -392,7 +392,8 @@ module fb_dma_rd_req_props
   end
 
   // bookkeeping of the read request state and the tag table against the model
-  // these hold in every reachable state and make the proof inductive
+  // they hold in every reachable state and are the strengthening invariants
+  // for a k-induction proof, which did not close
   logic [STREAM_COUNT_W-1:0] watched_count;
   logic                      watched_late;
   logic                      watched_retire;
