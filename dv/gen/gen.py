@@ -311,25 +311,35 @@ class DeepJob:
     in b_k, level 2 in c_j, level 3 and its values in c_k and c_val. The reference lists every
     stored element of level 3 under its level 2 coordinate, with the square of its value."""
 
-    def __init__(self, rng, vtype, dims, density, empty_share):
+    def __init__(self, rng, vtype, dims, density, empty_share, lead_empty=False):
         self.vtype = vtype
         self.kernel = KERNEL_INNER
         self.segs = []
         self.crds = []
         fibers = 1
+        # with lead_empty, every level-0 element after the first leads down its first children
+        # to an empty level-3 fiber, so that S2 is followed by S0 at the level-3 scanner
+        lead = [False]
         for level, dim in enumerate(dims):
             seg = [0]
             crd = []
-            for _ in range(fibers):
-                if level > 0 and rng.random() < empty_share:
+            child_lead = []
+            for f in range(fibers):
+                forced = lead_empty and level > 0 and lead[f]
+                if forced and level == 3:
+                    count = 0
+                elif level > 0 and not forced and rng.random() < empty_share:
                     count = 0
                 else:
-                    count = max(1, int(rng.binomial(dim, density)))
-                crd += sorted(rng.choice(dim, min(count, dim), replace=False).tolist())
+                    count = max(2 if lead_empty and level == 0 else 1, int(rng.binomial(dim, density)))
+                picks = sorted(rng.choice(dim, min(count, dim), replace=False).tolist())
+                crd += picks
                 seg.append(len(crd))
+                child_lead += [(e >= 1) if level == 0 else (lead[f] and e == 0) for e in range(len(picks))]
             self.segs.append(np.array(seg, dtype=np.int64))
             self.crds.append(np.array(crd, dtype=np.int64))
             fibers = len(crd)
+            lead = child_lead
         if vtype == VT_BF16:
             self.vals = draw_values(rng, fibers, vtype)
         else:
@@ -483,6 +493,10 @@ def build_case(name, rng):
                 elementwise_job(rng, KERNEL_MUL, VT_INT16, (16, 40), 0.3, False, wide_int=True),
                 rowwise_job(rng, VT_BF16, (10, 40, 24), 0.15, False, False)]
         return jobs
+    if name == "deep_lead":
+        # four-level tensors whose later level-0 elements each open with an empty level-3 fiber
+        return [DeepJob(rng, VT_BF16, (5, 5, 6, 12), 0.4, 0.2, lead_empty=True),
+                DeepJob(rng, VT_INT16, (4, 6, 5, 9), 0.5, 0.3, lead_empty=True)]
     if name == "single":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
     if name == "fork_big":

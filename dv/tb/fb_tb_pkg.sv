@@ -341,9 +341,13 @@ package fb_tb_pkg;
     // a job that does not fit stops the run, unless the caller draws it again
     bit          must_fit = 1;
     bit          fits = 1;
+    // tiles chosen by the test for each array (-1 for the default) and for the SPILL region
+    int          pin[NUM_IP_ARRAYS];
+    int          spill_tile = -1;
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;
+      foreach (pin[a]) pin[a] = -1;
     endfunction
 
     function fb_array_loc_t loc(int a);
@@ -410,6 +414,7 @@ package fb_tb_pkg;
         end
         t = shuffle ? $urandom_range(NUM_TILES - 1) : default_tile[a];
         if (alone >= 0) t = (a == alone) ? NUM_TILES - 1 : t % (NUM_TILES - 1);
+        if (pin[a] >= 0) t = pin[a];
         while (!room(a, t, lines)) begin
           t = (t + 1) % NUM_TILES;
           if (++tries > NUM_TILES) return 0;

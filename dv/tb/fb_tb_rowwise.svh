@@ -90,11 +90,15 @@ class fb_rowwise;
     int lines = (2 * int'(j.data.cols) + LINE_WORDS - 1) / LINE_WORDS + 8;
     fb_array_loc_t spill;
     void'($value$plusargs("spill_lines=%d", lines));
-    for (int t = 1; t < NUM_TILES; t++) begin
-      if (j.place.used_regions[t] < NUM_REGIONS &&
-          (j.place.used_regions[best] == NUM_REGIONS ||
-           j.place.used_lines[t] < j.place.used_lines[best])) begin
-        best = t;
+    if (j.place.spill_tile >= 0) begin
+      best = j.place.spill_tile;
+    end else begin
+      for (int t = 1; t < NUM_TILES; t++) begin
+        if (j.place.used_regions[t] < NUM_REGIONS &&
+            (j.place.used_regions[best] == NUM_REGIONS ||
+             j.place.used_lines[t] < j.place.used_lines[best])) begin
+          best = t;
+        end
       end
     end
     if (j.place.used_regions[best] == NUM_REGIONS || j.place.used_lines[best] + lines > 1024) begin

@@ -48,6 +48,7 @@ module fb_tile_arb_cov
             end
             if (waited[i] > 0 && waited[i] < N && !wait_seen[waited[i]]) begin
               wait_seen[waited[i]] = 1;
+              if (waited[i] >= 5) $display("%m: client %0d granted after %0d cycles", i, waited[i]);
               wait_cg.sample(int'(waited[i]));
             end
             waited[i] = 0;

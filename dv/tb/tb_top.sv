@@ -994,6 +994,7 @@ module tb_top;
 
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
+  `include "tb_cover2.svh"
   `include "tb_write_bw.svh"
   `include "tb_closure.svh"
   `include "tb_closure_faults.svh"
@@ -1058,6 +1059,12 @@ module tb_top;
     abort_sweep_test           abort_sweep = new();
     abort_wdog_fill_test       abort_wdog_fill = new();
     write_train_test           write_train = new();
+    cover_faults_test          cover_faults = new();
+    cover_gather_decerr_test   cover_gather_decerr = new();
+    cover_smallest_normal_test cover_smallest_normal = new();
+    cover_deep_lead_test       cover_deep_lead = new();
+    cover_urgent_cap_test      cover_urgent_cap = new();
+    cover_tile_crowd_test      cover_tile_crowd = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1122,6 +1129,12 @@ module tb_top;
     tests["abort_sweep"] = abort_sweep;
     tests["abort_wdog_fill"] = abort_wdog_fill;
     tests["write_train"] = write_train;
+    tests["cover_faults"] = cover_faults;
+    tests["cover_gather_decerr"] = cover_gather_decerr;
+    tests["cover_smallest_normal"] = cover_smallest_normal;
+    tests["cover_deep_lead"] = cover_deep_lead;
+    tests["cover_urgent_cap"] = cover_urgent_cap;
+    tests["cover_tile_crowd"] = cover_tile_crowd;
   endfunction
 
   initial begin
