@@ -610,6 +610,43 @@ Corner cases
        intersect 1 and code 1, and the next job on the cluster must pass
    * - Record write error (fatal)
      - Top-level ``reg_irq``. Command processor unit test
+   * - Faults and results that the random regression draws only by chance:
+       a ring check, urgent fetch errors, SLVERR on a summary write, DECERR
+       on a gathered row and FP32 results at the smallest normal
+     - Top-level ``cover_faults``: lane 0 in PASS mode in a one-cluster job
+       (check 14, the model's code), SLVERR on the second beat of an urgent
+       descriptor and DECERR on an urgent ring entry read (STATUS_FETCH, an
+       urgent record, the error address in the failed beat's burst), and
+       SLVERR on the summary beat (STATUS_WRITE with the summary's address),
+       then a clean job. ``cover_gather_decerr``: DECERR on the middle row
+       of the second gathered operand of an SDDMM job (STATUS_READ with the
+       row's address), and a gathered job behind it on the same cluster.
+       ``cover_smallest_normal``: BF16 inner products 2^-63 x 2^-63, 1 x
+       -2^-126 and two subnormal products 2^-64 x 2^-63 whose sum carries
+       into the normal range, each written as exactly 0x00800000 or
+       0x80800000
+   * - An empty level-3 fiber that opens a later level-0 element's
+       subtree, so that S2 is followed by S0
+     - Top-level ``cover_deep_lead``: the ``closure_deep`` graph on
+       four-level tensors (BF16 and INT16) in which every level-0 element
+       after the first leads down its first children to an empty level-3
+       fiber. The model's stream at scanner 3's coordinate output must hold
+       S2 then S0, and the outputs must match the model
+   * - Urgent reads holding all 56 tags of their class
+     - Top-level ``cover_urgent_cap``: an urgent job's fills at 400 cycles
+       plus 3,000 of slow data take the 52 tags that urgent data reads may
+       hold, then four urgent ring entries behind one doorbell take the four
+       tags kept for entry reads. The urgent reads in flight, counted at
+       the AXI port from AR to the last R beat, must reach exactly 56
+       (``cover_urgent_reads_max``), and all five jobs must match the model
+   * - Every tile client on one tile
+     - Top-level ``cover_tile_crowd``: row-wise SpMSpM with B's row and
+       column coordinates, C's coordinates and values, three of the five written
+       arrays and the SPILL region in tile 0, scanner 3 walking C's rows
+       beside scanner 2, and writer 0 storing scanner 3's coordinates, so
+       that the four scanners, both writers, the merge-accumulator, the
+       fill and the drain all use tile 0. Run at 100 cycles of latency
+       without backpressure, then at 100 to 400 with it, against the model
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
@@ -991,6 +1028,12 @@ cannot reach them:
 * the stop pairs of ``cg_stop_pair`` in which a stop is followed by one two or
   more levels higher (S0 then S2, S0 then S3, S1 then S3). Every enclosing
   fiber ends with its own stop, so no unit emits a stop that skips a level
+* ``rob_holds_r`` (an R beat held off at the reorder buffer). ``RREADY`` is
+  high in every cycle after reset, because each read tag has room reserved
+  in the reorder buffer (*Finback-SpTA interface*, "Reads"), and the buffer
+  holds eight beats, a whole 256-byte burst, for each of the 64 tags
+  (*Finback-SpTA architecture*, "Fiber DMA"). Every top-level test fails if
+  ``RREADY`` falls from the third cycle after release
 * the stop pairs that begin with S3. S3 closes the outermost fiber of a
   four-level stream and comes once, just before done: the fourth-level
   scanner's input has a single top fiber, because an input that ends its
@@ -1303,6 +1346,22 @@ hit are the known misses of ``dv/cov/known_misses.txt``. One of them
 (``summary_write_x_slverr`` of ``cg_inject``) was drawn by the random
 regression's seeds before their placement was changed. Fourteen points listed as known misses before were hit, by the random
 seeds that now run to the end in Verilator, and left the list.
+
+Six directed tests were added after that run for ten of those eleven points:
+``cover_faults``, ``cover_gather_decerr``, ``cover_smallest_normal``,
+``cover_deep_lead``, ``cover_urgent_cap`` and ``cover_tile_crowd`` (see
+`Corner cases`_). Each passed in Verilator (``make
+build/test/vlt-top-<name>.result``), and the coverage data of the six runs,
+merged with ``verilator_coverage``, hit ``ring_write`` of ``cg_fault``,
+``smallest_normal`` of ``cg_fp32_result``, ``gather_row_read_x_decerr`` and
+``summary_write_x_slverr`` of ``cg_inject``, ``fetch_x_urgent`` of both
+``cg_job`` and ``cg_record``, ``s2_x_s0`` of ``cg_stop_pair``,
+``urgent_at_cap`` of ``cg_tag_cap`` and ``five_to_seven`` of
+``cg_tile_wait`` (waits of 5 and 6 cycles). These left the known misses.
+``rob_holds_r`` moved to the exclusions with the reason given under
+`Cover points`_. The one known miss left is ``longest`` of ``cg_tile_wait``.
+``make coverage`` has not been run on the tree with these tests, so the
+figures above are still those of the earlier run.
 
 Sign-off runs
 =============
