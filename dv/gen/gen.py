@@ -374,6 +374,43 @@ class DeepJob:
                                                                  KERNEL_INNER]
 
 
+class CrowdJob:
+    """INT16 arrays for a graph that keeps every client of one tile busy: B has many stored rows,
+    every fourth holding three columns below cols, C's j level is one long fiber, C's k level a
+    long fiber that no scanner reads, and C's values a long dense run."""
+
+    def __init__(self, rng, rows, length, values, ballast, cols):
+        self.vtype = VT_INT16
+        self.kernel = KERNEL_INNER
+        self.rows = rows
+        self.length = length
+        self.cols = cols
+        b_k_seg = [0]
+        b_k_crd = []
+        for r in range(rows):
+            if r % 4 == 3:
+                b_k_crd += sorted(rng.choice(cols, 3, replace=False).tolist())
+            b_k_seg.append(len(b_k_crd))
+        b_val = rng.integers(-100, 101, len(b_k_crd))
+        c_val = rng.integers(-100, 101, values)
+        self.arrays = {
+            "b_i_seg": np.array([0, rows]), "b_i_crd": np.arange(rows),
+            "b_k_seg": np.array(b_k_seg), "b_k_crd": np.array(b_k_crd),
+            "b_val": value_bits(b_val, VT_INT16),
+            "c_j_seg": np.array([0, length]), "c_j_crd": np.arange(length),
+            "c_k_seg": np.array([0, ballast]), "c_k_crd": np.arange(ballast),
+            "c_val": value_bits(c_val, VT_INT16),
+        }
+
+    def write(self, out, index):
+        prefix = os.path.join(out, "j%d_" % index)
+        for name in ARRAYS:
+            write_words(prefix + name + ".hex", self.arrays[name], 4 if name.endswith("val") else 8)
+        write_words(prefix + "ref.hex", [], 16)
+        return [self.vtype] + [len(self.arrays[n]) for n in ARRAYS] + [0, self.rows, self.length, self.cols,
+                                                                        KERNEL_INNER]
+
+
 def fp32_special_job():
     """BF16 operands whose inner products are the FP32 special results, one output per row:
     the largest subnormal, +0 by exact cancellation, -0, +inf and -inf by overflow, NaN from
@@ -497,6 +534,8 @@ def build_case(name, rng):
         # four-level tensors whose later level-0 elements each open with an empty level-3 fiber
         return [DeepJob(rng, VT_BF16, (5, 5, 6, 12), 0.4, 0.2, lead_empty=True),
                 DeepJob(rng, VT_INT16, (4, 6, 5, 9), 0.5, 0.3, lead_empty=True)]
+    if name == "tile_nine":
+        return [CrowdJob(rng, 800, 1200, 2400, 1200, 64)]
     if name == "single":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
     if name == "fork_big":

@@ -285,3 +285,72 @@
       end
     endtask
   endclass
+
+  // a graph that keeps all nine clients of tile 0 busy at once: scanner 0 reads one long fiber
+  // whose coordinates both writers store, scanners 1 and 2 walk B's many rows into one merge
+  // group that spills, scanner 3 reads C's values with both outputs off, and C's k coordinates
+  // fill tile 0 late, after slow reads, without a reader
+  function automatic fb_job cover_nine_job(string name, int slot);
+    int    pin[NUM_IP_ARRAYS] = '{1, 0, 0, 1, 1, 1, 0, 1, 0, 0, 2, 0, 2, 0, 2};
+    fb_job j = new_job(name, slot, case_job(0));
+    bit    is_int = j.data.vtype == VT_INT16;
+    j.cap_slack = 4096;
+    j.check_scipy = 0;
+    j.place.out_lines = 80;
+    foreach (pin[a]) j.place.pin[a] = pin[a];
+    j.build();
+    closure_clear(j);
+    j.desc.add(0, UNIT_WRSTREAM, 4 * 4 + 2, 0);
+
+    // one long fiber to both writers
+    j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6));
+    j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_SEG, 32'(j.loc(A_C_J_SEG)));
+    j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CRD, 32'(j.loc(A_C_J_CRD)));
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD << 1));
+    j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD << 1));
+    j.route(DST_WRITER + 0, SRC_SCANNER + 0);
+    j.route(DST_WRITER + 2, SRC_SCANNER + 0);
+
+    // B's rows as one merge group
+    j.desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 7));
+    j.desc.add(0, UNIT_SCANNER + 1, SCAN_REG_SEG, 32'(j.loc(A_B_I_SEG)));
+    j.desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CRD, 32'(j.loc(A_B_I_CRD)));
+    j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (SCAN_CMP_VALUE << 1) | (1 << 6) | (1 << 7));
+    j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_SEG, 32'(j.loc(A_B_K_SEG)));
+    j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CRD, 32'(j.loc(A_B_K_CRD)));
+    j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_VAL, 32'(j.loc(A_B_VAL)));
+    j.route(DST_SCANNER + 2, SRC_SCANNER + 3);
+    j.desc.add(0, UNIT_MERGE, 0, 32'h1 | (32'(is_int) << 2));
+    j.place.spill_tile = 0;
+    fb_rowwise::add_spill(j);
+    j.route(DST_MERGE + 0, SRC_SCANNER + 4);
+    j.route(DST_MERGE + 1, SRC_SCANNER + 5);
+
+    // C's values read with both outputs off
+    j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_DENSE_VAL << 1) | (ROOT_ONCE << 4));
+    j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_DIM, j.data.arr[A_C_VAL].size());
+    j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_VAL, 32'(j.loc(A_C_VAL)));
+    return j;
+  endfunction
+
+  class cover_tile_nine_test extends top_test;
+    virtual task run();
+      for (int round = 0; round < 2; round++) begin
+        fb_job j = cover_nine_job($sformatf("nine%0d", round), round);
+        for (int a = 0; a < NUM_IP_ARRAYS; a++) begin
+          if (j.place.tile[a] == 0) $display("tb_top: %s: %s in tile 0 region %0d, %0d lines", j.name,
+                                             array_name(a), j.place.region[a], j.place.size[a]);
+        end
+
+        // the second round with latency spread and backpressure
+        u_mem.backpressure = round;
+        u_mem.set_latency(100, round ? 400 : 100);
+        u_mem.add_slow_range(j.addr[A_C_K_CRD], j.addr[A_C_K_CRD] + 48'(j.alloc[A_C_K_CRD]) - 1, 3000);
+        submit(j);
+        if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model predicts %s", j.exp_status.name()));
+        collect();
+        u_mem.clear_ranges();
+        closure_sample_job(j);
+      end
+    endtask
+  endclass

@@ -1065,6 +1065,7 @@ module tb_top;
     cover_deep_lead_test       cover_deep_lead = new();
     cover_urgent_cap_test      cover_urgent_cap = new();
     cover_tile_crowd_test      cover_tile_crowd = new();
+    cover_tile_nine_test       cover_tile_nine = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1135,6 +1136,7 @@ module tb_top;
     tests["cover_deep_lead"] = cover_deep_lead;
     tests["cover_urgent_cap"] = cover_urgent_cap;
     tests["cover_tile_crowd"] = cover_tile_crowd;
+    tests["cover_tile_nine"] = cover_tile_nine;
   endfunction
 
   initial begin
