@@ -646,7 +646,16 @@ Corner cases
        beside scanner 2, and writer 0 storing scanner 3's coordinates, so
        that the four scanners, both writers, the merge-accumulator, the
        fill and the drain all use tile 0. Run at 100 cycles of latency
-       without backpressure, then at 100 to 400 with it, against the model
+       without backpressure, then at 100 to 400 with it, against the model.
+       ``cover_tile_nine``: a graph built to keep all nine clients of tile
+       0 busy at once. Scanner 0 reads one fiber of 1,200 coordinates that
+       writer 0 stores, scanners 1 and 2 walk 800 stored rows of B (every
+       fourth holding three columns) into one merge group that spills,
+       writer 1 stores B's row coordinates from scanner 1 with as many of
+       C's values from scanner 3 (``+nine_fed``), and 1,200 coordinates
+       that no scanner reads fill tile 0 after 3,000 cycles of extra read
+       latency. The writers' arrays are checked against the model, at 100
+       cycles of latency without backpressure, then at 100 to 400 with it
    * - Where requests meet, as tabled in the interface
      - Command processor unit test (W1C against a set, doorbell against a
        head advance, ring registers while enabled, URGENT_CLUSTERS changes,
@@ -1347,21 +1356,27 @@ hit are the known misses of ``dv/cov/known_misses.txt``. One of them
 regression's seeds before their placement was changed. Fourteen points listed as known misses before were hit, by the random
 seeds that now run to the end in Verilator, and left the list.
 
-Six directed tests were added after that run for ten of those eleven points:
+Seven directed tests were added after that run for ten of those eleven points:
 ``cover_faults``, ``cover_gather_decerr``, ``cover_smallest_normal``,
-``cover_deep_lead``, ``cover_urgent_cap`` and ``cover_tile_crowd`` (see
-`Corner cases`_). Each passed in Verilator (``make
-build/test/vlt-top-<name>.result``), and the coverage data of the six runs,
-merged with ``verilator_coverage``, hit ``ring_write`` of ``cg_fault``,
+``cover_deep_lead``, ``cover_urgent_cap``, ``cover_tile_crowd`` and
+``cover_tile_nine`` (see `Corner cases`_). Each passed in Verilator, run as
+``make build/test/vlt-top-<name>.result`` runs it, on the model of the final
+tree compiled at ``-O0`` rather than ``-O1``, because the machine was too
+loaded for a third build at ``-O1``. The first six had also passed in the
+same way on the ``-O1`` model built before ``cover_tile_nine`` was added. The coverage data of the seven runs, merged
+with ``verilator_coverage``, hit ``ring_write`` of ``cg_fault``,
 ``smallest_normal`` of ``cg_fp32_result``, ``gather_row_read_x_decerr`` and
 ``summary_write_x_slverr`` of ``cg_inject``, ``fetch_x_urgent`` of both
 ``cg_job`` and ``cg_record``, ``s2_x_s0`` of ``cg_stop_pair``,
-``urgent_at_cap`` of ``cg_tag_cap`` and ``five_to_seven`` of
-``cg_tile_wait`` (waits of 5 and 6 cycles). These left the known misses.
-``rob_holds_r`` moved to the exclusions with the reason given under
-`Cover points`_. The one known miss left is ``longest`` of ``cg_tile_wait``.
-``make coverage`` has not been run on the tree with these tests, so the
-figures above are still those of the earlier run.
+``urgent_at_cap`` of ``cg_tag_cap``, and ``five_to_seven`` and ``longest``
+of ``cg_tile_wait``. The tile arbiter's collector prints the most clients
+requesting one tile at once: seven in ``cover_tile_crowd``, eight in the
+form of ``cover_tile_nine`` without ``+nine_fed``, and nine with it, in
+which writer 0 waited eight cycles. These points left the known misses, and
+``rob_holds_r`` moved to the exclusions with the reason given under `Cover
+points`_, so no known miss is left. ``make coverage`` has not been run on
+the tree with these tests, so the figures above are still those of the
+earlier run.
 
 Sign-off runs
 =============

@@ -36,12 +36,14 @@ module fb_tile_arb_cov
     bit           seen             [N];
     bit           wait_seen        [N];
     int unsigned  most_requests;
+    int unsigned  requested        [N];
 
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         foreach (waited[i]) waited[i] = 0;
       end else if (req_i != '0) begin
         if ($countones(req_i) > most_requests) most_requests = $countones(req_i);
+        for (int i = 0; i < N; i++) if (req_i[i]) requested[i]++;
         for (int i = 0; i < N; i++) begin
           if (gnt_o[i] && take_i) begin
             if (!seen[i] && (req_i & ~(N'(1) << i)) != '0) begin
@@ -64,7 +66,12 @@ module fb_tile_arb_cov
     end
 
     // shown for tiles that saw six or more clients requesting at once
-    final if (most_requests >= 6) $display("%m: at most %0d clients requested at once", most_requests);
+    final begin
+      if (most_requests >= 6) begin
+        $display("%m: at most %0d clients requested at once, cycles requested by client %p", most_requests,
+                 requested);
+      end
+    end
   end
 
 endmodule

@@ -289,18 +289,20 @@
   // a graph that keeps all nine clients of tile 0 busy at once: scanner 0 reads one long fiber
   // whose coordinates both writers store, scanners 1 and 2 walk B's many rows into one merge
   // group that spills, scanner 3 reads C's values with both outputs off, and C's k coordinates
-  // fill tile 0 late, after slow reads, without a reader
+  // fill tile 0 late, after slow reads, without a reader. This form had at most eight clients
+  // requesting at once; the test list runs the form of +nine_fed, which had all nine
   function automatic fb_job cover_nine_job(string name, int slot);
     int    pin[NUM_IP_ARRAYS] = '{1, 0, 0, 1, 1, 1, 0, 1, 0, 0, 2, 0, 2, 0, 2};
     fb_job j = new_job(name, slot, case_job(0));
     bit    is_int = j.data.vtype == VT_INT16;
+    bit    fed = $test$plusargs("nine_fed");
     j.cap_slack = 4096;
     j.check_scipy = 0;
     j.place.out_lines = 80;
     foreach (pin[a]) j.place.pin[a] = pin[a];
     j.build();
     closure_clear(j);
-    j.desc.add(0, UNIT_WRSTREAM, 4 * 4 + 2, 0);
+    if (!fed) j.desc.add(0, UNIT_WRSTREAM, 4 * 4 + 2, 0);
 
     // one long fiber to both writers
     j.desc.add(0, UNIT_SCANNER + 0, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6));
@@ -330,6 +332,18 @@
     j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_DENSE_VAL << 1) | (ROOT_ONCE << 4));
     j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_DIM, j.data.arr[A_C_VAL].size());
     j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_VAL, 32'(j.loc(A_C_VAL)));
+
+    // with +nine_fed, writer 1 stores B's row coordinates from scanner 1 and as many of C's values
+    // from scanner 3, so that neither scanner has an output off
+    if (fed) begin
+      j.desc.add(0, UNIT_SCANNER + 1, SCAN_REG_CTRL, 32'h1 | (SCAN_COMPRESSED << 1) | (ROOT_ONCE << 4) | (1 << 6) |
+                 (1 << 7));
+      j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_CTRL, 32'h1 | (SCAN_DENSE_VAL << 1) | (ROOT_ONCE << 4) | (1 << 7));
+      j.desc.add(0, UNIT_SCANNER + 3, SCAN_REG_DIM, j.data.arr[A_B_I_CRD].size());
+      j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+      j.route(DST_WRITER + 2, SRC_SCANNER + 2);
+      j.route(DST_WRITER + 3, SRC_SCANNER + 7);
+    end
     return j;
   endfunction
 
