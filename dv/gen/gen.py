@@ -311,25 +311,35 @@ class DeepJob:
     in b_k, level 2 in c_j, level 3 and its values in c_k and c_val. The reference lists every
     stored element of level 3 under its level 2 coordinate, with the square of its value."""
 
-    def __init__(self, rng, vtype, dims, density, empty_share):
+    def __init__(self, rng, vtype, dims, density, empty_share, lead_empty=False):
         self.vtype = vtype
         self.kernel = KERNEL_INNER
         self.segs = []
         self.crds = []
         fibers = 1
+        # with lead_empty, every level-0 element after the first leads down its first children
+        # to an empty level-3 fiber, so that S2 is followed by S0 at the level-3 scanner
+        lead = [False]
         for level, dim in enumerate(dims):
             seg = [0]
             crd = []
-            for _ in range(fibers):
-                if level > 0 and rng.random() < empty_share:
+            child_lead = []
+            for f in range(fibers):
+                forced = lead_empty and level > 0 and lead[f]
+                if forced and level == 3:
+                    count = 0
+                elif level > 0 and not forced and rng.random() < empty_share:
                     count = 0
                 else:
-                    count = max(1, int(rng.binomial(dim, density)))
-                crd += sorted(rng.choice(dim, min(count, dim), replace=False).tolist())
+                    count = max(2 if lead_empty and level == 0 else 1, int(rng.binomial(dim, density)))
+                picks = sorted(rng.choice(dim, min(count, dim), replace=False).tolist())
+                crd += picks
                 seg.append(len(crd))
+                child_lead += [(e >= 1) if level == 0 else (lead[f] and e == 0) for e in range(len(picks))]
             self.segs.append(np.array(seg, dtype=np.int64))
             self.crds.append(np.array(crd, dtype=np.int64))
             fibers = len(crd)
+            lead = child_lead
         if vtype == VT_BF16:
             self.vals = draw_values(rng, fibers, vtype)
         else:
@@ -362,6 +372,43 @@ class DeepJob:
         return [self.vtype] + [len(arrays[n]) for n in ARRAYS] + [len(words) // 5, len(self.crds[0]),
                                                                  len(self.crds[1]), len(self.crds[2]),
                                                                  KERNEL_INNER]
+
+
+class CrowdJob:
+    """INT16 arrays for a graph that keeps every client of one tile busy: B has many stored rows,
+    every fourth holding three columns below cols, C's j level is one long fiber, C's k level a
+    long fiber that no scanner reads, and C's values a long dense run."""
+
+    def __init__(self, rng, rows, length, values, ballast, cols):
+        self.vtype = VT_INT16
+        self.kernel = KERNEL_INNER
+        self.rows = rows
+        self.length = length
+        self.cols = cols
+        b_k_seg = [0]
+        b_k_crd = []
+        for r in range(rows):
+            if r % 4 == 3:
+                b_k_crd += sorted(rng.choice(cols, 3, replace=False).tolist())
+            b_k_seg.append(len(b_k_crd))
+        b_val = rng.integers(-100, 101, len(b_k_crd))
+        c_val = rng.integers(-100, 101, values)
+        self.arrays = {
+            "b_i_seg": np.array([0, rows]), "b_i_crd": np.arange(rows),
+            "b_k_seg": np.array(b_k_seg), "b_k_crd": np.array(b_k_crd),
+            "b_val": value_bits(b_val, VT_INT16),
+            "c_j_seg": np.array([0, length]), "c_j_crd": np.arange(length),
+            "c_k_seg": np.array([0, ballast]), "c_k_crd": np.arange(ballast),
+            "c_val": value_bits(c_val, VT_INT16),
+        }
+
+    def write(self, out, index):
+        prefix = os.path.join(out, "j%d_" % index)
+        for name in ARRAYS:
+            write_words(prefix + name + ".hex", self.arrays[name], 4 if name.endswith("val") else 8)
+        write_words(prefix + "ref.hex", [], 16)
+        return [self.vtype] + [len(self.arrays[n]) for n in ARRAYS] + [0, self.rows, self.length, self.cols,
+                                                                        KERNEL_INNER]
 
 
 def fp32_special_job():
@@ -483,6 +530,12 @@ def build_case(name, rng):
                 elementwise_job(rng, KERNEL_MUL, VT_INT16, (16, 40), 0.3, False, wide_int=True),
                 rowwise_job(rng, VT_BF16, (10, 40, 24), 0.15, False, False)]
         return jobs
+    if name == "deep_lead":
+        # four-level tensors whose later level-0 elements each open with an empty level-3 fiber
+        return [DeepJob(rng, VT_BF16, (5, 5, 6, 12), 0.4, 0.2, lead_empty=True),
+                DeepJob(rng, VT_INT16, (4, 6, 5, 9), 0.5, 0.3, lead_empty=True)]
+    if name == "tile_nine":
+        return [CrowdJob(rng, 800, 1200, 2400, 1200, 64)]
     if name == "single":
         return [random_job(rng, vtype=0, size=(20, 80, 18), density=0.15)]
     if name == "fork_big":

@@ -347,9 +347,10 @@ package fb_tb_pkg;
     // a job that does not fit stops the run, unless the caller draws it again
     bit          must_fit = 1;
     bit          fits = 1;
-    // tile and lines of an array fixed by the test, where not negative
+    // tile and lines of an array fixed by the test, where not negative, and the SPILL region's tile
     int          fixed_tile[NUM_IP_ARRAYS];
     int          fixed_lines[NUM_IP_ARRAYS];
+    int          spill_tile = -1;
 
     function new();
       foreach (region_start[t]) region_start[t] = 0;

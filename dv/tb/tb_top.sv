@@ -1008,6 +1008,7 @@ module tb_top;
 
   `include "tb_mttkrp.svh"
   `include "tb_cover.svh"
+  `include "tb_cover2.svh"
 `ifndef FB_GATE_LEVEL
   `include "tb_write_bw.svh"
 `endif
@@ -1082,6 +1083,13 @@ module tb_top;
     write_train_test           write_train = new();
     wdog_desc_test             wdog_desc = new();
     drain_tile_test            drain_tile = new();
+    cover_faults_test          cover_faults = new();
+    cover_gather_decerr_test   cover_gather_decerr = new();
+    cover_smallest_normal_test cover_smallest_normal = new();
+    cover_deep_lead_test       cover_deep_lead = new();
+    cover_urgent_cap_test      cover_urgent_cap = new();
+    cover_tile_crowd_test      cover_tile_crowd = new();
+    cover_tile_nine_test       cover_tile_nine = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1152,6 +1160,13 @@ module tb_top;
     tests["write_train"] = write_train;
     tests["wdog_desc"] = wdog_desc;
     tests["drain_tile"] = drain_tile;
+    tests["cover_faults"] = cover_faults;
+    tests["cover_gather_decerr"] = cover_gather_decerr;
+    tests["cover_smallest_normal"] = cover_smallest_normal;
+    tests["cover_deep_lead"] = cover_deep_lead;
+    tests["cover_urgent_cap"] = cover_urgent_cap;
+    tests["cover_tile_crowd"] = cover_tile_crowd;
+    tests["cover_tile_nine"] = cover_tile_nine;
   endfunction
 
   initial begin
