@@ -1573,13 +1573,18 @@ merge-accumulator). The macro placer gives fixed macros no halo, so rows
 keep 6 um off the macros' sides instead, and no cell, rail or rail via sits
 in front of the pins.
 
-The units below were laid out with ``make pnr UNIT=<module> NUM_CORES=3`` and
-checked with ``make equiv UNIT=<module>`` on the RTL with the registered unit
-boundaries and the tile ports' queues. The command processor and the
-merge-accumulator were run on commit 3558287, the other units on its parent,
-whose RTL differs only in the value of the ID register, which none of them
-contains. Cells are standard cells with tap cells, without fill. Slack is the
-worst over all paths at the corner, in ps, after detailed route.
+The units below were laid out with ``make pnr UNIT=<module>`` and checked
+with ``make equiv UNIT=<module>`` on the RTL with the registered unit
+boundaries and the tile ports' queues. The writer was run with
+``NUM_CORES=4`` on commit fb9ee76, in which it counts an element for the DMA
+only once the element's word is appended to its region. The other units were
+run with ``NUM_CORES=3``, the command processor and the merge-accumulator on
+commit 3558287 and the rest on its parent, whose RTL differs only in the
+value of the ID register, which none of them contains. Their RTL is the same
+on commit fb9ee76, apart from the macros' simulation models, which neither
+synthesis nor equivalence reads. Cells are standard cells with tap cells,
+without fill. Slack is the worst over all paths at the corner, in ps, after
+detailed route.
 
 .. list-table::
    :header-rows: 1
@@ -1640,12 +1645,12 @@ worst over all paths at the corner, in ps, after detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 5,877
+     - 6,938
      - 0
-     - 760
+     - 904
      - 51%
-     - 618 / 47
-     - 994 / 13
+     - 547 / 42
+     - 961 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
