@@ -848,7 +848,9 @@ in the README, and a test that fails there is listed among the known issues.
        with both arrays exact, and the reported count must never exceed the
        words that the tile has granted. On the count of taken elements two
        of the jobs stop. The cluster asserts that a pop at the head of a tile's drain
-       queue finds a word in its region (``drain_pop_has_word``). Planted
+       queue finds a word in its region (``drain_pop_has_word``). Top-level
+       ``drain_tile`` (writer 1's segment and coordinate arrays in one
+       tile, 32 jobs, one of which stopped before the change). Planted
        faults M170 to M172
    * - R11-1
      - Job A ends on cluster 0 in E and job B starts there in E + 1. If the
