@@ -56,13 +56,19 @@ module fb_dma_rd_req
     return to_boundary;
   endfunction
 
-  function automatic logic [READ_BEATS_W-1:0] stream_beats(logic [31:0] len,
-                                                           logic [BEAT_OFFSET_W-1:0] offset);
-    /* verilator lint_off UNUSEDSIGNAL */  // the byte offset past the last beat is dropped
+  function automatic logic [32:0] stream_end(logic [31:0] len, logic [BEAT_OFFSET_W-1:0] offset);
     logic [32:0] end_byte;
-    /* verilator lint_on UNUSEDSIGNAL */
     end_byte = {1'b0, len} + 33'(offset) + 33'(BEAT_BYTES - 1);
-    return end_byte[32:BEAT_OFFSET_W];
+    return end_byte;
+  endfunction
+
+  // A fill's first burst and the beats behind it come from its end byte with one subtraction
+  // each, so no compare of the beat count sits between them.
+  function automatic logic [33:0] rest_bytes(logic [32:0] end_byte,
+                                             logic [BEAT_INDEX_W-1:0] beat_index);
+    logic [BURST_W+BEAT_OFFSET_W-1:0] to_boundary;
+    to_boundary = {BURST_W'(BURST_BEATS) - BURST_W'(beat_index), BEAT_OFFSET_W'(0)};
+    return {1'b0, end_byte} - 34'(to_boundary);
   endfunction
 
   // data stream state
@@ -70,8 +76,12 @@ module fb_dma_rd_req
   logic [DATA_STREAMS-1:0] active_d;
   logic [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_q;
   logic [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_d;
-  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] left_q;
-  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] left_d;
+  // next burst and the beats behind it; a granted burst leaves the address on a burst
+  // boundary, so every later burst is the full eight beats or the rest
+  logic [DATA_STREAMS-1:0][BURST_W-1:0] burst_q;
+  logic [DATA_STREAMS-1:0][BURST_W-1:0] burst_d;
+  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] rest_q;
+  logic [DATA_STREAMS-1:0][READ_BEATS_W-1:0] rest_d;
   fb_array_loc_t [DATA_STREAMS-1:0] dst_q;
   fb_array_loc_t [DATA_STREAMS-1:0] dst_d;
 
@@ -130,10 +140,18 @@ module fb_dma_rd_req
   logic urgent_entry_ok;
   logic alloc_entry;
   logic alloc_kept;
+  fb_class_e grant_cls;
   logic free_kept;
   logic [DATA_STREAMS-1:0] stream_urgent;
   logic [DATA_STREAMS-1:0][JOB_W-1:0] stream_job;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] stream_burst;
+  logic [DATA_STREAMS-1:0] rest_full;
+  logic [DATA_STREAMS-1:0][32:0] load_end;
+  /* verilator lint_off UNUSEDSIGNAL */  // the byte offset within the last beat is dropped
+  logic [DATA_STREAMS-1:0][33:0] load_rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_rest;
+  logic [DATA_STREAMS-1:0][BURST_W-1:0] row_burst;
   logic [DATA_STREAMS-1:0] data_req;
   logic [DATA_STREAMS-1:0] arb_req;
   logic [DATA_STREAMS-1:0] arb_gnt;
@@ -159,9 +177,9 @@ module fb_dma_rd_req
     for (int s = 0; s < DATA_STREAMS; s++) begin
       stream_urgent[s] = cluster_cls_i[s/RD_STREAMS] == CLASS_URGENT;
       stream_job[s] = cluster_job_i[s/RD_STREAMS];
-      stream_burst[s] = burst_beats(addr_q[s][BEAT_INDEX_W-1:0], left_q[s]);
+      stream_burst[s] = burst_q[s];
       // a burst granted in the discard cycle is still issued, and the tag table marks it
-      data_req[s] = active_q[s] && (left_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
+      data_req[s] = active_q[s] && (burst_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
           (stream_urgent[s] ? urgent_other_ok : normal_ok);
     end
     for (int c = 0; c < 2; c++) begin
@@ -200,11 +218,16 @@ module fb_dma_rd_req
   assign arb_take = take && sel_fill;
   assign alloc_entry = !sel_fill && entry_valid_q[cmd_sel];
 
+  // A granted fill is urgent exactly when any urgent stream asked, so the class comes from the
+  // requests and not from the arbiter's grant.
+  assign grant_cls = sel_fill ? (any_urgent ? CLASS_URGENT : CLASS_NORMAL) : cmd_sel;
+
   // granted burst
   always_comb begin
     alloc_o = '0;
     alloc_o.valid = grant;
     alloc_o.tag = free_tag_i;
+    alloc_o.cls = grant_cls;
     if (sel_fill) begin
       // and-or select on the one-hot grant
       for (int s = 0; s < DATA_STREAMS; s++) begin
@@ -214,9 +237,6 @@ module fb_dma_rd_req
              {DEST_W{arb_gnt[s]}});
         alloc_o.region = alloc_o.region | (dst_q[s].region & {REGION_W{arb_gnt[s]}});
         alloc_o.job = alloc_o.job | (stream_job[s] & {JOB_W{arb_gnt[s]}});
-        if (arb_gnt[s] && stream_urgent[s]) begin
-          alloc_o.cls = CLASS_URGENT;
-        end
         alloc_o.beats = alloc_o.beats | (stream_burst[s] & {BURST_W{arb_gnt[s]}});
         alloc_o.addr  = alloc_o.addr | (addr_q[s] & {BEAT_ADDR_W{arb_gnt[s]}});
       end
@@ -225,7 +245,6 @@ module fb_dma_rd_req
       alloc_o.command = 1'b1;
       alloc_o.entry = alloc_entry;
       alloc_o.dest = DEST_W'(CMD_DEST + cmd_sel);
-      alloc_o.cls = cmd_sel;
       if (alloc_entry) begin
         alloc_o.beats = BURST_W'(1);
         alloc_o.last  = 1'b1;
@@ -238,11 +257,30 @@ module fb_dma_rd_req
     end
   end
 
+  // next bursts of a granted stream, a new row and a loaded fill
+  always_comb begin
+    for (int s = 0; s < DATA_STREAMS; s++) begin
+      rest_full[s] = rest_q[s] >= READ_BEATS_W'(BURST_BEATS);
+      row_burst[s] = burst_beats(row_addr_i[s][BEAT_INDEX_W-1:0], READ_BEATS_W'(row_beats_i[s]));
+      row_rest[s] = row_beats_i[s] - ROW_BEATS_W'(row_burst[s]);
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int r = 0; r < RD_STREAMS; r++) begin
+        load_end[c*RD_STREAMS+r] =
+            stream_end(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
+        load_rest[c*RD_STREAMS+r] = rest_bytes(
+            load_end[c*RD_STREAMS+r],
+            rd_stream_i[c][r].addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
+      end
+    end
+  end
+
   // stream updates
   always_comb begin
     active_d = active_q;
     addr_d = addr_q;
-    left_d = left_q;
+    burst_d = burst_q;
+    rest_d = rest_q;
     dst_d = dst_q;
     cmd_addr_d = cmd_addr_q;
     cmd_left_d = cmd_left_q;
@@ -256,12 +294,14 @@ module fb_dma_rd_req
       // a gather stream takes its next row once the last burst of the row was granted. The row
       // is never taken in a grant cycle, and it is selected first to keep the grant's path short
       if (row_take_i[s]) begin
-        addr_d[s] = row_addr_i[s];
-        left_d[s] = READ_BEATS_W'(row_beats_i[s]);
+        addr_d[s]  = row_addr_i[s];
+        burst_d[s] = row_burst[s];
+        rest_d[s]  = READ_BEATS_W'(row_rest[s]);
       end
       if (arb_take && arb_gnt[s]) begin
-        addr_d[s] = addr_q[s] + BEAT_ADDR_W'(stream_burst[s]);
-        left_d[s] = left_q[s] - READ_BEATS_W'(stream_burst[s]);
+        addr_d[s]  = addr_q[s] + BEAT_ADDR_W'(burst_q[s]);
+        burst_d[s] = rest_full[s] ? BURST_W'(BURST_BEATS) : BURST_W'(rest_q[s]);
+        rest_d[s]  = rest_full[s] ? rest_q[s] - READ_BEATS_W'(BURST_BEATS) : '0;
       end
     end
     for (int c = 0; c < 2; c++) begin
@@ -301,12 +341,19 @@ module fb_dma_rd_req
         for (int r = 0; r < RD_STREAMS; r++) begin
           active_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind inside {RD_FILL, RD_GATHER};
           addr_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-          // a gather stream's length bounds its rows, and it reads nothing until a row comes
+          // a gather stream's length bounds its rows, and it reads nothing until a row comes.
+          // A fill that ends before its first burst boundary is one short burst.
+          burst_d[c*RD_STREAMS+r] = '0;
+          rest_d[c*RD_STREAMS+r]  = '0;
           if (rd_stream_i[c][r].kind == RD_FILL) begin
-            left_d[c*RD_STREAMS+r] =
-                stream_beats(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
-          end else begin
-            left_d[c*RD_STREAMS+r] = '0;
+            if (load_rest[c*RD_STREAMS+r][33]) begin
+              burst_d[c*RD_STREAMS+r] =
+                  BURST_W'(load_end[c*RD_STREAMS+r][BEAT_OFFSET_W+BURST_W-1:BEAT_OFFSET_W]);
+            end else begin
+              burst_d[c*RD_STREAMS+r] = BURST_W'(BURST_BEATS) - BURST_W'(
+                  rd_stream_i[c][r].addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
+              rest_d[c*RD_STREAMS+r] = load_rest[c*RD_STREAMS+r][32:BEAT_OFFSET_W];
+            end
           end
           dst_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].dst;
           count_d[c*RD_STREAMS+r] = '0;
@@ -319,14 +366,15 @@ module fb_dma_rd_req
       if (discard_i && active_q[s] && (stream_job[s] == discard_job_i)) begin
         purge_o[s]  = 1'b1;
         active_d[s] = 1'b0;
-        left_d[s]   = '0;
+        burst_d[s]  = '0;
+        rest_d[s]   = '0;
         count_d[s]  = '0;
       end
     end
   end
 
   // urgent ring-entry reads are the ones that may use the kept tags
-  assign alloc_kept = alloc_o.entry && (alloc_o.cls == CLASS_URGENT);
+  assign alloc_kept = alloc_entry && (cmd_sel == CLASS_URGENT);
   assign free_kept  = free_i.entry && (free_i.cls == CLASS_URGENT);
 
   // tags held per class
@@ -337,7 +385,7 @@ module fb_dma_rd_req
     shared_used_d = shared_used_q;
     total_used_d = total_used_q;
     normal_cmd_last_d = normal_cmd_last_q;
-    if (grant && (alloc_o.cls == CLASS_NORMAL)) begin
+    if (grant && (grant_cls == CLASS_NORMAL)) begin
       normal_cmd_last_d = !sel_fill;
     end
     if (grant) begin
@@ -345,7 +393,7 @@ module fb_dma_rd_req
       if (!alloc_kept) begin
         shared_used_d = shared_used_d + 1'b1;
       end
-      if (alloc_o.cls == CLASS_URGENT) begin
+      if (grant_cls == CLASS_URGENT) begin
         urgent_used_d = urgent_used_d + 1'b1;
         if (!alloc_kept) begin
           urgent_other_d = urgent_other_d + 1'b1;
@@ -396,7 +444,8 @@ module fb_dma_rd_req
     if (!rst_ni) begin
       active_q <= '0;
       addr_q <= '0;
-      left_q <= '0;
+      burst_q <= '0;
+      rest_q <= '0;
       dst_q <= '0;
       cmd_addr_q <= '0;
       cmd_left_q <= '0;
@@ -420,7 +469,8 @@ module fb_dma_rd_req
     end else begin
       active_q <= active_d;
       addr_q <= addr_d;
-      left_q <= left_d;
+      burst_q <= burst_d;
+      rest_q <= rest_d;
       dst_q <= dst_d;
       cmd_addr_q <= cmd_addr_d;
       cmd_left_q <= cmd_left_d;
@@ -448,7 +498,7 @@ module fb_dma_rd_req
 
   always_comb begin
     for (int s = 0; s < DATA_STREAMS; s++) begin
-      row_idle_o[s] = active_q[s] && (left_q[s] == '0);
+      row_idle_o[s] = active_q[s] && (burst_q[s] == '0);
     end
   end
 
@@ -480,6 +530,8 @@ module fb_dma_rd_req
       normal_fill_turn,
       take && normal_cmd_last_q && !cmd_req[CLASS_URGENT] && !any_urgent && any_data |-> sel_fill)
   `FB_ASSERT(entry_is_command, alloc_o.valid && alloc_o.entry |-> alloc_o.command)
+  `FB_ASSERT(fill_class, arb_take && (arb_gnt != '0) |->
+                            ((arb_gnt & stream_urgent) != '0) == (grant_cls == CLASS_URGENT))
   `FB_ASSERT(
       free_counted,
       free_i.valid |-> ((free_i.cls == CLASS_URGENT) ? (urgent_used_q != '0) : (normal_used_q != '0)))
