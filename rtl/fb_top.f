@@ -54,6 +54,7 @@ rtl/dma/fb_dma_fill.sv
 rtl/dma/fb_dma_wr_pick.sv
 rtl/dma/fb_dma_wr_drain.sv
 rtl/dma/fb_dma_wr_stage.sv
+rtl/dma/fb_dma_wr_resp.sv
 rtl/dma/fb_dma_wr.sv
 rtl/dma/fb_dma.sv
 rtl/cmd/fb_cmd_pkg.sv

@@ -31,9 +31,7 @@ module fb_dma_wr
     output logic                                                       w_valid_o,
     input  logic                                                       w_ready_i,
     input  logic              [    AXI_ID_W-1:0]                       b_id_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // SLVERR and DECERR both set bit 1
     input  logic              [             1:0]                       b_resp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                       b_valid_i,
     output logic                                                       b_ready_o,
     output fb_dma_err_t                                                wr_err_o,
@@ -52,6 +50,7 @@ module fb_dma_wr
   logic [1:0] class_room;
   fb_dma_wr_burst_t [1:0] pick_burst;
   fb_dma_wr_burst_t [1:0] live_burst;
+  logic [1:0] pick_killed;
   logic [NUM_JOBS-1:0] stream_pending;
   logic [NUM_JOBS-1:0] stream_busy;
 
@@ -68,6 +67,7 @@ module fb_dma_wr
       .engine_room_i(engine_room),
       .class_room_i (class_room),
       .burst_o      (pick_burst),
+      .killed_o     (pick_killed),
       .job_pending_o(stream_pending),
       .job_busy_o   (stream_busy)
   );
@@ -77,7 +77,7 @@ module fb_dma_wr
   always_comb begin
     live_burst = pick_burst;
     for (int c = 0; c < 2; c++) begin
-      if (discard_i && (pick_burst[c].job == discard_job_i)) begin
+      if (pick_killed[c]) begin
         live_burst[c].valid = 1'b0;
       end
     end
@@ -228,7 +228,6 @@ module fb_dma_wr
   logic issue_command;
   fb_class_e issue_cls;
   fb_dma_w_entry_t w_entry;
-  fb_dma_b_entry_t b_entry;
   logic [BEAT_ADDR_W-1:0] issue_addr;
 
   assign aw_take = (!aw_valid_q || aw_ready_i) && (w_open_q < W_LIMIT) && w_queue_ready;
@@ -267,8 +266,6 @@ module fb_dma_wr
     w_entry.buffer = staged_buffer[issue_cls];
     w_entry.beats = issue_command ? BURST_W'(1) : staged[issue_cls].beats;
     w_entry.job = issue_command ? '0 : staged[issue_cls].job;
-    b_entry.command = issue_command;
-    b_entry.job = w_entry.job;
     issue_addr = issue_command ? cmd_addr_q : staged[issue_cls].addr;
   end
 
@@ -455,166 +452,41 @@ module fb_dma_wr
     end
   end
 
-  // responses, in address order per ID
-  logic [1:0] b_queue_valid;
-  fb_dma_b_entry_t [1:0] b_head;
-  logic [1:0] b_pop;
-  logic b_fire;
-  fb_class_e b_cls;
-  fb_dma_b_entry_t b_done;
-  fb_cmd_wr_rsp_t cmd_rsp_q;
-  logic wr_err_valid_q;
-  logic [JOB_W-1:0] wr_err_job_q;
+  // write responses, their address RAM and the counts per job
+  logic [NUM_JOBS-1:0] resp_waiting;
+  logic [NUM_JOBS-1:0] resp_done;
 
-  // a response waits while an earlier write error has not left yet
-  assign b_ready_o = rst_ni && (!wr_err_valid_q || wr_err_taken_i);
-  assign b_fire = b_valid_i && b_ready_o;
-  assign b_cls = fb_class_e'(b_id_i[0]);
-  assign b_done = b_head[b_cls];
-
-  for (genvar c = 0; c < 2; c++) begin : gen_b_queue
-    assign b_pop[c] = b_fire && (b_cls == fb_class_e'(c));
-
-    fb_fifo #(
-        .WIDTH($bits(fb_dma_b_entry_t)),
-        .DEPTH(B_QUEUE_DEPTH)
-    ) u_b_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (aw_issue && (issue_cls == fb_class_e'(c))),
-        .in_data_i  (b_entry),
-        .in_ready_o (b_queue_ready[c]),
-        .out_valid_o(b_queue_valid[c]),
-        .out_data_o (b_head[c]),
-        .out_ready_i(b_pop[c]),
-        /* verilator lint_off PINCONNECTEMPTY */  // in_ready alone holds the address channel
-        .count_o    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  // burst addresses, at class x 64 + entry, written a cycle after the issue
-  logic [1:0][B_PTR_W-1:0] b_write_ptr_q;
-  logic [1:0][B_PTR_W-1:0] b_read_ptr_q;
-  logic b_write_q;
-  logic [B_ADDR_RAM_W-1:0] b_waddr_q;
-  logic b_addr_read;
-  logic [B_ADDR_RAM_W-1:0] b_raddr;
-  logic [BEAT_ADDR_W-1:0] b_addr_rdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_write_ptr_q <= '0;
-      b_read_ptr_q <= '0;
-      b_write_q <= 1'b0;
-      b_waddr_q <= '0;
-    end else begin
-      b_write_q <= aw_issue;
-      if (aw_issue) begin
-        b_waddr_q <= {issue_cls, b_write_ptr_q[issue_cls]};
-        b_write_ptr_q[issue_cls] <= b_write_ptr_q[issue_cls] + 1'b1;
-      end
-      if (b_fire) begin
-        b_read_ptr_q[b_cls] <= b_read_ptr_q[b_cls] + 1'b1;
-      end
-    end
-  end
-
-  assign b_addr_read = b_fire && !b_done.command && b_resp_i[1];
-  assign b_raddr = {b_cls, b_read_ptr_q[b_cls]};
-
-  fb_ram_baddr u_b_addr (
-      .clk_i  (clk_i),
-      .we_i   (b_write_q),
-      .waddr_i(b_waddr_q),
-      .wdata_i(aw_addr_q[AXI_ADDR_W-1:BEAT_OFFSET_W]),
-      .re_i   (b_addr_read),
-      .raddr_i(b_raddr),
-      .rdata_o(b_addr_rdata)
+  fb_dma_wr_resp u_resp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (aw_issue),
+      .issue_entry_i  (w_entry),
+      .aw_beat_i      (aw_addr_q[AXI_ADDR_W-1:BEAT_OFFSET_W]),
+      .queue_ready_o  (b_queue_ready),
+      .b_id_i         (b_id_i),
+      .b_resp_i       (b_resp_i),
+      .b_valid_i      (b_valid_i),
+      .b_ready_o      (b_ready_o),
+      .wr_err_o       (wr_err_o),
+      .wr_err_taken_i (wr_err_taken_i),
+      .cmd_wr_rsp_o   (cmd_wr_rsp_o),
+      .job_waiting_o  (resp_waiting),
+      .job_responded_o(resp_done)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_rsp_q <= '0;
-      wr_err_valid_q <= 1'b0;
-      wr_err_job_q <= '0;
-    end else begin
-      cmd_rsp_q.valid <= b_fire && b_done.command;
-      cmd_rsp_q.cls   <= b_cls;
-      cmd_rsp_q.err   <= b_resp_i[1];
-      if (b_addr_read) begin
-        wr_err_valid_q <= 1'b1;
-        wr_err_job_q   <= b_done.job;
-      end else if (wr_err_taken_i) begin
-        wr_err_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // the address is the RAM's read data, which holds while the error waits
-  always_comb begin
-    wr_err_o = '0;
-    wr_err_o.valid = wr_err_valid_q;
-    wr_err_o.job = wr_err_job_q;
-    wr_err_o.kind = DMA_ERR_WRITE;
-    if (wr_err_valid_q) begin
-      wr_err_o.addr = {b_addr_rdata, BEAT_OFFSET_W'(0)};
-    end
-  end
-
-  assign cmd_wr_rsp_o = cmd_rsp_q;
-
-  // data write responses outstanding per job
-  logic [NUM_JOBS-1:0][B_COUNT_W-1:0] b_count_q;
-  logic [NUM_JOBS-1:0][B_COUNT_W-1:0] b_count_d;
-
-  always_comb begin
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      b_count_d[j] = b_count_q[j];
-      if (aw_issue && !issue_command && (w_entry.job == JOB_W'(j))) begin
-        b_count_d[j] = b_count_d[j] + 1'b1;
-      end
-      if (b_fire && !b_done.command && (b_done.job == JOB_W'(j))) begin
-        b_count_d[j] = b_count_d[j] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_count_q <= '0;
-    end else begin
-      b_count_q <= b_count_d;
-    end
-  end
 
   // job status
   always_comb begin
-    job_pending_o = stage_pending | stream_pending;
-    job_busy_o = stage_pending | stream_busy;
-    job_active_o = '0;
-    for (int j = 0; j < NUM_JOBS; j++) begin
-      if (b_count_q[j] != '0) begin
-        job_pending_o[j] = 1'b1;
-        job_busy_o[j] = 1'b1;
-      end
-    end
+    job_pending_o = stage_pending | stream_pending | resp_waiting;
+    job_busy_o = stage_pending | stream_busy | resp_waiting;
+    job_active_o = resp_done;
     if (aw_valid_q && aw_ready_i && !aw_command_q) begin
       job_active_o[aw_job_q] = 1'b1;
     end
     if (w_valid_q && w_ready_i && !w_command_q) begin
       job_active_o[w_job_q] = 1'b1;
     end
-    if (b_fire && !b_done.command) begin
-      job_active_o[b_done.job] = 1'b1;
-    end
   end
 
-  `FB_ASSERT_INIT(b_queue_whole, B_QUEUE_DEPTH == (1 << B_PTR_W))
-  `FB_ASSERT(b_id_class, b_valid_i |-> (32'(b_id_i) < 2))
-  `FB_ASSERT(b_expected, b_fire |-> b_queue_valid[b_cls])
-  `FB_ASSERT(b_addr_written, b_addr_read |-> !(b_write_q && (b_waddr_q == b_raddr)))
   `FB_ASSERT(w_open_limit, w_open_q <= W_LIMIT)
   `FB_ASSERT(w_queue_room, read_valid_q |-> 32'(w_queue_count) < W_QUEUE_DEPTH || w_load)
   `FB_ASSERT(cmd_write_aligned, cmd_wr_req_i.valid |-> cmd_wr_req_i.addr[BEAT_OFFSET_W-1:0] == '0)
@@ -623,12 +495,5 @@ module fb_dma_wr
   `FB_ASSERT(
       aw_in_block,
       aw_valid_o |-> (32'(aw_addr_o[BURST_BYTES_W-1:BEAT_OFFSET_W]) + 32'(aw_len_o)) < BURST_BEATS)
-
-`ifdef FB_ASSERTIONS_ON
-  for (genvar j = 0; j < NUM_JOBS; j++) begin : gen_job_check
-    `FB_ASSERT(b_count_no_wrap,
-               !(b_fire && !b_done.command && (b_done.job == JOB_W'(j)) && (b_count_q[j] == '0)))
-  end
-`endif
 
 endmodule
