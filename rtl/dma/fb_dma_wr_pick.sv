@@ -16,6 +16,7 @@ module fb_dma_wr_pick
     input  logic              [DRAIN_ENGINES-1:0]                       engine_room_i,
     input  logic              [              1:0]                       class_room_i,
     output fb_dma_wr_burst_t  [              1:0]                       burst_o,
+    output logic              [              1:0]                       killed_o,
     output logic              [     NUM_JOBS-1:0]                       job_pending_o,
     output logic              [     NUM_JOBS-1:0]                       job_busy_o
 );
@@ -39,6 +40,9 @@ module fb_dma_wr_pick
   logic [WR_ALL_STREAMS-1:0][BEAT_ADDR_W-1:0] addr_d;
   logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] written_q;
   logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] written_d;
+  // written beats plus 16, so that a compare tells a long rest from one that ends in two bursts
+  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W:0] written_far_q;
+  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W:0] written_far_d;
   fb_array_loc_t [WR_ALL_STREAMS-1:0] src_q;
   logic [WR_ALL_STREAMS-1:0][0:0] writer_q;
   fb_array_e [WR_ALL_STREAMS-1:0] array_q;
@@ -109,8 +113,16 @@ module fb_dma_wr_pick
     end else begin
       for (int s = 0; s < WR_ALL_STREAMS; s++) begin
         logic [WRITE_BEATS_W-1:0] left;
+        logic [3:0] left_low;
         logic [BURST_W-1:0] to_boundary;
-        left = total_q[s] - written_q[s];
+        // Past 15 beats only the burst boundary counts, so the full subtraction is left out of
+        // the burst's length and the rest is taken from the low bits.
+        left_low = total_q[s][3:0] - written_q[s][3:0];
+        if ({1'b0, total_q[s]} >= written_far_q[s]) begin
+          left = WRITE_BEATS_W'(2 * BURST_BEATS);
+        end else begin
+          left = WRITE_BEATS_W'(left_low);
+        end
         to_boundary = BURST_W'(BURST_BEATS) - BURST_W'(addr_q[s][BEAT_INDEX_W-1:0]);
         ready_q[s] <= active_q[s] && (left != '0) &&
             (final_q[s] || (left >= WRITE_BEATS_W'(to_boundary)));
@@ -168,6 +180,9 @@ module fb_dma_wr_pick
         burst_o[c].strb_last = (AXI_STRB_W'(1) << tail) - 1'b1;
       end
     end
+
+    // the discard compare is made on every stream ahead of the select
+    assign killed_o[c] = |(pick_gnt[c] & stream_killed);
   end
 
   // stream updates; a picked stream sits out one cycle while its next burst is worked out
@@ -175,6 +190,7 @@ module fb_dma_wr_pick
     active_d = active_q;
     addr_d = addr_q;
     written_d = written_q;
+    written_far_d = written_far_q;
     picked_d = '0;
     for (int c = 0; c < 2; c++) begin
       for (int s = 0; s < WR_ALL_STREAMS; s++) begin
@@ -182,6 +198,7 @@ module fb_dma_wr_pick
           picked_d[s] = 1'b1;
           addr_d[s] = addr_q[s] + BEAT_ADDR_W'(next_beats_q[s]);
           written_d[s] = written_q[s] + WRITE_BEATS_W'(next_beats_q[s]);
+          written_far_d[s] = written_far_q[s] + (WRITE_BEATS_W + 1)'(next_beats_q[s]);
         end
       end
     end
@@ -196,6 +213,7 @@ module fb_dma_wr_pick
           active_d[c*WR_STREAMS+w] = wr_stream_i[c][w].enable;
           addr_d[c*WR_STREAMS+w] = wr_stream_i[c][w].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
           written_d[c*WR_STREAMS+w] = '0;
+          written_far_d[c*WR_STREAMS+w] = (WRITE_BEATS_W + 1)'(2 * BURST_BEATS);
         end
       end
     end
@@ -207,6 +225,7 @@ module fb_dma_wr_pick
       picked_q <= '0;
       addr_q <= '0;
       written_q <= '0;
+      written_far_q <= {WR_ALL_STREAMS{(WRITE_BEATS_W + 1)'(2 * BURST_BEATS)}};
       src_q <= '0;
       writer_q <= '0;
       array_q <= {WR_ALL_STREAMS{ARRAY_SEG}};
@@ -215,6 +234,7 @@ module fb_dma_wr_pick
       picked_q <= picked_d;
       addr_q <= addr_d;
       written_q <= written_d;
+      written_far_q <= written_far_d;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (load_i[c]) begin
           for (int w = 0; w < WR_STREAMS; w++) begin
@@ -244,5 +264,11 @@ module fb_dma_wr_pick
   `FB_ASSERT(pick_one_engine,
              !(burst_o[0].valid && burst_o[1].valid && (burst_o[0].engine == burst_o[1].engine)))
   `FB_ASSERT(pick_nonempty, burst_o[0].valid |-> burst_o[0].words != '0)
+
+`ifdef FB_ASSERTIONS_ON
+  for (genvar s = 0; s < WR_ALL_STREAMS; s++) begin : gen_stream_check
+    `FB_ASSERT(far_follows, 32'(written_far_q[s]) == 32'(written_q[s]) + 2 * BURST_BEATS)
+  end
+`endif
 
 endmodule
