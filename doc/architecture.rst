@@ -1907,8 +1907,9 @@ so ``RREADY`` never falls and 512 beats cover 400 cycles of latency at one
 beat a cycle. Each stream keeps its tags in issue order and delivers beats
 in that order. One beat a cycle leaves the buffer, chosen as described under
 `Tag classes`_, and round robin over streams whose destination has room
-within a class, so one full fill queue blocks no other stream. Each tile has
-a fill queue of two beats, which sends the four words of a beat to the
+within a class, so one full fill queue blocks no other stream. The RAM is
+read in the cycle after a beat is chosen, from registers, and the beat
+leaves the buffer with its data in the cycle after that. Each tile has a fill queue of two beats, which sends the four words of a beat to the
 tile's fill port, lowest word first, one word a cycle while it holds a
 credit (see `Tile ports`_).
 
