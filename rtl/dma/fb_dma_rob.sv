@@ -150,6 +150,42 @@ module fb_dma_rob
     end
   end
 
+  // A beat of a job being discarded never reaches its fill queue. The tag is marked from the
+  // cycle after the discard, so a beat chosen up to two cycles earlier is checked against the
+  // discard and its late copy both while the buffer reads and when it leaves.
+  function automatic logic killed(logic [DEST_W-1:0] dest, logic [JOB_W-1:0] job);
+    return (dest < DEST_W'(FILL_DESTS)) &&
+        ((discard_i && (job == discard_job_i)) || (late_discard_i && (job == late_job_i)));
+  endfunction
+
+  // The buffer is read a cycle after the choice, from registers, because the choice and the
+  // tag table's beat count are too slow for the RAM's address setup. A slot is written again only
+  // after its tag is freed and reissued on AR, which takes longer than this cycle.
+  fb_dma_beat_t read_q;
+  logic [TAG_W-1:0] read_tag_q;
+  logic [BEAT_INDEX_W-1:0] read_beat_q;
+  logic read_killed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+      read_tag_q <= '0;
+      read_beat_q <= '0;
+    end else begin
+      read_q.valid <= deliver;
+      if (deliver) begin
+        read_tag_q <= gnt_tag;
+        read_beat_q <= deliver_i.beat;
+        read_q.dest <= deliver_i.dest;
+        read_q.region <= deliver_i.region;
+        read_q.job <= deliver_i.job;
+        read_q.entry <= deliver_i.entry;
+        read_q.last <= deliver_i.last;
+        read_q.err <= deliver_i.err;
+      end
+    end
+  end
+
   // reorder buffer, one slot per tag and beat
   logic [AXI_DATA_W-1:0] rob_rdata;
 
@@ -158,27 +194,21 @@ module fb_dma_rob
       .we_i   (r_valid_q && !rx_drop_i),
       .waddr_i({r_tag_q, rx_beat_i}),
       .wdata_i(r_data_q),
-      .re_i   (deliver),
-      .raddr_i({gnt_tag, deliver_i.beat}),
+      .re_i   (read_q.valid),
+      .raddr_i({read_tag_q, read_beat_q}),
       .rdata_o(rob_rdata)
   );
 
-  // beat in flight while the buffer reads
+  // beat leaving the buffer with its data
   fb_dma_beat_t beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
+      read_killed_q <= 1'b0;
     end else begin
-      beat_q.valid <= deliver;
-      if (deliver) begin
-        beat_q.dest <= deliver_i.dest;
-        beat_q.region <= deliver_i.region;
-        beat_q.job <= deliver_i.job;
-        beat_q.entry <= deliver_i.entry;
-        beat_q.last <= deliver_i.last;
-        beat_q.err <= deliver_i.err;
-      end
+      beat_q <= read_q;
+      read_killed_q <= read_q.valid && killed(read_q.dest, read_q.job);
     end
   end
 
@@ -227,13 +257,9 @@ module fb_dma_rob
     end
   end
 
-  // a beat of a job being discarded never reaches its fill queue; the late check covers the beat
-  // granted in the discard cycle itself, whose tag is marked only from the next cycle
   logic beat_killed;
 
-  assign beat_killed = (beat_q.dest < DEST_W'(FILL_DESTS)) &&
-      ((discard_i && (beat_q.job == discard_job_i)) ||
-       (late_discard_i && (beat_q.job == late_job_i)));
+  assign beat_killed = read_killed_q || killed(beat_q.dest, beat_q.job);
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
