@@ -62,13 +62,66 @@ module fb_dma_rd_req
     return end_byte;
   endfunction
 
-  // A fill's first burst and the beats behind it come from its end byte with one subtraction
-  // each, so no compare of the beat count sits between them.
-  function automatic logic [33:0] rest_bytes(logic [32:0] end_byte,
+  // The bytes behind a fill's first burst, from its length and start in one addition, so that
+  // neither a compare of the beat count nor a second carry sits in the way. A negative result
+  // means that the fill ends before its first burst boundary.
+  function automatic logic [33:0] rest_bytes(logic [31:0] len, logic [BEAT_OFFSET_W-1:0] offset,
                                              logic [BEAT_INDEX_W-1:0] beat_index);
-    logic [BURST_W+BEAT_OFFSET_W-1:0] to_boundary;
-    to_boundary = {BURST_W'(BURST_BEATS) - BURST_W'(beat_index), BEAT_OFFSET_W'(0)};
-    return {1'b0, end_byte} - 34'(to_boundary);
+    logic [9:0] start;
+    start = 10'(offset) + 10'(BEAT_BYTES - 1) + {2'b00, beat_index, BEAT_OFFSET_W'(0)} -
+        10'(BURST_BEATS * BEAT_BYTES);
+    return {2'b00, len} + {{24{start[9]}}, start};
+  endfunction
+
+  // Address and beat counts step in chunks of eight bits, and a chunk takes the carry only when
+  // every chunk below it is all ones, so no carry runs further than eight bits. The counts are
+  // too wide for a carry through every bit in one cycle.
+  localparam int unsigned STEP_W = BEAT_ADDR_W - BEAT_INDEX_W;
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned CHUNKS = (STEP_W + CHUNK_W - 1) / CHUNK_W;
+
+  function automatic logic [STEP_W-1:0] step_up(logic [STEP_W-1:0] value, logic carry);
+    logic [CHUNKS-1:0] ones;
+    logic [CHUNKS-1:0] chunk_carry;
+    logic run;
+    logic [STEP_W-1:0] next;
+    for (int c = 0; c < CHUNKS; c++) begin
+      ones[c] = 1'b1;
+      for (int i = c * CHUNK_W; i < (c + 1) * CHUNK_W && i < STEP_W; i++) begin
+        ones[c] = ones[c] && value[i];
+      end
+    end
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_carry[c] = carry;
+      for (int b = 0; b < c; b++) begin
+        chunk_carry[c] = chunk_carry[c] && ones[b];
+      end
+    end
+    run = 1'b0;
+    for (int i = 0; i < STEP_W; i++) begin
+      if (i % CHUNK_W == 0) begin
+        run = chunk_carry[i/CHUNK_W];
+      end
+      next[i] = value[i] ^ run;
+      run = run && value[i];
+    end
+    return next;
+  endfunction
+
+  function automatic logic [BEAT_ADDR_W-1:0] addr_step(logic [BEAT_ADDR_W-1:0] addr,
+                                                       logic [BURST_W-1:0] beats);
+    logic [BEAT_INDEX_W:0] low;
+    low = {1'b0, addr[BEAT_INDEX_W-1:0]} + (BEAT_INDEX_W + 1)'(beats);
+    return {step_up(addr[BEAT_ADDR_W-1:BEAT_INDEX_W], low[BEAT_INDEX_W]), low[BEAT_INDEX_W-1:0]};
+  endfunction
+
+  // the beats behind a full burst, eight fewer
+  function automatic logic [READ_BEATS_W-1:0] rest_step(logic [READ_BEATS_W-1:0] rest);
+    /* verilator lint_off UNUSEDSIGNAL */  // the count is narrower than the address
+    logic [STEP_W-1:0] bursts;
+    /* verilator lint_on UNUSEDSIGNAL */
+    bursts = ~step_up(~STEP_W'(rest[READ_BEATS_W-1:BEAT_INDEX_W]), 1'b1);
+    return {bursts[READ_BEATS_W-BEAT_INDEX_W-1:0], rest[BEAT_INDEX_W-1:0]};
   endfunction
 
   // data stream state
@@ -146,7 +199,9 @@ module fb_dma_rd_req
   logic [DATA_STREAMS-1:0][JOB_W-1:0] stream_job;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] stream_burst;
   logic [DATA_STREAMS-1:0] rest_full;
+  /* verilator lint_off UNUSEDSIGNAL */  // a short fill needs only its last beat's number
   logic [DATA_STREAMS-1:0][32:0] load_end;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the byte offset within the last beat is dropped
   logic [DATA_STREAMS-1:0][33:0] load_rest;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -269,7 +324,7 @@ module fb_dma_rd_req
         load_end[c*RD_STREAMS+r] =
             stream_end(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
         load_rest[c*RD_STREAMS+r] = rest_bytes(
-            load_end[c*RD_STREAMS+r],
+            rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0],
             rd_stream_i[c][r].addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
       end
     end
@@ -299,9 +354,9 @@ module fb_dma_rd_req
         rest_d[s]  = READ_BEATS_W'(row_rest[s]);
       end
       if (arb_take && arb_gnt[s]) begin
-        addr_d[s]  = addr_q[s] + BEAT_ADDR_W'(burst_q[s]);
+        addr_d[s]  = addr_step(addr_q[s], burst_q[s]);
         burst_d[s] = rest_full[s] ? BURST_W'(BURST_BEATS) : BURST_W'(rest_q[s]);
-        rest_d[s]  = rest_full[s] ? rest_q[s] - READ_BEATS_W'(BURST_BEATS) : '0;
+        rest_d[s]  = rest_full[s] ? rest_step(rest_q[s]) : '0;
       end
     end
     for (int c = 0; c < 2; c++) begin
@@ -309,7 +364,7 @@ module fb_dma_rd_req
         if (entry_valid_q[c]) begin
           entry_valid_d[c] = 1'b0;
         end else begin
-          cmd_addr_d[c] = cmd_addr_q[c] + BEAT_ADDR_W'(cmd_burst[c]);
+          cmd_addr_d[c] = addr_step(cmd_addr_q[c], cmd_burst[c]);
           cmd_left_d[c] = cmd_left_q[c] - 8'(cmd_burst[c]);
         end
       end
@@ -552,6 +607,9 @@ module fb_dma_rd_req
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
     if (s < DATA_STREAMS) begin : gen_capped
       `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
+      `FB_ASSERT(rest_steps,
+                 !rest_full[s] || (32'(rest_step(rest_q[s])) == 32'(rest_q[s]) - BURST_BEATS))
+      `FB_ASSERT(addr_steps, addr_step(addr_q[s], burst_q[s]) == addr_q[s] + BEAT_ADDR_W'(burst_q[s]))
       `FB_ASSERT(row_whole, row_take_i[s] |-> row_idle_o[s] && !(arb_take && arb_gnt[s]))
     end else begin : gen_uncapped
       `FB_ASSERT(stream_count_no_wrap, count_q[s] != '1)
