@@ -1380,7 +1380,7 @@ number of cycles after reset and says nothing beyond them.
        the stream's destination. Every release takes a burst of its class
        whose beats have all left (or, once discarded, all arrived). A
        watched tag is never offered for a new burst while its burst runs
-     - Bounded, 10 cycles
+     - Bounded, 11 cycles
 
 Not proved: the class caps of *Finback-SpTA architecture*, "Tag classes",
 which the read request state enforces and which no harness contains yet,

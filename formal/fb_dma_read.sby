@@ -4,8 +4,8 @@
 # grant order, each once, at the stream's destination; a release takes a
 # finished burst of its class; a watched tag is not offered again while its
 # burst runs
-# prove is bounded (smtbmc bmc, depth 10 cycles from reset); cover searches to
-# depth 10 and writes no traces, because a trace of the reorder buffer's RAM
+# prove is bounded (smtbmc bmc, depth 11 cycles from reset); cover searches to
+# depth 11 and writes no traces, because a trace of the reorder buffer's RAM
 # takes minutes
 [tasks]
 prove
@@ -13,9 +13,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 11
 cover: mode cover
-cover: depth 10
+cover: depth 11
 vcd off
 timeout 1500
 
