@@ -80,7 +80,7 @@
   function automatic bit iso_normal_saturated();
     bit queued = 1'b0;
     for (int s = 0; s < NUM_CLUSTERS * RD_STREAMS; s++) begin
-      if (u_dut.u_dma.u_rd_req.active_q[s] && u_dut.u_dma.u_rd_req.left_q[s] != '0 &&
+      if (u_dut.u_dma.u_rd_req.active_q[s] && u_dut.u_dma.u_rd_req.burst_q[s] != '0 &&
           u_dut.u_dma.u_rd_req.count_q[s] != STREAM_TAG_CAP &&
           !u_dut.u_dma.u_rd_req.stream_urgent[s]) begin
         queued = 1'b1;
