@@ -45,6 +45,13 @@ ifeq ($(UNIT),fb_dma_gather)
   # its few cells would give a die too small for its pins
   export CORE_UTILIZATION = 10
 endif
+# 16 and 8 register files in edge columns need a core taller than four of them
+ifeq ($(UNIT),fb_dma_rob)
+  export CORE_UTILIZATION = 15
+endif
+ifeq ($(UNIT),fb_dma_wr_stage)
+  export CORE_UTILIZATION = 20
+endif
 export MACRO_PLACE_HALO ?= 2 2
 
 # register files are placed by pnr/regfile_place.tcl, and the macro placer gives such fixed macros
