@@ -5,7 +5,7 @@
 # finished burst of its class; a watched tag is not offered again while its
 # burst runs
 # prove is bounded (smtbmc bmc, depth 11 cycles from reset); cover searches to
-# depth 11 and writes no traces, because a trace of the reorder buffer's RAM
+# depth 12 and writes no traces, because a trace of the reorder buffer's RAM
 # takes minutes
 [tasks]
 prove
@@ -15,7 +15,7 @@ cover
 prove: mode bmc
 prove: depth 11
 cover: mode cover
-cover: depth 11
+cover: depth 12
 vcd off
 timeout 1500
 
