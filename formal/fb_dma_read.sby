@@ -7,7 +7,7 @@
 # a data stream's bursts belong to one job, and a job end purges exactly the
 # streams with bursts of that job, as the read request state does
 # prove is bounded (smtbmc bmc, depth 11 cycles from reset, the deepest that
-# stays near five minutes of CPU time); cover searches to depth 10 and writes
+# stays near five minutes of CPU time); cover searches to depth 12 and writes
 # no traces, because a trace of the reorder buffer's RAM takes minutes
 [tasks]
 prove
@@ -17,7 +17,7 @@ cover
 prove: mode bmc
 prove: depth 11
 cover: mode cover
-cover: depth 10
+cover: depth 12
 vcd off
 timeout 3600
 
