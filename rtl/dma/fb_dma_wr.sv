@@ -454,31 +454,29 @@ module fb_dma_wr
 
   // write responses, their address RAM and the counts per job
   logic [NUM_JOBS-1:0] resp_waiting;
-  logic [NUM_JOBS-1:0] resp_done;
 
   fb_dma_wr_resp u_resp (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_i        (aw_issue),
-      .issue_entry_i  (w_entry),
-      .aw_beat_i      (aw_addr_q[AXI_ADDR_W-1:BEAT_OFFSET_W]),
-      .queue_ready_o  (b_queue_ready),
-      .b_id_i         (b_id_i),
-      .b_resp_i       (b_resp_i),
-      .b_valid_i      (b_valid_i),
-      .b_ready_o      (b_ready_o),
-      .wr_err_o       (wr_err_o),
-      .wr_err_taken_i (wr_err_taken_i),
-      .cmd_wr_rsp_o   (cmd_wr_rsp_o),
-      .job_waiting_o  (resp_waiting),
-      .job_responded_o(resp_done)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (aw_issue),
+      .issue_entry_i (w_entry),
+      .aw_beat_i     (aw_addr_q[AXI_ADDR_W-1:BEAT_OFFSET_W]),
+      .queue_ready_o (b_queue_ready),
+      .b_id_i        (b_id_i),
+      .b_resp_i      (b_resp_i),
+      .b_valid_i     (b_valid_i),
+      .b_ready_o     (b_ready_o),
+      .wr_err_o      (wr_err_o),
+      .wr_err_taken_i(wr_err_taken_i),
+      .cmd_wr_rsp_o  (cmd_wr_rsp_o),
+      .job_waiting_o (resp_waiting)
   );
 
   // job status
   always_comb begin
     job_pending_o = stage_pending | stream_pending | resp_waiting;
     job_busy_o = stage_pending | stream_busy | resp_waiting;
-    job_active_o = resp_done;
+    job_active_o = '0;
     if (aw_valid_q && aw_ready_i && !aw_command_q) begin
       job_active_o[aw_job_q] = 1'b1;
     end

@@ -4,23 +4,22 @@ module fb_dma_wr_resp
   import fb_pkg::*;
   import fb_dma_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             issue_i,
-    input  fb_dma_w_entry_t                  issue_entry_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              issue_i,
+    input  fb_dma_w_entry_t                   issue_entry_i,
     input  logic            [BEAT_ADDR_W-1:0] aw_beat_i,
     output logic            [            1:0] queue_ready_o,
     input  logic            [   AXI_ID_W-1:0] b_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // SLVERR and DECERR both set bit 1
     input  logic            [            1:0] b_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             b_valid_i,
-    output logic                             b_ready_o,
-    output fb_dma_err_t                      wr_err_o,
-    input  logic                             wr_err_taken_i,
-    output fb_cmd_wr_rsp_t                   cmd_wr_rsp_o,
-    output logic            [   NUM_JOBS-1:0] job_waiting_o,
-    output logic            [   NUM_JOBS-1:0] job_responded_o
+    input  logic                              b_valid_i,
+    output logic                              b_ready_o,
+    output fb_dma_err_t                       wr_err_o,
+    input  logic                              wr_err_taken_i,
+    output fb_cmd_wr_rsp_t                    cmd_wr_rsp_o,
+    output logic            [   NUM_JOBS-1:0] job_waiting_o
 );
 
   logic aw_issue;
@@ -177,12 +176,8 @@ module fb_dma_wr_resp
   end
 
   always_comb begin
-    job_responded_o = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       job_waiting_o[j] = b_count_q[j] != '0;
-    end
-    if (b_fire && !b_done.command) begin
-      job_responded_o[b_done.job] = 1'b1;
     end
   end
 
