@@ -1694,8 +1694,9 @@ in front of the pins.
 The units below were laid out with ``make pnr UNIT=<module>`` and checked
 with ``make equiv UNIT=<module>`` on the RTL with the registered unit
 boundaries and the tile ports' queues. The writer was run with
-``NUM_CORES=4`` on commit fb9ee76, in which it counts an element for the DMA
-only once the element's word is appended to its region. The other units were
+``NUM_CORES=4`` on commit 8737515, in which it counts an element for the DMA
+only once the element's word is appended to its region, and its RTL is the
+same in the release. The other units were
 run with ``NUM_CORES=3``, the command processor and the merge-accumulator on
 commit 3558287 and the rest on its parent, whose RTL differs only in the
 value of the ID register, which none of them contains. Their RTL is the same
@@ -1763,12 +1764,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 6,938
+     - 6,615
      - 0
-     - 904
+     - 851
      - 51%
-     - 547 / 42
-     - 961 / 13
+     - 464 / 45
+     - 984 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
@@ -1835,19 +1836,120 @@ detailed route.
      - 0
      - equivalent
 
-Every unit above routed with no unrouted net. The DMA (``fb_dma``) and its
-units are not in the table.
+Every unit above routed with no unrouted net.
 
-``make gl-reset`` starts the whole-block netlist of ``make synth`` from X,
-releases reset with every input idle and checks that the AXI valid and ready
-outputs, the AXI4-Lite responses and the interrupt are known in each of 200
-cycles after the reset synchronizer. ``make gl-smoke`` runs the top-level test
-``smoke`` on that netlist with the ASAP7 cell models and the macros'
-simulation models. Neither has been run. ``gl-smoke`` leaves out the
-testbench's bind files, but the top-level testbench still names signals inside
-the block (the isolation test reads the command processor's cluster status and
-the DMA's tag counts), which the netlist does not keep as such, so its build on
-the netlist is expected to fail until those references can be left out.
+The DMA is laid out by its units in the same way, with ``NUM_CORES=3`` on
+the RTL of the read request registers, the reorder buffer read a cycle after
+the delivery choice and the write responses in ``fb_dma_wr_resp``. The
+reorder buffer, the staging and the write responses hold 16, 8 and 1
+``fakeregfile_128x64`` macros, placed in edge columns by
+``pnr/regfile_place.tcl``, and the first two use 15% and 20% core
+utilization so that the columns fit. The read requests, the gather rows and
+the staging take every stream-table entry as a port (about 13,100 pins for
+the first two and 5,000 for the staging) and place pins on every track of
+M4 to M7, and the gather rows use 10% core utilization so that the die's
+edge takes all its pins. The write engine's own logic (``fb_dma_wr``, about
+95,000 cells with its units) and the DMA's top (``fb_dma``) are not laid out
+alone, so the logic between the units below is not in any layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 7 9 8 13 13 6 13
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util.
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - Equivalence
+   * - ``fb_dma_fill``
+     - 2,531
+     - 0
+     - 326
+     - 53%
+     - 940 / 41
+     - 1015 / 10
+     - 0
+     - equivalent
+   * - ``fb_dma_wr_drain``
+     - 3,186
+     - 0
+     - 478
+     - 52%
+     - 999 / 23
+     - 1229 / 13
+     - 0
+     - equivalent
+   * - ``fb_dma_tags``
+     - 32,171
+     - 0
+     - 4,481
+     - 52%
+     - 318 / 21
+     - 740 / 15
+     - 0
+     - equivalent
+   * - ``fb_dma_wr_resp``
+     - 3,912
+     - 1
+     - 783
+     - 38%
+     - 529 / 16
+     - 861 / 13
+     - 0
+     - equivalent
+   * - ``fb_dma_rob``
+     - 16,326
+     - 16
+     - 5,875
+     - 17%
+     - 180 / 48
+     - 674 / 16
+     - 0
+     - equivalent
+   * - ``fb_dma_wr_stage``
+     - 30,665
+     - 8
+     - 5,643
+     - 26%
+     - 298 / 51
+     - 728 / 13
+     - 0
+     - equivalent
+   * - ``fb_dma_gather``
+     - 17,196
+     - 0
+     - 1,670
+     - 18%
+     - 859 / 40
+     - 1016 / 17
+     - 0
+     - equivalent
+   * - ``fb_dma_rd_req``
+     - 77,593
+     - 0
+     - 8,009
+     - 63%
+     - 79 / 34
+     - 631 / 14
+     - 0
+     - equivalent
+   * - ``fb_dma_wr_pick``
+     - 46,574
+     - 0
+     - 5,221
+     - 55%
+     - 145 / 29
+     - 626 / 16
+     - 0
+     - equivalent
+
+Every DMA unit above routed with no unrouted net. The read request state
+and the write pick, each past 40,000 cells, were laid out whole rather than
+at a reduced size.
 
 
 Continuous integration

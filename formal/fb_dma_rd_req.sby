@@ -24,7 +24,7 @@ timeout 3600
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I . fb_pkg.sv fb_dma_pkg.sv fb_rr_arb.sv fb_dma_first.sv fb_dma_rd_req.sv fb_dma_tags.sv fb_dma_rd_req_props.sv --top fb_dma_rd_req_props
+read_slang --unroll-limit=65536 -DFORMAL -DSYNTHESIS -I . fb_pkg.sv fb_dma_pkg.sv fb_rr_arb.sv fb_dma_first.sv fb_dma_rd_req.sv fb_dma_tags.sv fb_dma_rd_req_props.sv --top fb_dma_rd_req_props
 prep -top fb_dma_rd_req_props
 
 [files]
