@@ -1893,12 +1893,12 @@ alone, so the logic between the units below is not in any layout.
      - 0
      - equivalent
    * - ``fb_dma_wr_resp``
-     - 3,912
+     - 3,922
      - 1
-     - 783
+     - 782
      - 38%
-     - 529 / 16
-     - 861 / 13
+     - 626 / 17
+     - 920 / 13
      - 0
      - equivalent
    * - ``fb_dma_rob``
@@ -1947,7 +1947,9 @@ alone, so the logic between the units below is not in any layout.
      - 0
      - equivalent
 
-Every DMA unit above routed with no unrouted net. The read request state
+The write responses were laid out again with ``NUM_CORES=2`` after the
+watchdog stopped counting a write response as progress, which took one
+output off the unit. Every DMA unit above routed with no unrouted net. The read request state
 and the write pick, each past 40,000 cells, were laid out whole rather than
 at a reduced size.
 
