@@ -2051,7 +2051,7 @@ run failed on the job's record.
 
 The testbench is built for the netlist with ``FB_GATE_LEVEL``, which leaves
 out the binds into the block's units and the tests that name signals inside
-the block (``isolation``, ``write_bw`` and ``gather_stall``). Its checks there
+the block (``isolation``, ``write_bw``, ``gather_stall`` and ``wdog_desc``). Its checks there
 are the scoreboard on memory contents, the completion records, the interrupt
 and the AXI handshakes in and after reset. Tests that read the bound
 monitors' counters (``ring``, ``fork_stall``, ``mttkrp``, ``ring_fork_stall``

@@ -1016,7 +1016,9 @@ module tb_top;
   `include "tb_closure_faults.svh"
   `include "tb_closure_load.svh"
   `include "tb_abort_sweep.svh"
+`ifndef FB_GATE_LEVEL
   `include "tb_wdog_desc.svh"
+`endif
   `include "tb_drain_tile.svh"
 
   function automatic void register_tests();
@@ -1081,7 +1083,9 @@ module tb_top;
     abort_sweep_test           abort_sweep = new();
     abort_wdog_fill_test       abort_wdog_fill = new();
     write_train_test           write_train = new();
+`ifndef FB_GATE_LEVEL
     wdog_desc_test             wdog_desc = new();
+`endif
     drain_tile_test            drain_tile = new();
     cover_faults_test          cover_faults = new();
     cover_gather_decerr_test   cover_gather_decerr = new();
@@ -1158,7 +1162,9 @@ module tb_top;
     tests["abort_sweep"] = abort_sweep;
     tests["abort_wdog_fill"] = abort_wdog_fill;
     tests["write_train"] = write_train;
+`ifndef FB_GATE_LEVEL
     tests["wdog_desc"] = wdog_desc;
+`endif
     tests["drain_tile"] = drain_tile;
     tests["cover_faults"] = cover_faults;
     tests["cover_gather_decerr"] = cover_gather_decerr;

@@ -42,7 +42,7 @@
   // a read stream of cluster 0 with bytes left and room under its own tag cap
   function automatic bit wdesc_queued();
     for (int s = 0; s < RD_STREAMS; s++) begin
-      if (u_dut.u_dma.u_rd_req.active_q[s] && u_dut.u_dma.u_rd_req.left_q[s] != '0 &&
+      if (u_dut.u_dma.u_rd_req.active_q[s] && u_dut.u_dma.u_rd_req.burst_q[s] != '0 &&
           u_dut.u_dma.u_rd_req.count_q[s] != STREAM_TAG_CAP && !u_dut.u_dma.u_rd_req.stream_urgent[s]) begin
         return 1;
       end
