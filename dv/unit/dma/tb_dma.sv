@@ -2906,6 +2906,27 @@ module tb_dma;
     end
   end
 
+  // fills that end on a beat boundary before their first burst boundary, each read as one short
+  // burst of exactly its own beats
+  task automatic phase_short_fills();
+    int unsigned start;
+    start = cycle;
+    add_fill(1, 0, 0, 0, 0, fill_base(1, 0, 0), 32);
+    add_fill(1, 0, 1, 1, 0, fill_base(1, 0, 1) + 64'(32 * 3), 64);
+    add_fill(1, 0, 2, 2, 0, fill_base(1, 0, 2) + 64'h18, 200);
+    add_fill(1, 0, 3, 3, 0, fill_base(1, 0, 3) + 64'(32 * 7), 32);
+    @(negedge clk);
+    start_job(1, CLASS_NORMAL, 4'b0001);
+    wait_fills(4'b0001);
+    wait_job(1, 1'b0);
+    discard_job(1);
+    wait_job(1, 1'b1);
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= start) fail("error reported in the short fill phase");
+    end
+    $display("tb_dma: short fills done");
+  endtask
+
   task automatic phase_write_stale_count();
     int old_elements[3] = '{0, 64, 100};
     int new_elements[3] = '{1, 10, 70};
@@ -3006,6 +3027,7 @@ module tb_dma;
     phase_error_overlap();
     phase_start_discard();
     phase_write_stale_count();
+    phase_short_fills();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
