@@ -1626,6 +1626,13 @@ and M172 in datapath logic, which is every datapath line of the change.
 M170 was run against the cluster unit test and killed. M171 and M172 are
 proved equivalent (a select between two equal values, and an increment of
 2 or 4 under a narrower cast), each with its proof in ``dv/mutants/eqy``.
+Rows M135 to M143 moved with the write responses into ``fb_dma_wr_resp.sv``,
+text unchanged, and all nine were killed again. After the read requests
+kept each stream's next burst in registers, the end of a fill's first burst
+is used only for a fill that ends before its first burst boundary, and M94
+(the end rounded up by two more bytes) survived the DMA unit test, whose
+random fills seldom end on a beat boundary there. The test now has four
+such fills (``phase_short_fills``), and M94 is killed.
 
 Layout
 ------
