@@ -477,7 +477,10 @@ Corner cases
        three for the flush to reach the clusters and one for the
        testbench, which reads the token count a cycle late. Write
        responses are not progress, and the flush after the job's last one
-       is reported (``wdog_desc_hang_flush_after_last_b``)
+       is reported (``wdog_desc_hang_flush_after_last_b``). The test found
+       the DMA restarting the counter on a write response, 20,409 cycles
+       after the last beat, and the DMA now counts address and data beats
+       only
    * - Urgent descriptors of 256 and 4,096 entries just after normal fills
        took 56 tags (R4-10)
      - DMA unit test, measured and reported

@@ -6,6 +6,11 @@ a 256-bit AXI4 fiber DMA and a command processor with urgent and normal job clas
 descriptor in memory names a graph of primitives, its stream routes, the level formats and the
 tensor addresses; the engine loads it into shadow configuration and runs it from memory to memory.
 
+This is release 1.0: the ID register reads 0xFB5A0100, whose bits [15:8] and [7:0] give the major
+and minor release (*Finback-SpTA interface*, "Register fields"). It has every feature of the
+requirements' first release. The later formats and functions and every miss of a figure are in
+the known issues below.
+
 ```
                AXI4-Lite                                   AXI4 256-bit
                    |                                            ^
@@ -117,8 +122,9 @@ summary. Unit-test figures come from the simulator; top-level figures from the r
 | cover points hit, of those not excluded | all | 7 of 8 properties, 367 of 377 bins (11 known misses) | `make coverage` |
 | planted faults killed | all, at most two waived | 142 killed, 1 proved equivalent, 2 waived, of 145 | `make mutants` |
 | proofs passed | all | 21 of 21 tasks | `make formal` |
-| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout for the whole design / worst path between top-level units | at least 0 | -358 ps (a path inside the DMA's read requests) / -20.7 ps between units | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 11 of 14, on the RTL before the registered unit boundaries | `make pnr`, `make equiv` |
+| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout for the whole design / worst path between top-level units other than the reset's | at least 0 | -84 ps (a path inside the DMA's reorder buffer) / -97.3 ps before repair | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA, and the DMA's 9 units (its write engine's own logic and its top not alone) | `make pnr`, `make equiv` |
+| synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`) | `make gl-reset`, `make gl-smoke` |
 | `.ci/run` wall time on eight cores | about 30 minutes | 31 minutes | `.ci/run` |
 
 ### Test results and whole-block timing
@@ -131,29 +137,28 @@ from a random start, with no known failure listed. Lint, elab, the 21 proof task
 planted faults and the coverage gate passed in the same run.
 
 `make synth` gives one figure for one tree (a fixed seed; `tools/README.rst`, "Repeatability").
-After the registered boundaries, the paths between top-level units in its estimate of the layout
-are a register and an inverter in the DMA's drain engines ahead of a cluster's drain port, at
--19.0 to -20.7 ps against the share of the cycle that the estimate gives a module's pin. The
-report of paths between units (`build/syn/crossing.txt`) gives the ten worst pairs of registers,
-by the timing before repair:
+Its estimate of the layout misses the clock by 84 ps, on a path inside the DMA's reorder buffer,
+after the read requests keep each stream's next burst in registers, the reorder buffer is read a
+cycle after its delivery choice and the write pick compares against written beats plus 16. The
+report of paths between units (`build/syn/crossing.txt`) gives the worst pairs of registers, by
+the timing before repair:
 
 | slack (ps) | from | to |
 |---|---|---|
-| -421.9 | reset synchronizer | write-response counts of the DMA (`u_dma/u_wr/b_count_q`) |
-| -337.2 | reset synchronizer | response queue of the urgent class (`in_ready_q`) |
-| -295.2 | reset synchronizer | response queue of the normal class (`in_ready_q`) |
-| -256.5 | reset synchronizer | response queue of the urgent class (`count_q`) |
-| -218.6 | reset synchronizer | response queue of the normal class (`count_q`) |
-| 136.0 | reset synchronizer | ring base registers of the command processor |
-| 299.8 | reset synchronizer | completion ring base registers |
-| 315.8 | reset synchronizer | ring base registers (high words) |
-| 398.8 | DMA read requests (`entry_valid_q`) | command processor front end (`outstanding_q`) |
-| 399.7 | reset synchronizer | ring tail registers |
+| -365.3 | reset synchronizer | completion ring head of the command processor (`cq_head_q`) |
+| -364.7 | reset synchronizer | ring tail registers (`ring_tail_q`) |
+| -331.6 | reset synchronizer | register write data (`w_data_q`) |
+| -284.7 | reset synchronizer | register write hold (`w_held_q`) |
+| -233.9 | reset synchronizer | ring base registers (high words) |
+| -128.8 | reset synchronizer | completion ring base registers (low words) |
+| -123.3 | reset synchronizer | ring base registers (low words) |
+| -97.3 | urgent front end's entry request (`entry_req_q`) | DMA command address (`cmd_addr_q`) |
+| 133.0 | ring stop of cluster 1 | ring link stage |
+| 164.0 | normal front end's entry request | DMA command address |
 
-The estimate of the whole design misses the clock by 358 ps on a path inside the DMA's read
-requests (`addr_q` to `left_q`). A second round of cuts took that path into a register one cycle
-ahead; the figure then moved to -414 ps on a path inside the reorder buffer, within the drift
-that any edit of the sources gives, and that change was not merged.
+The paths from the DMA's fill and drain port registers into the clusters' ports are a register
+and an inverter, at -23.8 ps against the share of the cycle that the estimate gives a module's
+pin.
 
 ## Known issues
 
@@ -165,41 +170,46 @@ Not built yet:
 
 Open:
 
-- Whole-block synthesis misses 533 MHz by 358 ps by its estimate of the layout (`make synth`), after
-  two rounds of cuts in this release: the latest paths lie inside the DMA (read requests, reorder
-  buffer credits, burst pick), and the estimate moves by up to about 150 ps with any edit. The
-  synchronized reset reaches the write-response counts through `BREADY` at -422 ps before repair.
-- The command processor and the merge-accumulator have no clean layout, and the DMA has not been
-  laid out: the router leaves hundreds of DRC violations at the pins of `fakeregfile_128x64`,
-  whose 212 signal pins sit on one 33.6 um edge (*Finback-SpTA test plan*, "Layout").
-- The eleven unit layouts of `make pnr` predate the registered unit boundaries: the tile and the
-  configuration changed since and have not been laid out again.
-- `make gl-reset` and `make gl-smoke` have not been run: they need the whole-block netlist, and
-  `gl-smoke` still names signals inside the block that the netlist does not keep.
-- A writer with two arrays in one tile can stop its job until the watchdog ends it: a drain pop
-  waits at the head of the tile's queue for a word of one array while the other array's region is
-  full (*Finback-SpTA architecture*, "Write drain"). The configuration check does not reject the
-  placement and no test builds it.
-- 11 cover points are listed as known misses in `dv/cov/known_misses.txt`, each with the
-  reason no test reaches it: they are reported by `make coverage` without failing it.
-- The merge tree node and the read tag table have bounded proofs only (14 and 10 cycles), and the
-  class caps on read tags and the ownership of clusters by jobs have no proof: deeper runs passed
-  the proof budget of the loaded machine.
+- Whole-block synthesis misses 533 MHz by 84 ps by its estimate of the layout (`make synth`),
+  after two rounds of cuts in the DMA in this release (it missed by 358 ps before them). The latest
+  path runs inside the reorder buffer (`flushed_q` to `delivered_q`), and the write pick's
+  written-beat adders still carry through every bit.
+- Before repair, the synchronized reset reaches the command processor's ring and completion
+  registers at -365 ps, because synthesis leaves the reset unbuffered, and the command
+  processor's entry requests reach the DMA's command address registers at -97 ps
+  (`build/syn/crossing.txt`): the second is a path between top-level units with more than shallow
+  logic at its end, and no register has been added there.
+- The DMA is laid out by its nine units: the write engine's own logic (`fb_dma_wr`) and the DMA's
+  top are not laid out alone, so the logic between those units is in no layout
+  (*Finback-SpTA test plan*, "Layout").
+- The register-file placement of the layout (`pnr/regfile_place.tcl`) has been used on up to 16
+  macros, and a core lower than one macro (33.6 um) is not handled.
+- The proofs are bounded: the read request state and tag table to 8 cycles, within which no class
+  or stream cap can be reached, so the caps are checked in the `fb_props` unit test only; cluster
+  ownership by jobs to 11, the merge tree node to 15 (integer sums) and 14 (FP32), and the read
+  path to 11. Full proofs did not converge, and FP32 sums in the merge tree node are not proved.
+- The configuration check does not check where write streams are placed: a stream whose region is
+  not its writer array's, two enabled streams on one array, two arrays in one output region, or an
+  array that can outgrow its region with no enabled stream is accepted, and such a job can stop
+  until the watchdog ends it or write the wrong array (*Finback-SpTA interface*, "Unit registers";
+  review row R12-2).
+- `drain_tile` reaches the stop that the writer's count of appended words removes in only one of
+  its 32 jobs, so it is a thin check of that case at the top level.
 - Two planted faults are waived (M27, a bit never read while its tag is marked to discard; M96, a
   compare on the scanner port's owner index that never reaches its bound), each with its reason in
   `dv/mutants/mutants.tsv`.
 - Registering the stream tables and counts into the DMA and the tiles' port queues added about
-  16,000 registers (the DMA alone grew from about 42,500 to about 58,000): copying the tables
-  once at job load would cost less, and has not been done.
+  16,000 registers: copying the tables once at job load would cost less, and has not been done.
 - At the top level, `write_train` reaches at most 14 write bursts in flight at 400 cycles of
   write latency, because its jobs' write-back is paced by the tiles' drains: errors with 50 or more
   bursts in flight are tested in the DMA unit test only.
 - The simulator's runs of the directed top-level tests are not in CI (`make test-sim-top`): the
   Verilator runs of CI check the same jobs, but with the memory model's own random timing.
 - The rate tests are not shortened to the cycles their figures need, and `abort_sweep`,
-  `write_train`, `write_bw_400`, `closure_wdog_load` and `closure_cfg_interrupt` take longer than
-  the 3 minutes aimed at for a test.
-- `fb_dma_wr.sv` is past the 600 lines at which a module is split.
+  `write_train`, `write_bw_400`, `closure_wdog_load`, `closure_cfg_interrupt` and several of the
+  `cover_` tests take longer than the 3 minutes aimed at for a test.
+- The gate-level runs are zero-delay runs of the netlist of `make synth` from X and check no
+  timing, and the tests that name signals inside the block are left out of their build.
 - An urgent descriptor of 256 entries that starts just after normal fills took 56 tags loads at
   0.40 writes a cycle (1.00 at 4,096 entries): it has four tags until normal tags free, about 400
   cycles later.
@@ -207,9 +217,8 @@ Open:
   gives the tree one element a cycle.
 - A GATHER scanner with 32-bit rows beside a second reader that never stops loses about one cycle
   a row: the row's free takes one more tile access.
-- The watchdog bound for a normal job under sustained urgent load is worked out on paper and is
-  loose, and no test runs back-to-back 4,096-entry normal descriptors beside a normal job waiting
-  for a tag.
+- The watchdog bound for a normal job under sustained load is worked out on paper and is loose
+  (WDOG_LIMIT 130,000 against a longest stall of about 340 cycles measured in `wdog_desc`).
 - A scanner can report a stream error before the tokens of earlier fibers have left: its reads
   run ahead. The job's status is right and its partial output unspecified.
 - The specification does not say whether a stream without stops may hold more than one value:
@@ -219,6 +228,7 @@ Open:
   enforce the mapping's placement rule.
 - The macros' Liberty files hold one set of timing each, used at both corners, so the tile's macro
   paths are not timed at a true fast or slow corner.
-- The duplicate finder lists port lists and package struct shapes repeated across units, repeated
-  test blocks in the cluster and DMA testbenches, and the RAM models of simulation: none has been
-  folded into a shared module.
+- The duplicate finder lists port lists and package struct shapes repeated across units, the
+  formal harnesses' wiring of the DMA's units as the DMA wires them, repeated test blocks in the
+  cluster and DMA testbenches, and the RAM models of simulation: none has been folded into a
+  shared module.
