@@ -2047,9 +2047,13 @@ simulator's runs of those tests see other timing than the Verilator runs.
 The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
 coverage``.
 
-The gate-level runs were last made on a netlist of ``make synth
-NUM_CORES=4`` with 1,521,370 cells and 320,567 registers, which took 8
-minutes of wall time and 6.2 GB at its peak. The simulator builds and runs
+``make gl-macros``, ``make gl-reset`` and ``make gl-smoke`` were last run, and
+passed, on the netlist of ``make synth NUM_CORES=4`` of the release's RTL,
+with 1,536,305 cells and 322,543 registers, which took 11 minutes of CPU
+time and 5.6 GB at its peak (``gl-reset`` 20 s and ``gl-smoke`` 26 s of wall
+time). The table below, with the runs of other tests by ``GL_TEST``, is from
+an earlier netlist of 1,521,370 cells, before the DMA's timing cuts and the
+write drain's count of appended words. The simulator builds and runs
 that netlist from X with the ASAP7 cell models and the macros' models. The
 times below were taken on a machine shared with other builds and runs, and
 include the build. In ``make gl-reset`` most control outputs were still
