@@ -106,35 +106,40 @@ summary. Unit-test figures come from the simulator; top-level figures from the r
 | the same over fibers of 17 / 31 / 64 / 1,000, consecutive refs | at least 0.9 | 0.933 / 0.957 / 0.972 / 0.995 | `make test`, scanner unit test |
 | DMA read beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | W beats per cycle, four clusters writing back, B at 100 / 400 cycles | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
-| the same, urgent class alone / both classes, B at 400 cycles | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
+| the same, urgent class alone / both classes, B at 400 cycles | 1 | 1.00 / 0.99 | `make test`, DMA unit test |
 | write bursts in flight at an error on the last of 64 bursts / on the first | at least 50 | 52 / 54 | `make test`, DMA unit test |
 | W beats per cycle, one stream alone | | 0.25 | `make test`, DMA unit test |
 | urgent write address after its array is final, alone / behind queued normal writes (cycles) | at most alone + 18 | 46 / 49 | `make test`, DMA unit test |
 | read bursts in flight, normal fills, urgent fills and ring entries | 64 | 64 | `make test`, top-level `reads_64` |
 | merge output coordinates per cycle, eight full leaves | 1 | 1.000 | `make test`, merge-accumulator unit test |
 | merge dense-mode updates per cycle within a group | 1 | 0.998 | `make test`, merge-accumulator unit test |
-| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.922 / 0.929 | `make test`, top-level `gather_measure` |
-| gathered SDDMM multiplies per cycle, 10% masks, K = 64 / 32 (bound K / (K + 1): 0.985 / 0.970) | | 0.916 / 0.897 | `make test`, top-level `gather_measure` |
-| SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (bound 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.808 / 0.800 / 0.803 | `make test`, top-level `spmm_measure` |
-| the same with C gathered, 400-cycle latency | | 0.876 / 0.886 / 0.890 | `make test`, top-level `spmm_measure_gather` |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.923 / 0.929 | `make test`, top-level `gather_measure` |
+| gathered SDDMM multiplies per cycle, 10% masks, K = 64 / 32 (bound K / (K + 1): 0.985 / 0.970) | | 0.917 / 0.894 | `make test`, top-level `gather_measure` |
+| SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (bound 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.812 / 0.795 / 0.804 | `make test`, top-level `spmm_measure` |
+| the same with C gathered, 400-cycle latency | | 0.877 / 0.885 / 0.890 | `make test`, top-level `spmm_measure_gather` |
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
-| lines / branches of `rtl/` covered | at least 90% | 99.2% / 98.8% (5,147 of 5,191 lines, 1,462 of 1,480 branches) | `make coverage` |
-| cover points hit, of those not excluded | all | 7 of 8 properties, 367 of 377 bins (11 known misses) | `make coverage` |
-| planted faults killed | all, at most two waived | 142 killed, 1 proved equivalent, 2 waived, of 145 | `make mutants` |
-| proofs passed | all | 21 of 21 tasks | `make formal` |
+| lines / branches of `rtl/` covered | at least 90% | 99.2% / 98.9% (5,237 of 5,281 lines, 1,477 of 1,494 branches) | `make coverage` |
+| cover points hit, of those not excluded | all | 383 of 384 (1 known miss) | `make coverage` |
+| planted faults killed | all, at most two waived | 143 killed, 3 proved equivalent, 2 waived, of 148 | `make mutants` |
+| proofs passed | all | 25 of 25 tasks | `make formal` |
 | whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout for the whole design / worst path between top-level units other than the reset's | at least 0 | -84 ps (a path inside the DMA's reorder buffer) / -97.3 ps before repair | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA, and the DMA's 9 units (its write engine's own logic and its top not alone) | `make pnr`, `make equiv` |
 | synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`) | `make gl-reset`, `make gl-smoke` |
-| `.ci/run` wall time on eight cores | about 30 minutes | 31 minutes | `.ci/run` |
+| `.ci/run` wall time on eight cores | about 30 minutes | 30 minutes | `.ci/run` |
 
 ### Test results and whole-block timing
 
 *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The last run of
 `.ci/run`, on a clean clone of this tree's RTL and testbench with an empty home directory, on an
-otherwise idle machine, passed 135 of 135 results: 12 unit tests in both simulators, 102
-top-level tests in Verilator, the random regression's seven runs in the simulator and two runs
-from a random start, with no known failure listed. Lint, elab, the 21 proof tasks, the 145
-planted faults and the coverage gate passed in the same run.
+otherwise idle machine, took 30 minutes. Of 144 results, 143 passed: 12 unit tests in both
+simulators, 111 top-level tests in Verilator, six of the random regression's seven runs in the
+simulator and two runs from a random start. The simulator's run of `rand_seed5` failed its own
+stimulus check and is listed as a known failure below; every job in it matched the model. Lint,
+elab, the 25 proof tasks and the 148 planted faults passed in the same run. The coverage gate
+failed there on one cover point that no run drew, which has since been listed as a known miss
+with its reason; the test summary and the coverage report were then run again on that run's
+results with the two lists, and both passed. Only the README, the test plan and those two lists
+changed after the run.
 
 `make synth` gives one figure for one tree (a fixed seed; `tools/README.rst`, "Repeatability").
 Its estimate of the layout misses the clock by 84 ps, on a path inside the DMA's reorder buffer,
@@ -193,6 +198,16 @@ Open:
   array that can outgrow its region with no enabled stream is accepted, and such a job can stop
   until the watchdog ends it or write the wrong array (*Finback-SpTA interface*, "Unit registers";
   review row R12-2).
+- The simulator's run of the random regression's `rand_seed5` fails its own stimulus check: in the
+  epoch with the wide abort chain, the gathered job read no burst while the aborted two-cluster job
+  ran, whose fills held the normal class's tags until its watchdog end. Every job's status, record
+  and output matched the model. The test must build that case in every draw.
+- The cover point `cg_fault.check_cp.unrouted_input` is sampled only by the random regression,
+  whose Verilator draws no longer include an enabled unit with an unrouted port
+  (`dv/cov/known_misses.txt`).
+- SpMM with C in the level buffer at 0.1% density measured 0.795 multiplies a cycle against the
+  architecture's bound of 0.799 in the last run, and W with both classes writing at 400 cycles of
+  response latency 0.99 beats a cycle against 1: neither has been traced.
 - `drain_tile` reaches the stop that the writer's count of appended words removes in only one of
   its 32 jobs, so it is a thin check of that case at the top level.
 - Two planted faults are waived (M27, a bit never read while its tag is marked to discard; M96, a
