@@ -1308,19 +1308,30 @@ An output region must hold at least 8 lines (256 bytes) when its array can
 outgrow it, because a burst is written only when it is whole. A smaller region that its array can outgrow would hold its writer for
 ever, so the configuration check rejects it (code 12).
 
-The write drain also relies on the placement rules below. The configuration
-check tests only the kind of a write stream's source region (code 9) and the
-size of an output region (code 12), so a descriptor that breaks one of them
-is accepted, and the job can stop until the watchdog ends it or write an
-array that is not its writer's. Descriptors must keep them:
+The write drain also relies on the placement rules below, which the
+configuration check enforces (codes 16 to 19). A writer uses the segment and
+coordinate arrays in WRITE_CRD and WRITE_CRD_VAL mode and the value array in
+WRITE_CRD_VAL and WRITE_DENSE mode. An array can outgrow its region when its
+capacity times its element size exceeds the region's size in bytes. Segment
+and coordinate entries take 4 bytes, and values 4 bytes with ``val_wide`` set
+and 2 bytes without it.
 
 * The source tile and region of an enabled write stream are the location of
-  the array that its ``writer`` and ``array`` fields name.
-* An array is drained by at most one enabled write stream, and an output
-  region holds at most one array.
-* An array that its enabled writer uses and that can outgrow its region has
-  an enabled write stream, and an enabled write stream names an enabled
-  writer whose mode uses the array.
+  the array that its ``writer`` and ``array`` fields name, whether or not
+  that writer is enabled.
+* An array is named by at most one enabled write stream.
+* An OUTPUT region holds at most one array that an enabled writer uses.
+* An array that an enabled writer uses and that can outgrow its region is
+  named by an enabled write stream.
+
+When several of them fail, the lowest code is reported, as for every
+check. A stream whose source region is not an OUTPUT region therefore gives
+code 9 rather than 16, and an array without a stream in an OUTPUT region
+under 8 lines that it can outgrow gives code 12 rather than 19. The rules
+hold within one cluster, because a write stream drains a writer of its own
+cluster. An enabled write stream should also name an enabled
+writer whose mode uses the array. The check does not test this, and a
+stream that breaks it can hold its job until the watchdog ends it.
 
 Crossbar numbering
 ------------------
@@ -1534,6 +1545,18 @@ the copy.
        that is not an INPUT region. COMPRESSED reads SEG and CRD, CMP_VALUE
        reads SEG, CRD and VAL, DENSE_VAL and LOOKUP read VAL, and DENSE reads
        no array
+   * - 16
+     - An enabled write stream whose source tile and region differ from the
+       location of the array that its ``writer`` and ``array`` fields name
+   * - 17
+     - Two enabled write streams that name one array (the same ``writer``
+       and ``array``)
+   * - 18
+     - An OUTPUT region that holds two or more arrays that enabled writers
+       use
+   * - 19
+     - An array that an enabled writer uses and that can outgrow its region,
+       with no enabled write stream that names it (see `Unit registers`_)
 
 Check findings
 --------------
@@ -1660,6 +1683,26 @@ position of the input or output among those of its unit, as numbered in
      - Array: 0 SEG, 1 CRD, 2 VAL
      - 0
      - u, then array
+   * - 16
+     - Write streams
+     - 0
+     - Stream
+     - Stream
+   * - 17
+     - Write streams
+     - The lowest stream that names the same array
+     - Stream
+     - Stream
+   * - 18
+     - Tile t
+     - 0
+     - Region
+     - t, then region
+   * - 19
+     - Writer w
+     - Array: 0 SEG, 1 CRD, 2 VAL
+     - 0
+     - w, then array
 
 Tokens
 ======
