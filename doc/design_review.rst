@@ -976,13 +976,20 @@ in the README, and a test that fails there is listed among the known issues.
        fills, the writer's port blocks its other arrays, and the job stops
        until the watchdog ends it.
      - medium
-     - The interface lists the rules under "Unit registers" as the
-       descriptor's to keep and narrows the drain's guarantee to
-       configurations that keep them. The check is not extended, because
-       new codes change the walk of the configuration check, the command
-       processor's model of the check and its tests, more than this change
-       could verify. It is a known weakness.
-     - None. No test builds a configuration that breaks the rules
+     - The configuration check now enforces the rules with codes 16 to 19
+       (*Finback-SpTA interface*, "Configuration checks"): a write stream
+       whose source is not the location of the array it names, two enabled
+       streams on one array, two used arrays in one OUTPUT region, and an
+       array that can outgrow its region with no enabled stream. The walk
+       checks them at the steps of its write streams, regions and writer
+       arrays, with the named array's location fetched a step ahead, so the
+       findings are still final in W + 42. A stream that names a disabled
+       writer, or an array that its writer's mode does not use, is still
+       the descriptor's to keep.
+     - Cluster unit test (each code, its indices, the code that wins over
+       it, and the legal placements of every kernel's mapping). Top-level
+       ``cfg_wr_region``, ``cfg_wr_two_streams``, ``cfg_wr_shared_region``
+       and ``cfg_wr_no_drain``
    * - R12-3
      - The specification did not say when the final flag rises or which
        path it takes. If it reached the pick by a shorter path than the
