@@ -1703,8 +1703,8 @@ room and a staging buffer, which the engines and W free.
 
 These arguments hold for a configuration that keeps the placement rules of
 *Finback-SpTA interface*, "Unit registers". The configuration check enforces
-only the region kind and the minimum size of an output region, and the
-other rules are the descriptor's to keep.
+them (codes 16 to 19), except that a write stream names an enabled writer
+whose mode uses its array, which is the descriptor's to keep.
 
 A word granted in cycle g is held by the region from g + 1 and counted in
 the writer's count register in g + 1. The DMA's input register has it in
@@ -2374,7 +2374,11 @@ the lowest tile and, within it, the first pair.
 A write or clear in cycle W starts step 0 in cycle W + 1, and step k runs
 in cycle W + 1 + k. Step 40 chooses the finding of the lowest group with a
 record and registers it, so the finding is visible in cycle W + 42, the
-time that the interface gives. Until then the cluster reports none.
+time that the interface gives. Until then the cluster reports none. The
+choice is made for codes 2 to 13 and for codes 15 to 19 side by side,
+because the ring checks' finding (code 14) ranks between them and comes
+from outside the walk. The case number of code 17 holds the lowest write
+stream that names the same array.
 
 .. list-table::
    :header-rows: 1
@@ -2394,9 +2398,10 @@ time that the interface gives. Until then the cluster reports none.
      - 5
      - Eject sources 24 to 31 routed, for the ring checks
    * - Region r of tile t, compared with the destination of all 16 read
-       streams and the VAL location of all four scanners
+       streams, the VAL location of all four scanners and the location of
+       each array that an enabled writer uses
      - 8t + r
-     - 2, 10, 11, 12
+     - 2, 10, 11, 12, 18
      -
    * - Region pair (a, b) of all four tiles, from two counters
      - 0 to 27
@@ -2408,13 +2413,15 @@ time that the interface gives. Until then the cluster reports none.
      - 7, 8, 10, 11
      - For each scanner, whether a GATHER stream into its VAL region has
        another row or reference source
-   * - Write stream s (region fetched a step ahead)
+   * - Write stream s (region and the location of the array it names
+       fetched a step ahead), compared with the lower write streams
      - s + 1, 1 to 8
-     - 9, 11
+     - 9, 11, 16, 17
      -
-   * - Array a of writer w (region fetched a step ahead)
+   * - Array a of writer w (region fetched a step ahead), compared with
+       all eight write streams
      - 4w + a + 1
-     - 12
+     - 12, 19
      -
    * - Writer w, reducer u, merge-accumulator
      - w, u, 0

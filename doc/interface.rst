@@ -1863,8 +1863,9 @@ Where requests meet
        then, and takes its first count in E + 7
    * - A pop at the head of a tile's drain queue while its output region is
        empty
-     - Does not arise while the descriptor keeps the placement rules of
-       "Unit registers". The writer counts an element only once its word has
+     - Does not arise while the placement rules of "Unit registers" hold,
+       which the configuration check enforces but for a stream that names
+       an array its writer does not use. The writer counts an element only once its word has
        been appended to the region, and a burst is picked on that count, so
        every pop finds its word. The tile would hold such a pop at the head
        until the region held a word

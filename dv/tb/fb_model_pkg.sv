@@ -1185,6 +1185,43 @@ package fb_model_pkg;
           end
         end
       end
+
+      // 16 to 19: write streams against the arrays they drain
+      foreach (wr[s]) begin
+        if (wr[s].enable && wr[s].src != writer_loc(int'(wr[s].writer), wr[s].array)) begin
+          return flag(16, UNIT_WRSTREAM, $sformatf("write stream %0d not from its array's region", s));
+        end
+      end
+      foreach (wr[s]) begin
+        for (int t = 0; t < s; t++) begin
+          if (wr[s].enable && wr[t].enable && wr[t].writer == wr[s].writer && wr[t].array == wr[s].array) begin
+            return flag(17, UNIT_WRSTREAM, $sformatf("write streams %0d and %0d on one array", t, s));
+          end
+        end
+      end
+      foreach (region[t, r]) begin
+        int arrays = 0;
+        if (region[t][r].kind != REGION_OUTPUT) continue;
+        foreach (writer[w]) begin
+          for (int a = 0; a < 3; a++) begin
+            fb_array_loc_t l = writer_loc(w, fb_array_e'(a));
+            if (writer_uses(w, fb_array_e'(a)) && l.tile == t && l.region == r) arrays++;
+          end
+        end
+        if (arrays > 1) return flag(18, UNIT_TILE + t, $sformatf("%0d arrays in output region t%0d r%0d", arrays, t, r));
+      end
+      foreach (writer[w]) begin
+        for (int a = 0; a < 3; a++) begin
+          fb_array_loc_t l = writer_loc(w, fb_array_e'(a));
+          bit drained = 0;
+          if (!writer_uses(w, fb_array_e'(a))) continue;
+          foreach (wr[s]) if (wr[s].enable && int'(wr[s].writer) == w && int'(wr[s].array) == a) drained = 1;
+          if (!drained && writer_cap(w, fb_array_e'(a)) * array_bytes(w, fb_array_e'(a)) >
+              longint'(region[l.tile][l.region].size) * 32) begin
+            return flag(19, UNIT_WRITER + w, $sformatf("writer %0d array %0d can outgrow its region with no stream", w, a));
+          end
+        end
+      end
       return 0;
     endfunction
 

@@ -316,7 +316,7 @@ module fb_cluster_cfg
   logic check_done;
   logic [RING_LANES-1:0] eject_routed;
   fb_cluster_err_t check_err;
-  fb_cluster_err_t scanner_err;
+  fb_cluster_err_t late_err;
 
   assign check_restart = cfg_wr_i.valid || clear_i;
 
@@ -340,10 +340,10 @@ module fb_cluster_cfg
       .done_o        (check_done),
       .eject_routed_o(eject_routed),
       .err_o         (check_err),
-      .scanner_err_o (scanner_err)
+      .late_err_o    (late_err)
   );
 
-  // ring checks come after the cluster's own checks, except the scanner arrays of code 15
+  // ring checks come after the codes below 14 and ahead of the later ones
   fb_cluster_err_t ring_err;
 
   fb_ring_check u_ring_check (
@@ -369,7 +369,7 @@ module fb_cluster_cfg
     end else if (ring_err.valid) begin
       shadow_err_o = ring_err;
     end else begin
-      shadow_err_o = scanner_err;
+      shadow_err_o = late_err;
     end
   end
 

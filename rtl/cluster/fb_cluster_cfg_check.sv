@@ -25,7 +25,7 @@ module fb_cluster_cfg_check
     output logic                                                  done_o,
     output logic              [  RING_LANES-1:0]                  eject_routed_o,
     output fb_cluster_err_t                                       err_o,
-    output fb_cluster_err_t                                       scanner_err_o
+    output fb_cluster_err_t                                       late_err_o
 );
 
   localparam int unsigned TILE_LINES = TILE_WORDS / LINE_WORDS;
@@ -33,6 +33,7 @@ module fb_cluster_cfg_check
   // a write burst is staged whole, so an array that can outgrow its region needs one
   localparam int unsigned OUTPUT_MIN_LINES = 8;
   localparam int unsigned WRITER_ARRAYS = 3;
+  localparam int unsigned WRITER_ITEMS = NUM_WRITERS * WRITER_ARRAYS;
   localparam int unsigned SCANNER_ARRAYS = 3;
   localparam int unsigned WIDE_PER_LINE_LOG2 = 3;
   localparam int unsigned NARROW_PER_LINE_LOG2 = 4;
@@ -41,6 +42,7 @@ module fb_cluster_cfg_check
 
   // walk schedule
   localparam int unsigned REGION_PAIRS = NUM_REGIONS * (NUM_REGIONS - 1) / 2;
+  localparam int unsigned WR_STREAM_W = $clog2(WR_STREAMS);
   localparam int unsigned SCANNER_STEP = 16;
   localparam int unsigned SRC_W = $clog2(XBAR_SRCS);
 
@@ -93,6 +95,7 @@ module fb_cluster_cfg_check
   fb_region_kind_e stream_kind_d, stream_kind_q;
   logic [LINE_SIZE_W-1:0] stream_size_d, stream_size_q;
   fb_region_kind_e write_kind_d, write_kind_q;
+  fb_array_loc_t named_loc_d, named_loc_q;
   fb_region_kind_e array_kind_d, array_kind_q;
   logic [LINE_SIZE_W-1:0] array_size_d, array_size_q;
   fb_region_kind_e [SCANNER_ARRAYS-1:0] scanner_kind_d, scanner_kind_q;
@@ -100,6 +103,8 @@ module fb_cluster_cfg_check
   always_comb begin
     automatic fb_array_loc_t stream_dst = rd_stream_i[step_q[RD_STREAM_W-1:0]].dst;
     automatic fb_array_loc_t write_src = wr_stream_i[step_q[$clog2(WR_STREAMS)-1:0]].src;
+    automatic logic named_writer = wr_stream_i[step_q[WR_STREAM_W-1:0]].writer[0];
+    automatic fb_array_e named_array = wr_stream_i[step_q[WR_STREAM_W-1:0]].array;
     automatic logic w = step_q[2];
     automatic logic [1:0] u = step_q[1:0];
     automatic
@@ -119,6 +124,10 @@ module fb_cluster_cfg_check
     for (int k = 0; k < SCANNER_ARRAYS; k++) begin
       scanner_kind_d[k] = region_i[scanner_loc[k].tile][scanner_loc[k].region].kind;
     end
+
+    // location of the array that a write stream names
+    named_loc_d = named_array == ARRAY_SEG ? writer_i[named_writer].seg
+        : named_array == ARRAY_CRD ? writer_i[named_writer].crd : writer_i[named_writer].val;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +137,7 @@ module fb_cluster_cfg_check
       stream_kind_q <= REGION_OFF;
       stream_size_q <= '0;
       write_kind_q <= REGION_OFF;
+      named_loc_q <= '0;
       array_kind_q <= REGION_OFF;
       array_size_q <= '0;
       scanner_kind_q <= '0;
@@ -137,6 +147,7 @@ module fb_cluster_cfg_check
       stream_kind_q <= stream_kind_d;
       stream_size_q <= stream_size_d;
       write_kind_q <= write_kind_d;
+      named_loc_q <= named_loc_d;
       array_kind_q <= array_kind_d;
       array_size_q <= array_size_d;
       scanner_kind_q <= scanner_kind_d;
@@ -215,6 +226,23 @@ module fb_cluster_cfg_check
     end
   end
 
+  // arrays that the enabled writers use, in the order of the findings
+  logic          [WRITER_ITEMS-1:0] writer_array_used;
+  fb_array_loc_t [WRITER_ITEMS-1:0] writer_array_loc;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WRITERS; w++) begin
+      automatic logic enable = writer_i[w].enable;
+      automatic fb_write_mode_e mode = writer_i[w].mode;
+      writer_array_used[WRITER_ARRAYS*w+0] = enable && mode != WRITE_DENSE;
+      writer_array_used[WRITER_ARRAYS*w+1] = enable && mode != WRITE_DENSE;
+      writer_array_used[WRITER_ARRAYS*w+2] = enable && mode != WRITE_CRD;
+      writer_array_loc[WRITER_ARRAYS*w+0]  = writer_i[w].seg;
+      writer_array_loc[WRITER_ARRAYS*w+1]  = writer_i[w].crd;
+      writer_array_loc[WRITER_ARRAYS*w+2]  = writer_i[w].val;
+    end
+  end
+
   // per-step faults of each group, lowest case first
   logic [      GROUPS-1:0]             group_fault;
   logic [      GROUPS-1:0][CASE_W-1:0] group_case;
@@ -272,6 +300,8 @@ module fb_cluster_cfg_check
       automatic logic [REGION_W-1:0] b = pair_upper_q;
       automatic logic pair_step = step_q < STEP_W'(REGION_PAIRS);
       automatic logic [NUM_TILES-1:0] overlap;
+      automatic logic [WRITER_ITEMS-1:0] placed;
+      automatic logic shared_region = 1'b0;
 
       for (int s = 0; s < RD_STREAMS; s++) begin
         if (stream_gather[s] && rd_stream_i[s].dst.tile == tile && rd_stream_i[s].dst.region == r)
@@ -280,6 +310,15 @@ module fb_cluster_cfg_check
       for (int u = 0; u < NUM_SCANNERS; u++) begin
         if (scanner_gather[u] && scanner_i[u].val.tile == tile && scanner_i[u].val.region == r)
           read = 1'b1;
+      end
+      for (int k = 0; k < WRITER_ITEMS; k++) begin
+        placed[k] = writer_array_used[k] && writer_array_loc[k].tile == tile
+            && writer_array_loc[k].region == r;
+      end
+      for (int k = 0; k < WRITER_ITEMS; k++) begin
+        for (int j = k + 1; j < WRITER_ITEMS; j++) begin
+          if (placed[k] && placed[j]) shared_region = 1'b1;
+        end
       end
       gather_cases[CASE_REGION_NOT_FILLED] = target.kind == REGION_GATHER && !filled;
       gather_cases[CASE_REGION_NOT_READ] = target.kind == REGION_GATHER && !read;
@@ -290,6 +329,7 @@ module fb_cluster_cfg_check
       group_case[G_GATHER_REGION] = lowest(8'(gather_cases));
       group_fault[G_ENC_REGION] = region_step && target.kind > REGION_SPILL;
       group_fault[G_OUT_REGION] = region_step && target.kind == REGION_OUTPUT && target.size == '0;
+      group_fault[G_ARRAY_SHARED] = region_step && target.kind == REGION_OUTPUT && shared_region;
 
       for (int t = 0; t < NUM_TILES; t++) begin
         automatic fb_region_cfg_t lower = region_i[t][a];
@@ -377,6 +417,9 @@ module fb_cluster_cfg_check
       automatic logic [$clog2(WR_STREAMS)-1:0] s = item_q[$clog2(WR_STREAMS)-1:0];
       automatic logic stream_step = item_live_q && item_q < STEP_W'(WR_STREAMS);
       automatic logic stream_enable = wr_stream_i[s].enable;
+      automatic logic stream_shared = 1'b0;
+      automatic logic [WR_STREAM_W-1:0] first_namer = '0;
+      automatic logic drained = 1'b0;
       automatic fb_region_kind_e source_kind = write_kind_q;
       automatic logic w = item_q[2];
       automatic logic [1:0] a = item_q[1:0];
@@ -395,6 +438,7 @@ module fb_cluster_cfg_check
       held = (a == 2'd2 && !writer_i[w].val_wide)
           ? 32'(target_size) << NARROW_PER_LINE_LOG2 : 32'(target_size) << WIDE_PER_LINE_LOG2;
       automatic logic too_small = target_size < LINE_SIZE_W'(OUTPUT_MIN_LINES) && cap > held;
+      automatic logic outgrows = cap > held;
       automatic logic unit_step = step_q < STEP_W'(NUM_WRITERS);
       automatic
       fb_region_kind_e
@@ -407,11 +451,31 @@ module fb_cluster_cfg_check
       bad_columns = merge_i.columns == '0 || merge_i.columns > 11'(MERGE_COLUMNS_MAX);
       automatic logic bad_spill = spill_kind != REGION_SPILL || spill_size == '0;
 
+      // the lowest stream below this one that names the same array
+      for (int t = WR_STREAMS - 1; t >= 0; t--) begin
+        if (WR_STREAM_W'(t) < s && wr_stream_i[t].enable
+            && wr_stream_i[t].writer == wr_stream_i[s].writer
+            && wr_stream_i[t].array == wr_stream_i[s].array) begin
+          stream_shared = 1'b1;
+          first_namer   = WR_STREAM_W'(t);
+        end
+      end
+      for (int t = 0; t < WR_STREAMS; t++) begin
+        if (wr_stream_i[t].enable && wr_stream_i[t].writer == 2'(w)
+            && wr_stream_i[t].array == fb_array_e'(a)) begin
+          drained = 1'b1;
+        end
+      end
+
       group_fault[G_WRITE_REGION] = stream_step && stream_enable && source_kind != REGION_OUTPUT;
+      group_fault[G_WRITE_SOURCE] = stream_step && stream_enable && wr_stream_i[s].src != named_loc_q;
+      group_fault[G_WRITE_SHARED] = stream_step && stream_enable && stream_shared;
+      group_case[G_WRITE_SHARED] = CASE_W'(first_namer);
       group_fault[G_ENC_WR] = stream_step && stream_enable
           && wr_stream_i[s].array == fb_array_e'(2'd3);
       group_fault[G_OUT_WRITER] = array_step && writer_i[w].enable && used
           && (target_kind != REGION_OUTPUT || too_small);
+      group_fault[G_WRITE_DRAIN] = array_step && used && writer_i[w].enable && outgrows && !drained;
       group_fault[G_ENC_WRITER] = unit_step && writer_i[step_q[0]].enable
           && writer_i[step_q[0]].mode > WRITE_DENSE;
       group_fault[G_ENC_REDUCER] = unit_step && reducer_i[step_q[0]].enable
@@ -421,6 +485,9 @@ module fb_cluster_cfg_check
       group_item[G_WRITE_REGION] = item_q;
       group_item[G_ENC_WR] = item_q;
       group_item[G_OUT_WRITER] = item_q;
+      group_item[G_WRITE_SOURCE] = item_q;
+      group_item[G_WRITE_SHARED] = item_q;
+      group_item[G_WRITE_DRAIN] = item_q;
     end
 
     // scanners, after the read streams have set their row and source summaries
@@ -514,7 +581,7 @@ module fb_cluster_cfg_check
       .sel_i        (sel_i),
       .spill_i      (merge_i.spill),
       .err_o        (err_o),
-      .scanner_err_o(scanner_err_o)
+      .late_err_o   (late_err_o)
   );
 
   assign done_o = step_q == STEP_W'(DONE_STEP);

@@ -33,6 +33,10 @@ package fb_cluster_cfg_check_pkg;
     G_OUT_WRITER,
     G_MERGE,
     G_SCANNER_ARRAY,
+    G_WRITE_SOURCE,
+    G_WRITE_SHARED,
+    G_ARRAY_SHARED,
+    G_WRITE_DRAIN,
     G_COUNT
   } group_e;
 
@@ -59,7 +63,11 @@ package fb_cluster_cfg_check_pkg;
       return 8'd11;
       G_OUT_REGION, G_OUT_WRITER: return 8'd12;
       G_MERGE: return 8'd13;
-      default: return 8'd15;
+      G_SCANNER_ARRAY: return 8'd15;
+      G_WRITE_SOURCE: return 8'd16;
+      G_WRITE_SHARED: return 8'd17;
+      G_ARRAY_SHARED: return 8'd18;
+      default: return 8'd19;
     endcase
   endfunction
 

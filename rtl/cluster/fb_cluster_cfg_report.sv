@@ -15,7 +15,7 @@ module fb_cluster_cfg_report
     input  logic            [XBAR_DSTS-1:0][XBAR_SEL_W-1:0] sel_i,
     input  fb_array_loc_t                                   spill_i,
     output fb_cluster_err_t                                 err_o,
-    output fb_cluster_err_t                                 scanner_err_o
+    output fb_cluster_err_t                                 late_err_o
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -79,9 +79,18 @@ module fb_cluster_cfg_report
         second = 8'(record.detail);
         first  = INDEX_W'(step);
       end
-      G_WRITE_REGION, G_ENC_WR: begin
+      G_WRITE_REGION, G_ENC_WR, G_WRITE_SOURCE: begin
         unit  = UNIT_WRSTREAM;
         first = INDEX_W'(step);
+      end
+      G_WRITE_SHARED: begin
+        unit   = UNIT_WRSTREAM;
+        second = 8'(record.detail);
+        first  = INDEX_W'(step);
+      end
+      G_ARRAY_SHARED: begin
+        unit  = UNIT_TILE + CFG_UNIT_W'(step[REGION_W+:TILE_SEL_W]);
+        first = INDEX_W'(step[REGION_W-1:0]);
       end
       G_GATHER_REGION: begin
         unit   = UNIT_TILE + CFG_UNIT_W'(step[REGION_W+:TILE_SEL_W]);
@@ -95,7 +104,7 @@ module fb_cluster_cfg_report
       G_ENC_SCANNER: unit = UNIT_SCANNER + CFG_UNIT_W'(step[1:0]);
       G_ENC_WRITER:  unit = UNIT_WRITER + CFG_UNIT_W'(step[0]);
       G_ENC_REDUCER: unit = UNIT_REDUCER + CFG_UNIT_W'(step[0]);
-      G_OUT_WRITER: begin
+      G_OUT_WRITER, G_WRITE_DRAIN: begin
         unit   = UNIT_WRITER + CFG_UNIT_W'(step[2]);
         second = 8'(step[1:0]);
       end
@@ -114,8 +123,8 @@ module fb_cluster_cfg_report
   // lowest group with a record, registered once the walk is over
   fb_cluster_err_t err_d;
   fb_cluster_err_t err_q;
-  fb_cluster_err_t scanner_err_d;
-  fb_cluster_err_t scanner_err_q;
+  fb_cluster_err_t late_err_d;
+  fb_cluster_err_t late_err_q;
 
   always_comb begin
     automatic logic [XBAR_SEL_W-1:0] input_at = clamp_dst(record_i[G_INPUT].item);
@@ -136,9 +145,9 @@ module fb_cluster_cfg_report
         );
       end
     end
-    scanner_err_d = '0;
-    if (record_i[G_SCANNER_ARRAY].valid) begin
-      scanner_err_d = finding(G_SCANNER_ARRAY, record_i[G_SCANNER_ARRAY], '0, '0, '0, '0, '0);
+    late_err_d = '0;
+    for (int g = GROUPS - 1; g >= int'(G_SCANNER_ARRAY); g--) begin
+      if (record_i[g].valid) late_err_d = finding(group_e'(g), record_i[g], '0, '0, '0, '0, '0);
     end
   end
 
@@ -146,19 +155,19 @@ module fb_cluster_cfg_report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
-      scanner_err_q <= '0;
+      late_err_q <= '0;
     end else if (load_i) begin
       err_q <= err_d;
-      scanner_err_q <= scanner_err_d;
+      late_err_q <= late_err_d;
     end
   end
 
   assign err_o = err_q;
-  assign scanner_err_o = scanner_err_q;
+  assign late_err_o = late_err_q;
 
 `ifdef FB_ASSERTIONS_ON
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
-  `FB_ASSERT(findings_held, !load_i |=> $stable(err_q) && $stable(scanner_err_q))
+  `FB_ASSERT(findings_held, !load_i |=> $stable(err_q) && $stable(late_err_q))
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

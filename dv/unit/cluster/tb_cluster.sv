@@ -22,9 +22,14 @@ module tb_cluster;
   localparam int unsigned CHECK_WRITE_REGION = 9;
   localparam int unsigned CHECK_GATHER = 10;
   localparam int unsigned CHECK_ENCODING = 11;
+  localparam int unsigned CHECK_OUTPUT_REGION = 12;
   localparam int unsigned CHECK_MERGE = 13;
   localparam int unsigned CHECK_RING = 14;
   localparam int unsigned CHECK_SCANNER_REGION = 15;
+  localparam int unsigned CHECK_WRITE_SOURCE = 16;
+  localparam int unsigned CHECK_WRITE_SHARED = 17;
+  localparam int unsigned CHECK_ARRAY_SHARED = 18;
+  localparam int unsigned CHECK_WRITE_DRAIN = 19;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -520,6 +525,12 @@ module tb_cluster;
              8'(code), 8'(second), 16'(first)});
       errors++;
     end
+  endtask
+
+  task automatic write_stream(int unsigned s, logic enable, int unsigned writer, fb_array_e array,
+                              int unsigned tile, int unsigned r);
+    cfg_write(UNIT_WRSTREAM, 4 * s + 2,
+              32'(enable) | (writer << 1) | (32'(array) << 2) | (tile << 4) | (r << 6));
   endtask
 
   task automatic route(int unsigned dst, int unsigned src);
@@ -1608,6 +1619,122 @@ module tb_cluster;
     expect_shadow("flush leaves the walk", 1'b1, UNIT_TILE + 3, CHECK_REGION_PAST_TILE, 0, 1);
     pulse(cfg_clear);
     expect_shadow("clear after the walk tests", 1'b0, 0, 0, 0, 0);
+
+    // write stream placements on the inner-product mapping, whose streams 0 to 4 drain X_I_SEG,
+    // X_I_CRD, X_J_SEG, X_J_CRD and X_VAL from regions 4 and 5 of tile 0 and region 4 of tiles
+    // 1 to 3
+    load_inner_product(first);
+    expect_shadow("inner product placement", 1'b0, 0, 0, 0, 0);
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 0, OUT_REGION + 1);
+    expect_shadow("stream from another array's region", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SOURCE, 0,
+                  3);
+    write_stream(1, 1'b1, 0, ARRAY_CRD, 0, OUT_REGION);
+    expect_shadow("two streams from other arrays' regions", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 1);
+    write_stream(1, 1'b1, 0, ARRAY_CRD, 0, OUT_REGION + 1);
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 2, 0);
+    expect_shadow("stream from an input region", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_REGION, 0, 3);
+    write_stream(3, 1'b1, 1, ARRAY_SEG, 2, OUT_REGION);
+    expect_shadow("stream named after the other array", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SOURCE,
+                  0, 3);
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 2, OUT_REGION);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 0);
+    expect_shadow("streams of a disabled writer from its regions", 1'b0, 0, 0, 0, 0);
+    write_stream(4, 1'b1, 1, ARRAY_VAL, 2, OUT_REGION);
+    expect_shadow("stream of a disabled writer from another region", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 4);
+    write_stream(4, 1'b0, 1, ARRAY_VAL, 2, OUT_REGION);
+    expect_shadow("disabled stream from another region", 1'b0, 0, 0, 0, 0);
+    write_stream(4, 1'b1, 1, ARRAY_VAL, 3, OUT_REGION);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+    expect_shadow("inner product placement again", 1'b0, 0, 0, 0, 0);
+
+    // a second and a third stream on one array
+    write_stream(7, 1'b1, 1, ARRAY_VAL, 3, OUT_REGION);
+    expect_shadow("second stream on the values", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SHARED, 4, 7);
+    write_stream(6, 1'b1, 1, ARRAY_VAL, 3, OUT_REGION);
+    expect_shadow("third stream on the values", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SHARED, 4, 6);
+    write_stream(4, 1'b0, 1, ARRAY_VAL, 3, OUT_REGION);
+    expect_shadow("two higher streams on the values", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SHARED, 6,
+                  7);
+    write_stream(6, 1'b0, 1, ARRAY_VAL, 3, OUT_REGION);
+    expect_shadow("values drained by stream 7 alone", 1'b0, 0, 0, 0, 0);
+    write_stream(5, 1'b1, 1, ARRAY_VAL, 0, OUT_REGION);
+    expect_shadow("second stream from another region", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SOURCE, 0,
+                  5);
+    write_stream(5, 1'b1, 0, ARRAY_VAL, 0, OUT_REGION);
+    expect_shadow("stream on an array that writer 0 does not use", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 5);
+    write_stream(5, 1'b0, 0, ARRAY_VAL, 0, OUT_REGION);
+    write_stream(7, 1'b0, 1, ARRAY_VAL, 3, OUT_REGION);
+    write_stream(4, 1'b1, 1, ARRAY_VAL, 3, OUT_REGION);
+    route(DST_RING + 2, SRC_SCANNER + 0);
+    write_stream(6, 1'b1, 0, ARRAY_SEG, 0, OUT_REGION);
+    @(negedge clk);
+    expect_shadow("ring lane ahead of a second stream", 1'b1, UNIT_RING, CHECK_RING, 2, 0);
+    route(DST_RING + 2, XBAR_NONE);
+    write_stream(6, 1'b0, 0, ARRAY_SEG, 0, OUT_REGION);
+    @(negedge clk);
+    expect_shadow("inner product placement once more", 1'b0, 0, 0, 0, 0);
+
+    // two used arrays in one region, of one writer and of both
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CRD, loc_word(3, OUT_REGION));
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 3, OUT_REGION);
+    expect_shadow("values and coordinates in one region", 1'b1, UNIT_TILE + 3, CHECK_ARRAY_SHARED,
+                  0, OUT_REGION);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG, loc_word(1, OUT_REGION));
+    write_stream(0, 1'b1, 0, ARRAY_SEG, 1, OUT_REGION);
+    expect_shadow("arrays of both writers in one region", 1'b1, UNIT_TILE + 1, CHECK_ARRAY_SHARED,
+                  0, OUT_REGION);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CRD, loc_word(2, OUT_REGION));
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 2, OUT_REGION);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_DENSE << 1) | (1 << 3));
+    write_stream(2, 1'b0, 1, ARRAY_SEG, 1, OUT_REGION);
+    write_stream(3, 1'b0, 1, ARRAY_CRD, 2, OUT_REGION);
+    expect_shadow("unused segment array of a dense writer beside a used one", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL, loc_word(1, OUT_REGION));
+    write_stream(4, 1'b1, 1, ARRAY_VAL, 1, OUT_REGION);
+    expect_shadow("dense values beside a used segment array", 1'b1, UNIT_TILE + 1,
+                  CHECK_ARRAY_SHARED, 0, OUT_REGION);
+    region(1, OUT_REGION, OUT_BASE, 0, REGION_OUTPUT);
+    expect_shadow("shared output region of size 0", 1'b1, UNIT_TILE + 1, CHECK_OUTPUT_REGION, 0,
+                  OUT_REGION);
+    load_inner_product(first);
+    expect_shadow("inner product placement reloaded", 1'b0, 0, 0, 0, 0);
+
+    // an array that can outgrow its region needs a stream
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL_CAP, CAP + 1);
+    expect_shadow("values past their region with a stream", 1'b0, 0, 0, 0, 0);
+    write_stream(4, 1'b0, 1, ARRAY_VAL, 3, OUT_REGION);
+    expect_shadow("values past their region without a stream", 1'b1, UNIT_WRITER + 1,
+                  CHECK_WRITE_DRAIN, 2, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1));
+    expect_shadow("narrow values that fit their region", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL_CAP, 2 * CAP + 1);
+    expect_shadow("narrow values past their region", 1'b1, UNIT_WRITER + 1, CHECK_WRITE_DRAIN, 2,
+                  0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 3));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL_CAP, CAP);
+    expect_shadow("values that fit their region without a stream", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD_CAP, CAP + 1);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_VAL_CAP, CAP + 1);
+    write_stream(1, 1'b1, 0, ARRAY_SEG, 0, OUT_REGION + 1);
+    expect_shadow("stream on the wrong array ahead of the undrained ones", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 1);
+    write_stream(1, 1'b1, 0, ARRAY_SEG, 0, OUT_REGION);
+    expect_shadow("second stream ahead of the undrained arrays", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SHARED, 0, 1);
+    write_stream(1, 1'b0, 0, ARRAY_CRD, 0, OUT_REGION + 1);
+    expect_shadow("undrained arrays of both writers", 1'b1, UNIT_WRITER + 0, CHECK_WRITE_DRAIN, 1,
+                  0);
+    region(0, OUT_REGION + 1, OUT_BASE + OUT_LINES, 4, REGION_OUTPUT);
+    expect_shadow("undrained array in a region under eight lines", 1'b1, UNIT_WRITER + 0,
+                  CHECK_OUTPUT_REGION, 1, 0);
+    region(0, OUT_REGION + 1, OUT_BASE + OUT_LINES, OUT_LINES, REGION_OUTPUT);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD_CAP, CAP);
+    expect_final_cycle("undrained values at step 7", UNIT_WRITER + 1, CHECK_WRITE_DRAIN, 2, 0);
+    pulse(cfg_clear);
+    expect_shadow("clear after the placement checks", 1'b0, 0, 0, 0, 0);
 
     // first job, run to the end
     load_inner_product(first);
