@@ -205,6 +205,10 @@ typedef struct {
 #define FB_CHECK_MERGE            13u
 #define FB_CHECK_RING             14u
 #define FB_CHECK_SCANNER_REGION   15u
+#define FB_CHECK_WRITE_SOURCE     16u
+#define FB_CHECK_WRITE_SHARED     17u
+#define FB_CHECK_ARRAY_SHARED     18u
+#define FB_CHECK_WRITE_DRAIN      19u
 
 /* classes */
 #define FB_CLASS_NORMAL 0u
