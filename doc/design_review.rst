@@ -986,10 +986,11 @@ in the README, and a test that fails there is listed among the known issues.
        findings are still final in W + 42. A stream that names a disabled
        writer, or an array that its writer's mode does not use, is still
        the descriptor's to keep.
-     - Cluster unit test (each code, its indices, the code that wins over
-       it, and the legal placements of every kernel's mapping). Top-level
-       ``cfg_wr_region``, ``cfg_wr_two_streams``, ``cfg_wr_shared_region``
-       and ``cfg_wr_no_drain``
+     - Cluster unit test (each code with its indices and the codes that
+       win over it, and legal placements of the inner-product, gathered
+       SpMM and SDDMM mappings). Top-level ``cfg_wr_region``,
+       ``cfg_wr_two_streams``, ``cfg_wr_shared_region`` and
+       ``cfg_wr_no_drain``
    * - R12-3
      - The specification did not say when the final flag rises or which
        path it takes. If it reached the pick by a shorter path than the

@@ -616,22 +616,26 @@ Corner cases
        nothing in cycle W + 41 and the finding in cycle W + 42
    * - Write stream placements that break the write drain's rules
        (R12-2, checks 16 to 19)
-     - Cluster unit test: on the inner-product mapping, a stream from
-       another array's OUTPUT region (16, and 9 ahead of it from an INPUT
-       region), a stream from the right region of a disabled writer
-       (passes), a second stream on one array and a third behind it (17,
-       with the lowest stream), two used arrays in one region, of one
-       writer and of both (18), an unused array of a WRITE_DENSE writer in
-       a used array's region (passes), and an array that can outgrow its
-       region with its stream off (19, and 12 ahead of it under 8 lines),
-       passing again when the capacity fits. Each finding is checked
-       against a lower code that fails beside it, and the SpMM, gathered
-       SpMM and SDDMM mappings pass. Top-level ``cfg_wr_region``,
-       ``cfg_wr_two_streams``, ``cfg_wr_shared_region`` and
-       ``cfg_wr_no_drain``: a legal job of each kernel with one rule broken
-       in one logical cluster must be rejected with STATUS_DESCRIPTOR and
-       the model's code, unit and ``err_info``, and a clean job behind it
-       on the same cluster must pass
+     - Cluster unit test, on the inner-product mapping: streams from another
+       array's OUTPUT region, one and two at once (16), and from an INPUT
+       region (9 ahead of 16), streams of a disabled writer from its
+       arrays' regions (pass) and from another region (16), a second and a
+       third stream on one array (17, with the lowest stream that names
+       it), two used arrays in one region, of one writer and of both (18,
+       lowest tile first), an unused array of a WRITE_DENSE writer in a used
+       array's region (passes), a shared region of size 0 (12 ahead of 18),
+       and wide and narrow values that can outgrow their region with their
+       stream off (19), passing when the capacity fits or a stream drains
+       them. Codes 14, 16 and 17 win over the later codes beside them, an
+       undrained array in a region under 8 lines gives 12, and a finding of
+       code 19 at step 7 is final in cycle W + 42. The gathered SpMM and
+       SDDMM mappings, whose arrays fit their regions, pass without
+       streams. Top-level ``cfg_wr_region``, ``cfg_wr_two_streams``,
+       ``cfg_wr_shared_region`` and ``cfg_wr_no_drain``: a legal job of
+       each kernel with one rule broken in one logical cluster must be
+       rejected with STATUS_DESCRIPTOR and the model's code, unit and
+       ``err_info``, and a clean job behind it on the same cluster must
+       pass
    * - Configuration checks of descriptors loaded back to back, and a
        reset or an abort during a check
      - Top-level ``closure_cfg_pairs``: four descriptors, rung with one
