@@ -1063,3 +1063,65 @@ unit counts, the fit of the promised kernel mappings, the reorder buffer
 size against 400 cycles of latency, the dense-mode merge buffer, the ring hop
 arithmetic, and the absence of any reconvergent fork in the mappings whose
 buffering grows with the data.
+
+Bitvector levels
+================
+
+The specification of bitvector levels was reviewed from the requirements and
+the plan of the feature alone, before their RTL was written, by working the
+cases below through the scanner, the writer and the DMA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BV1
+     - Element-wise add written as bitvector, DIM 256, 8 rows. The writer
+       reports 32 mask words, and the unchanged DMA sizes the array at 4
+       bytes an entry, so it writes 128 of 256 bytes and ends with
+       STATUS_OK. A larger output never fills a burst and times out, and
+       the region-size check passes a CRD_CAP twice too large.
+     - high
+     - The mask array is counted in 32-bit entries, two a word, in
+       CRD_CAP, in the reported count and in the summary, so the DMA and
+       the check are unchanged.
+     - scanner unit test (writer counts), top-level ``bv_ewise_add``
+   * - BV2
+     - DIM 512, 16 set bits two a word. A scanner that reads only up to
+       the word of the last set bit serializes its reads on the tile's
+       three-cycle latency, word k granted at c + 4k, about 0.53
+       coordinates a cycle against 0.9.
+     - high
+     - Reads run ahead within the fiber's own words up to the line's room,
+       never past its last word. Words past the last set bit are dropped.
+     - scanner unit test (``scanner_bv_rate_512``,
+       ``scanner_bv_rate_4096``)
+   * - BV3
+     - DIM 65,536, one nonzero. Each of the 1,024 mask words needs an
+       append and a drain read on one single-port tile, 2,048 accesses, so
+       one word a cycle is out of reach.
+     - medium
+     - The writer's rate is one mask word every two cycles while its
+       region drains, as for other output arrays.
+     - scanner unit test (``writer_bv_drain_rate``), top-level
+       ``bv_ewise_add``
+   * - BV4
+     - Segments and mask in one tile, a second reader streaming, one set
+       bit a word. 4.5 grants for every 4 words give 0.44 words a cycle
+       against a target of 0.5, the port's share.
+     - medium
+     - The target placement has the segments in another tile, and the
+       target is 0.45 words a cycle.
+     - scanner unit test (``scanner_bv_sparse_rate``)
+   * - BV5
+     - A mask with fewer set bits than its segment pair. Codes 1 to 7 of
+       ``err_info`` are taken, so the case has no code of its own without a
+       new field.
+     - low
+     - Reported as SERR_REGION, which the interface names for this case.
+     - scanner unit test (errors), top-level ``bv_errors``

@@ -911,6 +911,58 @@ magnitudes of the products m x a_k x b_k.
      - The model alone against SciPy on the inputs of ``gather_spmm_512``
        and ``gather_sddmm_64``
 
+Bitvector levels
+================
+
+The bitvector tests run their kernels from memory to memory and compare the
+mask, segment and value arrays, the summary and the record with the model,
+which builds masks by the layout of *Finback-SpTA interface*, "Bitvector
+level". Unless a test sets it, an input mask array ends at the last word of
+its region. The summary count of a mask array must be 2 x W for each fiber
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``bv_ewise_mul``
+     - Element-wise multiply of A, inner level in bitvector (BV_VALUE), by B
+       compressed, BF16 and INT16, at DIM 1, 64, 65, 4,096 and 65,536, with
+       empty fibers, fibers whose only set bit is bit 63 of their last word,
+       and all-ones fibers
+   * - ``bv_ewise_add``
+     - Element-wise add of two compressed operands written as bitvector
+       (``mask`` with WRITE_CRD_VAL): DIM 256 with 8 rows, 1,000 rows at
+       DIM 4,096 so that the mask array outgrows its region, and one row at
+       DIM 65,536 with one nonzero. Memory past each array must be
+       untouched
+   * - ``bv_spmspm``
+     - Inner-product SpMSpM with the inner level of B in bitvector
+       (BITVECTOR), at 1 % and 30 % density
+   * - ``bv_sddmm``
+     - SDDMM with its mask in bitvector, mask rows with no set bits
+       included
+   * - ``bv_errors``
+     - A segment pair above the mask's set bits and a set bit at or above
+       DIM (STATUS_STREAM, the scanner, SERR_REGION). A segment pair below
+       the mask's set bits, which must end exact with the lowest bits only.
+       A coordinate at or above DIM into a writer with ``mask`` set
+       (STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one word
+       short (STATUS_OVERFLOW). Check 16 for a scanner and a writer at DIM 0
+       and 65,537 and for ``mask`` with WRITE_DENSE, and check 15 for a
+       BITVECTOR scanner whose mask array is in an OUTPUT region. Each is
+       followed by a job that must be exact
+
+The scanner's unit test runs BITVECTOR and BV_VALUE at DIM 1, 63, 64, 65,
+512, 4,096 and 65,536, against its model, with references in and out of
+order, EMPTY references and stops, a root scanner, a mask that ends at the
+region's last word, and each error above. Its writer writes masks of the
+same shapes with ``mask`` set, with fibers that skip words, empty fibers and
+fibers that end in their last word, and checks the words appended and the
+reported count after each grant.
+
 Registers and interrupts
 ========================
 
@@ -1052,6 +1104,14 @@ its first hit, to keep simulation fast.
      - FP32 results that are signed zeros, subnormal, the largest subnormal,
        the smallest normal, normal, infinite or NaN
      - ``u_cov.cg_fp32_result``
+   * - Bitvector levels
+     - Mask words with 0, 1, 2 to 63 and 64 set bits, each in a scanned
+       and in a written level. DIM of 1, 2 to 64, 65 to 4,096 and 4,097 to
+       65,536. Each bitvector error: fewer set bits than the segment pair,
+       a set bit at or above DIM, more set bits than the segment pair, a
+       writer coordinate at or above DIM, a mask past CRD_CAP, and each
+       case of check 16
+     - ``u_cov.cg_bv_word``, ``u_cov.cg_bv_dim``, ``u_cov.cg_bv_error``
 
 Cover points inside the block are bound to the units' ports by
 ``dv/tb/fb_cov_bind.sv``. They count any instance of the unit.
@@ -1204,6 +1264,28 @@ Measured targets
        with the S0 of each row. Beside a second reader streaming from the
        tile (``scanner_gather_rate_narrow_reader``,
        ``scanner_gather_rate_wide_reader``) it requires 0.9
+   * - Bitvector scanner rate
+     - 0.9 coordinates, 0.45 words a cycle
+     - Scanner unit test, with a second reader streaming from the mask tile
+       and the segments in another tile. ``scanner_bv_rate_512`` and
+       ``scanner_bv_rate_4096``: fibers of 16 to 64 set bits, two or more
+       in every word, at DIM 512 and 4,096, which require 0.9 coordinates a
+       cycle. ``scanner_bv_sparse_rate``: fibers of 64 words with one set
+       bit or none, which requires 0.45 words a cycle. Both from the first
+       token to the last S0
+   * - Bitvector scanner alone
+     - 1 coordinate a cycle
+     - Scanner unit test (``scanner_bv_ones_rate``): all-ones fibers at DIM
+       4,096 without a second reader. The test requires no idle output
+       cycle apart from the S0 of each fiber
+   * - Bitvector writer rate
+     - 1 coordinate, 1 word, 0.5 word a cycle
+     - Scanner unit test, writer with ``mask`` set. ``writer_bv_crd_rate``:
+       64 coordinates a word, one a cycle. ``writer_bv_zero_rate``: fibers
+       of one coordinate at DIM 65,536 into a region with room, one word a
+       cycle. ``writer_bv_drain_rate``: the same fibers while the region
+       drains, one mask word every two cycles. Each requires 0.95 of its
+       target
    * - Merge output rate
      - 1 coordinate a cycle
      - Merge-accumulator unit test (``merge_crd_rate``): groups of eight
