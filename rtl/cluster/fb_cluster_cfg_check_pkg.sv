@@ -33,6 +33,7 @@ package fb_cluster_cfg_check_pkg;
     G_OUT_WRITER,
     G_MERGE,
     G_SCANNER_ARRAY,
+    G_BITVECTOR,
     G_COUNT
   } group_e;
 
@@ -59,7 +60,8 @@ package fb_cluster_cfg_check_pkg;
       return 8'd11;
       G_OUT_REGION, G_OUT_WRITER: return 8'd12;
       G_MERGE: return 8'd13;
-      default: return 8'd15;
+      G_SCANNER_ARRAY: return 8'd15;
+      default: return 8'd16;
     endcase
   endfunction
 
