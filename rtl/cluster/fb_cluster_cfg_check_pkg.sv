@@ -37,6 +37,7 @@ package fb_cluster_cfg_check_pkg;
     G_WRITE_SHARED,
     G_ARRAY_SHARED,
     G_WRITE_DRAIN,
+    G_BITVECTOR,
     G_COUNT
   } group_e;
 
@@ -67,7 +68,8 @@ package fb_cluster_cfg_check_pkg;
       G_WRITE_SOURCE: return 8'd16;
       G_WRITE_SHARED: return 8'd17;
       G_ARRAY_SHARED: return 8'd18;
-      default: return 8'd19;
+      G_WRITE_DRAIN: return 8'd19;
+      default: return 8'd20;
     endcase
   endfunction
 
