@@ -872,7 +872,8 @@ Stream error codes
        structure differs from its partner's (a value unit's operands, a
        writer's values against its coordinates, a reference against its
        coordinate), or a higher stop or done inside an open fiber where the
-       unit needs its S0 first (dropper inner input, reducer). At the
+       unit needs its S0 first (dropper inner input, reducer, writer with
+       ``mask`` set). At the
        merge-accumulator, an S1 inside an open fiber, or S2, S3 or done
        inside an open group
    * - 3
@@ -882,9 +883,12 @@ Stream error codes
        reference whose row does not lie inside its dense array (reference
        times stride plus row length above the stream's length). The read
        streams unit (21) reports the last. In bitvector modes, a scanner
-       fiber whose mask holds fewer set bits than its segment pair gives, a
-       set bit at or above DIM that a scanner reaches, and a coordinate at
-       or above DIM at a writer with ``mask`` set
+       fiber of which fewer set bits than its segment pair gives have been
+       emitted once its last word is consumed, a set bit at or above DIM
+       that a scanner reaches before the pair's count, a mask word that the
+       scanner still needs past its region or tile, and a coordinate at or
+       above DIM at a writer with ``mask`` set. Mask words past a fiber's
+       last needed set bit are never needed, so they may lie past the region
    * - 4
      - SERR_ORDER
      - A coordinate not above its predecessor in the same fiber, at an
@@ -1063,7 +1067,9 @@ shadow copy, loaded by a job, and an active copy, used by the running job. The
 idle image, to which a load first resets the shadow copy, has all registers at
 0, except the crossbar selects, which are 0x3F (unrouted). A write to an
 address that is not in the tables below, or to one of their reserved
-registers, is a descriptor error. Unlisted bits of a register are ignored.
+registers, is a descriptor error. Unlisted bits of a register are ignored,
+but software must write them as 0: release 1.1 gave writer CTRL bit 4 a
+meaning that release 1.0 ignored.
 
 Units
 -----
@@ -1172,7 +1178,7 @@ region.
    * -
      - [4]
      - ``mask``: the coordinate array is a bitvector mask (see `Bitvector
-       level`_). With mode WRITE_DENSE it is a descriptor error if enabled
+       level`_). With mode WRITE_DENSE it is check 20
    * - Writer SEG, CRD, VAL
      - [4:0]
      - Array location
