@@ -1133,3 +1133,112 @@ cases below through the scanner, the writer and the DMA.
      - low
      - Reported as SERR_REGION, which the interface names for this case.
      - scanner unit test (errors), top-level ``bv_errors``
+
+The written specification was then reviewed from the requirements and the
+changed interface and architecture alone. Its findings and their answers
+are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BV6
+     - Writer rates measured with a second reader on the mask tile. Zero
+       words at DIM 65,536 get one grant in two, 0.5 against 1, and once the
+       drain takes a burst the writer, drain and reader get one grant in
+       three, 0.33 against 0.5.
+     - high
+     - The writer's rates are measured with no other client on its tile.
+       One word a cycle is stated for the first 32 words of a level only,
+       and the draining rate for the writer and drain alone.
+     - scanner unit test (``writer_bv_zero_rate``,
+       ``writer_bv_drain_rate``)
+   * - BV7
+     - DIM 128, one set bit in word 0 of each fiber. Word 1 is read ahead
+       and dropped, so a fiber costs two grants for one useful word, 0.25
+       emitted words a cycle.
+     - medium
+     - Words are counted as words read, and the row takes fibers whose last
+       set bit lies in their last word.
+     - scanner unit test (``scanner_bv_sparse_rate``)
+   * - BV8
+     - An all-ones fiber at DIM 1 gives one coordinate and an S0 in two
+       cycles, 0.5 against 1.
+     - medium
+     - The row names DIM 4,096 and counts tokens, 4,097 in 4,097 cycles.
+     - scanner unit test (``scanner_bv_ones_rate``)
+   * - BV9
+     - BV_VALUE with 16-bit values in the mask tile, n = 16: 12 grants in
+       24 cycles give 0.67 coordinates a cycle, and a fill still running on
+       the tile gives the same.
+     - medium
+     - The conditions of the scanner's rate (fills finished, no writer or
+       drain on the tiles, VAL in a third tile for BV_VALUE) are stated
+       with the rates.
+     - scanner unit test (rate cases)
+   * - BV10
+     - A scanner that starts the next fiber's word reads only at the S0
+       pays the product, a grant and the read latency, about 5 cycles a
+       fiber, 16/22 = 0.73.
+     - medium
+     - Once the read of a fiber's last word is issued, the read stage moves
+       to the next fiber's base from the pair fetched ahead.
+     - scanner unit test (``scanner_bv_rate_512``)
+   * - BV11
+     - A mask writer with WRITE_DENSE was both a reserved value (check 11)
+       and case 1 of the bitvector check, so two designs report different
+       codes.
+     - medium
+     - The writer's CTRL row names check 20 only.
+     - cluster unit test (configuration check)
+   * - BV12
+     - A mask writer fed ``c D`` or ``c S1 D``: the bit stays in the word
+       register, no segment entry closes the fiber, and the job ends OK with
+       an unpredictable summary.
+     - medium
+     - A stop above S0 or done after a coordinate of an open mask fiber is
+       SERR_STOP.
+     - scanner unit test (writer errors)
+   * - BV13
+     - The configuration walk had no step for the bitvector check, so its
+       order against other codes was open.
+     - low
+     - Check 20 is taken at the scanner steps 17 + u and the writer steps w.
+     - cluster unit test (configuration check)
+   * - BV14
+     - A fiber whose unneeded trailing words lie past its region: one
+       sentence made it SERR_REGION, another STATUS_OK.
+     - low
+     - Only a word still needed is SERR_REGION, in the interface's error
+       table.
+     - scanner unit test (region edge)
+   * - BV15
+     - DIM 64, fiber {5}: a count sampled before the last word's bit is
+       emitted flags a good fiber.
+     - low
+     - The count is taken after the bits of word W - 1 have left.
+     - scanner unit test (bit 63 of the last word)
+   * - BV16
+     - The kernel mappings named the mode as the only change, and an idle
+       DIM of 0 fails check 20.
+     - low
+     - The mappings set DIM as well.
+     - top-level ``bv_ewise_mul``
+   * - BV17
+     - Writer CTRL bit 4 was ignored in release 1.0, so a stray bit now
+       changes a job.
+     - low
+     - Software must write unlisted bits as 0, stated with the register
+       rules.
+     - none, a rule for software
+   * - BV18
+     - The largest job shapes and the watchdog limit did not cover mask
+       arrays and long runs of empty words.
+     - low
+     - Both sections now give the bitvector case.
+     - none, arithmetic in the architecture
