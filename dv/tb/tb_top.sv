@@ -853,11 +853,28 @@ module tb_top;
 
   // a writer whose value input comes from a value unit fed only by itself
   function automatic fb_job hang_job(string name, int slot, fb_job_data d);
-    fb_job j = new_job(name, slot, d);
+    fb_job         j = new_job(name, slot, d);
+    fb_array_loc_t values;
+    int            t = 0;
     j.build();
+
+    // Writer 0's values get an output region of one line, which holds their whole capacity,
+    // because the configuration check rejects an array that shares a region or can outgrow
+    // its region without a write stream.
+    while (t < NUM_TILES - 1 && (j.place.used_regions[t] == NUM_REGIONS ||
+                                 j.place.used_lines[t] == TILE_LINES)) t++;
+    if (j.place.used_regions[t] == NUM_REGIONS || j.place.used_lines[t] == TILE_LINES) begin
+      $fatal(1, "placement: no room for the hung writer's values");
+    end
+    values.tile = TILE_SEL_W'(t);
+    values.region = REGION_W'(j.place.used_regions[t]);
+    j.desc.add(0, UNIT_TILE + t, 2 * int'(values.region), 32'(j.place.used_lines[t]));
+    j.desc.add(0, UNIT_TILE + t, 2 * int'(values.region) + 1, (32'(REGION_OUTPUT) << 16) | 32'h1);
+    j.place.used_regions[t]++;
+    j.place.used_lines[t]++;
     j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(j.loc(A_X_VAL)));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 32'd1024);
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(values));
+    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 32'(2 * LINE_WORDS));
     j.desc.add(0, UNIT_VALUE + 1, 0, 32'h1 | (OP_ADD << 1) | (VT_FP32 << 3) | (VT_FP32 << 5));
     j.route(DST_VALUE + 2, SRC_VALUE + 1);
     j.route(DST_VALUE + 3, SRC_VALUE + 1);
