@@ -123,11 +123,17 @@ cycles:
      - Fiber DMA, which copies the stream tables in the next cycle
      - C + 3, tables in C + 4
 
-The command reads and writes between the command processor and the DMA
-are valid/ready pairs that meet the rule as they stand. Their beats and
-responses leave registers, and the command processor registers the read
-beats once more before it checks a ring entry's length, which adds one
-cycle to every command read and none to the urgent budget below.
+The command processor offers the ring-entry reads and the descriptor
+bursts of each class on two read request ports of their own, each driven
+from a register. The DMA takes each port into a register slice of two
+entries, whose ready is a register and which passes one request a cycle.
+A request therefore reaches the DMA's command address registers from the
+slice, inside the DMA, and the slice adds one cycle to every command read
+and to the urgent budget below. The command writes are valid/ready pairs
+that meet the rule as they stand. The read beats and write responses leave
+registers, and the command processor registers the read beats once more
+before it checks a ring entry's length, which adds one cycle to every
+command read and none to the urgent budget.
 
 Flush, start and configuration writes keep their order and spacing on the
 way, so every unit sees them as the command processor issued them, and the
@@ -1844,10 +1850,11 @@ loading runs at one write a cycle once the first beat has arrived, at up to
 bursts (see `Tag classes`_).
 
 Ring-entry reads and descriptor bursts of a class leave the front end
-through one request port, the entry read first when both wait. The DMA holds
-one request of each kind per class, so an entry read never waits behind a
-descriptor burst that is waiting for a tag, and it issues the entry read
-first. Both kinds share the class's command stream, so their beats return in
+through a request port for each kind, and each port has its own slice at the
+DMA's input. The DMA holds one request of each kind per class behind the
+slices and takes the entry read from its slice first when both wait, so an
+entry read never waits behind a descriptor burst that is waiting for a tag,
+and it issues the entry read first. Both kinds share the class's command stream, so their beats return in
 the order their addresses were issued. Each beat carries an entry bit, taken
 from its tag, by which the front end routes it to the fetcher or the loader.
 
@@ -1945,37 +1952,42 @@ The budget below is the path from the write data handshake of UQ_TAIL to
        registers the entry read
      - 1
    * - 3
-     - The DMA's urgent command queue takes the read
+     - The DMA's input slice for urgent entry reads takes the read
      - 1
    * - 4
+     - The DMA's urgent command queue takes the read
+     - 1
+   * - 5
      - A tag is taken and the burst is registered on AR (urgent command
        reads first)
      - 1
-   * - 5
+   * - 6
      - A read address of either class already presented waits for
        ``ARREADY``
      - memory
    * -
-     - Total without step 5
-     - 4
+     - Total without step 6
+     - 5
 
 Three rules keep the path free of other traffic. The fetcher does not wait
 for the loader, so a doorbell that arrives while an earlier urgent job is
 loading or waiting for clusters is read at once. Four tags, one for each
 fetcher slot, are kept for urgent ring-entry reads, so step 4 finds a tag
 even when every other tag is held (see `Tag classes`_). Urgent command reads
-go ahead of all other reads at step 4, and ring-entry reads go ahead of
-descriptor bursts at step 2. Other traffic can add only step 5, since an AXI
+go ahead of all other reads at step 5, and ring-entry reads have a port and
+a slice apart from descriptor bursts at steps 2 to 4. Other traffic can add
+only step 6, since an AXI
 address cannot be withdrawn, whichever class or job it belongs to.
 
 The path holds while the fetcher has room, that is while fewer than four
 urgent entries are read and not yet taken by the loader. Because the fetcher
 never holds more than four entry reads, a kept tag is free for each of them,
 so back-to-back doorbells and a doorbell that moves TAIL by several entries
-each get the bound. The DMA holds one ring-entry read of each class, and
-its ready is a register that rises in the cycle after the held read is
-issued on AR, so the entries of one doorbell are read every second cycle.
-Only the first entry counts against the budget.
+each get the bound. The DMA holds one ring-entry read of each class behind
+the slice, and takes the next from the slice in the cycle after the held
+read is issued on AR, so the entries of one doorbell are read every second
+cycle, and up to two more wait in the slice. Only the first entry counts
+against the budget.
 
 Fiber DMA
 =========
