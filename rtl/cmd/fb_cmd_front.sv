@@ -25,8 +25,10 @@ module fb_cmd_front
     input  logic [JOB_W-1:0] job_i,
 
     // command reads
-    output fb_cmd_rd_req_t  rd_req_o,
-    input  logic            rd_ready_i,
+    output fb_cmd_rd_req_t  entry_req_o,
+    input  logic            entry_ready_i,
+    output fb_cmd_rd_req_t  desc_req_o,
+    input  logic            desc_ready_i,
     /* verilator lint_off UNUSEDSIGNAL */  // beats are counted, so last is not needed
     input  fb_cmd_rd_beat_t rd_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -174,8 +176,8 @@ module fb_cmd_front
   // queued entries are loaded even after enable falls, so the class goes idle
   assign job_req_o = state_q == FRONT_IDLE && fetched_valid;
   assign index_mask = RING_IDX_W'((32'd1 << ring_cfg_i.size_log2) - 1);
-  assign entry_take = entry_req_q.valid && rd_ready_i;
-  assign req_take = !entry_req_q.valid && req_q.valid && rd_ready_i;
+  assign entry_take = entry_req_q.valid && entry_ready_i;
+  assign req_take = req_q.valid && desc_ready_i;
   assign fetch_go = enable_i && fetch_q != ring_tail_i && 32'(ahead_q) < ENTRY_SLOTS &&
       (!entry_req_q.valid || entry_take);
   assign entry_in = rd_beat_i.valid && rd_beat_i.entry;
@@ -293,8 +295,10 @@ module fb_cmd_front
     if (req_take) begin
       req_d.valid = 1'b0;
     end
-    outstanding_d = outstanding_q + (req_take ? OUT_W'(req_q.beats) : '0) -
-        (beat_in ? OUT_W'(1) : '0);
+    outstanding_d = outstanding_q - (beat_in ? OUT_W'(1) : '0);
+    if (req_take) begin
+      outstanding_d = outstanding_q + OUT_W'(req_q.beats) - (beat_in ? OUT_W'(1) : '0);
+    end
 
     // descriptor requests while the load is healthy
     if ((state_q == FRONT_HEADER || state_q == FRONT_ALLOC || state_q == FRONT_CLEAR ||
@@ -553,7 +557,8 @@ module fb_cmd_front
 
   assign ring_head_o = head_q;
   assign busy_o = state_q != FRONT_IDLE || ahead_q != '0;
-  assign rd_req_o = entry_req_q.valid ? entry_req_q : req_q;
+  assign entry_req_o = entry_req_q;
+  assign desc_req_o = req_q;
   assign alloc_req_o = state_q == FRONT_ALLOC;
   assign alloc_count_o = job_q.count;
   assign cfg_clear_o = clear_q;

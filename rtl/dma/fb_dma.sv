@@ -45,8 +45,10 @@ module fb_dma
     input  logic                                                       m_axi_rvalid_i,
     output logic                                                       m_axi_rready_o,
     // command processor
-    input  fb_cmd_rd_req_t    [             1:0]                       cmd_rd_req_i,
-    output logic              [             1:0]                       cmd_rd_ready_o,
+    input  fb_cmd_rd_req_t    [             1:0]                       cmd_entry_req_i,
+    output logic              [             1:0]                       cmd_entry_ready_o,
+    input  fb_cmd_rd_req_t    [             1:0]                       cmd_desc_req_i,
+    output logic              [             1:0]                       cmd_desc_ready_o,
     output fb_cmd_rd_beat_t   [             1:0]                       cmd_rd_beat_o,
     input  fb_cmd_wr_req_t                                             cmd_wr_req_i,
     output logic                                                       cmd_wr_ready_o,
@@ -241,6 +243,57 @@ module fb_dma
       .row_beats_o   (row_beats)
   );
 
+  // command read slices, one per class and request kind
+  localparam int unsigned CMD_REQ_W = $bits(fb_cmd_rd_req_t) - 1;
+
+  logic [1:0] entry_valid;
+  logic [1:0][CMD_REQ_W-1:0] entry_data;
+  logic [1:0] entry_ready;
+  logic [1:0] desc_valid;
+  logic [1:0][CMD_REQ_W-1:0] desc_data;
+  logic [1:0] desc_ready;
+  fb_cmd_rd_req_t [1:0] cmd_rd_req;
+  logic [1:0] cmd_rd_ready;
+
+  for (genvar k = 0; k < 2; k++) begin : g_cmd_slice
+    fb_skid #(
+        .WIDTH(CMD_REQ_W)
+    ) u_entry_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (cmd_entry_req_i[k].valid),
+        .in_data_i  (cmd_entry_req_i[k][CMD_REQ_W-1:0]),
+        .in_ready_o (cmd_entry_ready_o[k]),
+        .out_valid_o(entry_valid[k]),
+        .out_data_o (entry_data[k]),
+        .out_ready_i(entry_ready[k])
+    );
+
+    fb_skid #(
+        .WIDTH(CMD_REQ_W)
+    ) u_desc_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (cmd_desc_req_i[k].valid),
+        .in_data_i  (cmd_desc_req_i[k][CMD_REQ_W-1:0]),
+        .in_ready_o (cmd_desc_ready_o[k]),
+        .out_valid_o(desc_valid[k]),
+        .out_data_o (desc_data[k]),
+        .out_ready_i(desc_ready[k])
+    );
+
+    // entry read first
+    assign cmd_rd_req[k] = entry_valid[k] ? fb_cmd_rd_req_t'({1'b1, entry_data[k]}) :
+        fb_cmd_rd_req_t'({desc_valid[k], desc_data[k]});
+    assign entry_ready[k] = cmd_rd_ready[k];
+    assign desc_ready[k] = cmd_rd_ready[k] && !entry_valid[k];
+
+    `FB_ASSERT(entry_port_kind, cmd_entry_req_i[k].valid |-> cmd_entry_req_i[k].entry)
+    `FB_ASSERT(desc_port_kind, cmd_desc_req_i[k].valid |-> !cmd_desc_req_i[k].entry)
+  end
+
   fb_dma_rd_req u_rd_req (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -254,8 +307,8 @@ module fb_dma
       .row_beats_i    (row_beats),
       .discard_i      (discard),
       .discard_job_i  (discard_job),
-      .cmd_rd_req_i   (cmd_rd_req_i),
-      .cmd_rd_ready_o (cmd_rd_ready_o),
+      .cmd_rd_req_i   (cmd_rd_req),
+      .cmd_rd_ready_o (cmd_rd_ready),
       .free_found_i   (free_found),
       .free_tag_i     (free_tag),
       .retire_valid_i (retire_valid),

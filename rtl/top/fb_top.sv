@@ -74,8 +74,10 @@ module fb_top
   logic rst_n;
 
   // command processor and DMA
-  fb_cmd_rd_req_t [1:0] cmd_rd_req;
-  logic [1:0] cmd_rd_ready;
+  fb_cmd_rd_req_t [1:0] cmd_entry_req;
+  logic [1:0] cmd_entry_ready;
+  fb_cmd_rd_req_t [1:0] cmd_desc_req;
+  logic [1:0] cmd_desc_ready;
   fb_cmd_rd_beat_t [1:0] cmd_rd_beat;
   fb_cmd_wr_req_t cmd_wr_req;
   logic cmd_wr_ready;
@@ -147,8 +149,10 @@ module fb_top
       .s_axil_rresp_o   (s_axil_rresp_o),
       .s_axil_rvalid_o  (s_axil_rvalid_o),
       .s_axil_rready_i  (s_axil_rready_i),
-      .cmd_rd_req_o     (cmd_rd_req),
-      .cmd_rd_ready_i   (cmd_rd_ready),
+      .cmd_entry_req_o  (cmd_entry_req),
+      .cmd_entry_ready_i(cmd_entry_ready),
+      .cmd_desc_req_o   (cmd_desc_req),
+      .cmd_desc_ready_i (cmd_desc_ready),
       .cmd_rd_beat_i    (cmd_rd_beat),
       .cmd_wr_req_o     (cmd_wr_req),
       .cmd_wr_ready_i   (cmd_wr_ready),
@@ -215,8 +219,10 @@ module fb_top
       .m_axi_rlast_i    (m_axi_rlast_i),
       .m_axi_rvalid_i   (m_axi_rvalid_i),
       .m_axi_rready_o   (m_axi_rready_o),
-      .cmd_rd_req_i     (cmd_rd_req),
-      .cmd_rd_ready_o   (cmd_rd_ready),
+      .cmd_entry_req_i  (cmd_entry_req),
+      .cmd_entry_ready_o(cmd_entry_ready),
+      .cmd_desc_req_i   (cmd_desc_req),
+      .cmd_desc_ready_o (cmd_desc_ready),
       .cmd_rd_beat_o    (cmd_rd_beat),
       .cmd_wr_req_i     (cmd_wr_req),
       .cmd_wr_ready_o   (cmd_wr_ready),

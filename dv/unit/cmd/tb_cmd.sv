@@ -39,8 +39,10 @@ module tb_cmd;
   logic rvalid;
 
   // DMA side
-  fb_cmd_rd_req_t [1:0] rd_req;
-  logic [1:0] rd_ready;
+  fb_cmd_rd_req_t [1:0] entry_req;
+  logic [1:0] entry_ready;
+  fb_cmd_rd_req_t [1:0] desc_req;
+  logic [1:0] desc_ready;
   fb_cmd_rd_beat_t [1:0] rd_beat;
   fb_cmd_wr_req_t wr_req;
   logic wr_ready;
@@ -89,8 +91,10 @@ module tb_cmd;
       .s_axil_rresp_o   (rresp),
       .s_axil_rvalid_o  (rvalid),
       .s_axil_rready_i  (1'b1),
-      .cmd_rd_req_o     (rd_req),
-      .cmd_rd_ready_i   (rd_ready),
+      .cmd_entry_req_o  (entry_req),
+      .cmd_entry_ready_i(entry_ready),
+      .cmd_desc_req_o   (desc_req),
+      .cmd_desc_ready_i (desc_ready),
       .cmd_rd_beat_i    (rd_beat),
       .cmd_wr_req_o     (wr_req),
       .cmd_wr_ready_i   (wr_ready),
@@ -163,36 +167,48 @@ module tb_cmd;
   int unsigned doorbell_cycle;
   int unsigned urgent_latency;
   logic urgent_waiting;
-  logic rd_ready_random;
   int unsigned read_latency;
   logic [47:0] watch_addr;
   logic watch_seen;
   int unsigned watch_cycle;
 
   always @(negedge clk) begin
-    rd_ready_random = ($urandom_range(0, 3) != 0);
-    rd_ready[0] = rst_n && rd_ready_random;
-    rd_ready[1] = rst_n;
+    entry_ready[0] = rst_n && ($urandom_range(0, 3) != 0);
+    desc_ready[0]  = rst_n && ($urandom_range(0, 3) != 0);
+    entry_ready[1] = rst_n;
+    desc_ready[1]  = rst_n;
   end
 
   always @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
+      fb_cmd_rd_req_t taken[$];
+      taken.delete();
       rd_beat[k] <= '0;
-      if (rst_n && rd_req[k].valid && rd_ready[k]) begin
+
+      // both kinds in one cycle go out entry first, as the DMA issues them
+      if (rst_n && entry_req[k].valid && entry_ready[k]) begin
+        if (!entry_req[k].entry) fail("descriptor burst on the entry port");
+        taken.push_back(entry_req[k]);
+      end
+      if (rst_n && desc_req[k].valid && desc_ready[k]) begin
+        if (desc_req[k].entry) fail("entry read on the descriptor port");
+        taken.push_back(desc_req[k]);
+      end
+      foreach (taken[i]) begin
         rd_requests[k]++;
-        entry_requests[k] += int'(rd_req[k].entry);
-        if (k == CLASS_NORMAL && rd_req[k].entry) entry_log.push_back(rd_req[k].addr);
-        if (rd_req[k].beats == 0 || rd_req[k].beats > 8 ||
-            int'(rd_req[k].addr[7:5]) + int'(rd_req[k].beats) > 8) begin
+        entry_requests[k] += int'(taken[i].entry);
+        if (k == CLASS_NORMAL && taken[i].entry) entry_log.push_back(taken[i].addr);
+        if (taken[i].beats == 0 || taken[i].beats > 8 ||
+            int'(taken[i].addr[7:5]) + int'(taken[i].beats) > 8) begin
           fail("command read crosses a 256-byte block");
         end
-        if (!rd_req[k].entry && !watch_seen && rd_req[k].addr == watch_addr) begin
+        if (!taken[i].entry && !watch_seen && taken[i].addr == watch_addr) begin
           watch_seen  = 1'b1;
           watch_cycle = cycle;
         end
-        for (int b = 0; b < int'(rd_req[k].beats); b++) begin
-          rd_addr_q[k][rd_tail[k]%QUEUE_DEPTH] = rd_req[k].addr + 48'(32 * b);
-          rd_entry_q[k][rd_tail[k]%QUEUE_DEPTH] = rd_req[k].entry;
+        for (int b = 0; b < int'(taken[i].beats); b++) begin
+          rd_addr_q[k][rd_tail[k]%QUEUE_DEPTH] = taken[i].addr + 48'(32 * b);
+          rd_entry_q[k][rd_tail[k]%QUEUE_DEPTH] = taken[i].entry;
           rd_due_q[k][rd_tail[k]%QUEUE_DEPTH]  = cycle + read_latency + 32'(k == 0 ? b : 0);
           rd_tail[k]++;
         end
@@ -213,7 +229,7 @@ module tb_cmd;
     if (rst_n && dut.u_regs.write_fire && dut.u_regs.write_addr == REG_UQ_TAIL) begin
       doorbell_cycle <= cycle;
       urgent_waiting <= 1'b1;
-    end else if (urgent_waiting && rd_req[CLASS_URGENT].valid && rd_req[CLASS_URGENT].entry) begin
+    end else if (urgent_waiting && entry_req[CLASS_URGENT].valid) begin
       urgent_latency <= cycle - doorbell_cycle;
       urgent_waiting <= 1'b0;
     end

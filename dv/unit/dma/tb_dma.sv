@@ -106,8 +106,10 @@ module tb_dma;
   logic rvalid;
   logic rready;
 
-  fb_cmd_rd_req_t [1:0] cmd_rd_req;
-  logic [1:0] cmd_rd_ready;
+  fb_cmd_rd_req_t [1:0] cmd_entry_req;
+  logic [1:0] cmd_entry_ready;
+  fb_cmd_rd_req_t [1:0] cmd_desc_req;
+  logic [1:0] cmd_desc_ready;
   fb_cmd_rd_beat_t [1:0] cmd_rd_beat;
   fb_cmd_wr_req_t cmd_wr_req;
   logic cmd_wr_ready;
@@ -176,8 +178,10 @@ module tb_dma;
       .m_axi_rlast_i    (rlast),
       .m_axi_rvalid_i   (rvalid),
       .m_axi_rready_o   (rready),
-      .cmd_rd_req_i     (cmd_rd_req),
-      .cmd_rd_ready_o   (cmd_rd_ready),
+      .cmd_entry_req_i  (cmd_entry_req),
+      .cmd_entry_ready_o(cmd_entry_ready),
+      .cmd_desc_req_i   (cmd_desc_req),
+      .cmd_desc_ready_o (cmd_desc_ready),
       .cmd_rd_beat_o    (cmd_rd_beat),
       .cmd_wr_req_i     (cmd_wr_req),
       .cmd_wr_ready_o   (cmd_wr_ready),
@@ -1207,13 +1211,17 @@ module tb_dma;
                                        read_resp(addr + 64'(32 * k)) != 0});
     end
     if (entry) entry_addrs[addr] = 1;
-    cmd_rd_req[cls] = '{valid: 1'b1, entry: entry, addr: 48'(addr), beats: 8'(beats)};
-    // ready depends on the request kind, so it is sampled once it has settled
-    #0.5;
-    while (!cmd_rd_ready[cls]) @(negedge clk);
+    if (entry) begin
+      cmd_entry_req[cls] = '{valid: 1'b1, entry: 1'b1, addr: 48'(addr), beats: 8'(beats)};
+      while (!cmd_entry_ready[cls]) @(negedge clk);
+    end else begin
+      cmd_desc_req[cls] = '{valid: 1'b1, entry: 1'b0, addr: 48'(addr), beats: 8'(beats)};
+      while (!cmd_desc_ready[cls]) @(negedge clk);
+    end
     accepted = cycle;
     @(negedge clk);
-    cmd_rd_req[cls] = '0;
+    if (entry) cmd_entry_req[cls] = '0;
+    else cmd_desc_req[cls] = '0;
   endtask
 
   task automatic cmd_write(input fb_class_e cls, input longint unsigned addr);
@@ -1390,10 +1398,13 @@ module tb_dma;
     $display("tb_dma: discard done, %0d tiles held fill words at an end", ends_with_fills_queued);
   endtask
 
-  // urgent ring-entry reads of two and four doorbells, each measured from its acceptance
+  // Urgent ring-entry reads of two and four doorbells. A read that finds no earlier one waiting
+  // is measured from its acceptance, and a read accepted into the input slice behind another is
+  // issued within two cycles of it.
   task automatic entry_burst(input longint unsigned base, input int unsigned gap,
                              input string where);
     int unsigned accepted[ENTRY_TAGS];
+    int unsigned issued[ENTRY_TAGS];
     int unsigned worst;
     worst = 0;
     for (int n = 2; n <= ENTRY_TAGS; n += 2) begin
@@ -1403,18 +1414,26 @@ module tb_dma;
         cmd_read(CLASS_URGENT, base + 64'(256 * n + 32 * k), 1, accepted[k], 1'b1);
         repeat (gap) @(negedge clk);
       end
-      repeat (10) @(negedge clk);
+      repeat (20) @(negedge clk);
       for (int k = 0; k < n; k++) begin
         int unsigned waited;
-        waited = 0;
+        issued[k] = 0;
         for (int i = mark; i < ar_log.size(); i++) begin
-          if (ar_log[i].addr == base + 64'(256 * n + 32 * k))
-            waited = ar_log[i].cycle - accepted[k];
+          if (ar_log[i].addr == base + 64'(256 * n + 32 * k)) issued[k] = ar_log[i].cycle;
         end
-        if (waited == 0 || waited > 4) begin
-          fail($sformatf("entry read %0d of %0d %s issued after %0d cycles", k, n, where, waited));
+        waited = (issued[k] > accepted[k]) ? issued[k] - accepted[k] : 0;
+        if (k > 0 && issued[k-1] > accepted[k]) begin
+          if (issued[k] == 0 || issued[k] <= issued[k-1] || issued[k] - issued[k-1] > 2) begin
+            fail($sformatf("entry read %0d of %0d %s issued %0d cycles after the one ahead", k, n,
+                           where, int'(issued[k]) - int'(issued[k-1])));
+          end
+        end else begin
+          if (waited == 0 || waited > 4) begin
+            fail($sformatf("entry read %0d of %0d %s issued after %0d cycles", k, n, where,
+                           waited));
+          end
+          if (waited > worst) worst = waited;
         end
-        if (waited > worst) worst = waited;
       end
       drain_cmd_checks();
     end
@@ -2989,7 +3008,8 @@ module tb_dma;
   endtask
 
   initial begin
-    cmd_rd_req = '0;
+    cmd_entry_req = '0;
+    cmd_desc_req = '0;
     cmd_wr_req = '0;
     job_start = '0;
     job_discard = 1'b0;

@@ -2,6 +2,7 @@
 rtl/pkg/fb_pkg.sv
 rtl/common/fb_fifo.sv
 rtl/common/fb_rr_arb.sv
+rtl/common/fb_skid.sv
 rtl/models/fb_ram_rob.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/models/fb_ram_stage.sv
