@@ -187,10 +187,26 @@ released, every ready and valid output is low (``s_axil_awready_o``,
 ``s_axil_wready_o``, ``s_axil_bvalid_o``, ``s_axil_arready_o``,
 ``s_axil_rvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
 ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``) and ``irq_o`` is
-low. The synchronized release takes effect
-at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In the cycle
-after that edge the AXI4-Lite slave accepts a read address, a write address
-and write data, and ``m_axi_rready_o`` and ``m_axi_bready_o`` are high.
+low. The synchronized release takes effect at the second rising edge of
+``clk_i`` after ``rst_ni`` rises. The readies of the AXI4-Lite slave are
+registers that the reset clears, and they rise one edge after the release.
+Counting the rising edges of ``clk_i`` from the rise of ``rst_ni``, each port
+first takes a transfer as the table gives. A transfer offered on the slave
+from the rise of ``rst_ni`` is taken at the fourth edge and not at the third.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Ready
+     - High from
+     - First transfer
+   * - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``
+     - Edge 3
+     - Edge 4
+   * - ``m_axi_rready_o``, ``m_axi_bready_o``
+     - Edge 2
+     - Edge 3
 
 A reset in mid-traffic abandons all jobs, queued requests and transactions in
 flight. Registers return to their reset values, and no record is written for

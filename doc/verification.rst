@@ -572,13 +572,17 @@ Corner cases
    * - Subnormal products and sums (R2-5)
      - Top-level ``subnormal``. FP32 unit test and primitive unit test
        (2^-70 x 2^-70 in BF16)
-   * - Reset alone, in mid-traffic, and an access in the first cycle after
-       release
+   * - Reset alone, in mid-traffic, and an access in the first cycle the
+       slave accepts after release
      - Top-level ``reset`` and ``reg_reset`` (jobs of both classes running,
-       then a read and a doorbell in the first cycle). Top-level
-       ``reg_timing`` and ``reg_irq``. ``closure_resets``: resets of one,
-       three and eight cycles, 60, 250 and 480 cycles after a doorbell, each
-       followed by a job from scratch. Command processor, common cell and
+       then a read and a doorbell offered from the release and taken at the
+       fourth edge, not before). Top-level ``reg_timing`` and ``reg_irq``,
+       and ``regs``, which checks the slave's readies low in the cycle after
+       the synchronized release and high in the next. ``closure_resets``:
+       resets of one, three and eight cycles, 60, 250 and 480 cycles after a
+       doorbell, each followed by a read taken at the fourth edge and a job
+       from scratch. Command processor unit test (readies low until the first
+       edge after its reset, access taken at the second), common cell and
        merge-accumulator unit tests
    * - Doorbells back to back and after a short gap
      - Top-level ``closure_doorbells``: one entry or an entry of each class
@@ -937,9 +941,9 @@ memory layouts with the same values.
        modulo the size and cleared by a SIZE write, the busy flags of STATUS,
        and BASE and SIZE writes ignored while CONTROL.enable is set
    * - ``reg_timing``
-     - A read and a write offered in the first cycle after reset, both taken
-       at the edge after the synchronized release. Address and data in
-       either order, write response valid from the later handshake, held
+     - A read and a write offered from the rise of ``rst_ni``, both taken at
+       the fourth edge, the second after the synchronized release. Address
+       and data in either order, write response valid from the later handshake, held
        responses, a second read or write held until the first response is
        taken, a read and a write of one register together. CYCLES advances by
        the edges between two reads

@@ -199,7 +199,8 @@
     endtask
   endclass
 
-  // resets of one cycle and of a few cycles, early after the doorbell, then a job from scratch
+  // resets of one cycle and of a few cycles, early after the doorbell, each followed by a read in
+  // the first cycle the slave accepts and a job from scratch
   class closure_resets_test extends top_test;
     virtual task run();
       int delay[3] = '{60, 250, 480};
@@ -218,6 +219,7 @@
         wait_cycles(length[k]);
         @(negedge clk);
         rst_n = 1'b1;
+        first_read_after_reset($sformatf("closure_reset%0d", k));
         pending.delete();
         u_mem.clear_ranges();
         u_cov.reset_cg.sample(delay[k], length[k]);

@@ -94,14 +94,28 @@
     if (regs_errors <= 60) $error("tb_top: regs: %s", msg);
   endfunction
 
-  // ready and valid outputs stay low until the synchronized release, then the master's readies rise
+  // Ready and valid outputs stay low until the synchronized release, then the master's readies
+  // rise. The slave's readies rise one edge later.
 
   longint unsigned regs_release_edge;
   bit              regs_released;
 
   always @(negedge clk) begin
     #(CLK_PERIOD / 8);
-    if (regs_sync_check && rst_n && regs_released && regs_edge <= regs_release_edge + 2) begin
+    if (regs_sync_check && rst_n && regs_released && regs_edge <= regs_release_edge + 3) begin
+      if (regs_edge == regs_release_edge + 3) begin
+        if (axil.awready !== 1'b1 || axil.wready !== 1'b1 || axil.arready !== 1'b1) begin
+          regs_fail($sformatf(
+                    "in the cycle after the third edge: awready %b wready %b arready %b",
+                    axil.awready,
+                    axil.wready,
+                    axil.arready
+                    ));
+        end
+      end else if (regs_edge == regs_release_edge + 2 &&
+                   (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0)) begin
+        regs_fail("in the cycle after the synchronized release: a slave ready is high");
+      end
       if (regs_edge < regs_release_edge + 2) begin
         if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0 || axil.bvalid !== 1'b0 ||
             axil.rvalid !== 1'b0 || arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 ||
@@ -111,7 +125,7 @@
                     regs_edge - regs_release_edge
                     ));
         end
-      end else if (rready !== 1'b1 || bready !== 1'b1) begin
+      end else if (regs_edge == regs_release_edge + 2 && (rready !== 1'b1 || bready !== 1'b1)) begin
         regs_fail($sformatf(
                   "in the cycle after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
                   rready,
@@ -451,7 +465,8 @@
       regs_model_reset();
     endtask
 
-    // a read and a write offered in the first cycle after release, both taken at the edge after it
+    // A read and a write offered from the release, both taken at the fourth edge after it, the
+    // second after the synchronized release. The ready checks above fail a take at an earlier edge.
     task regs_first_cycle(logic [15:0] read_addr, logic [31:0] read_expected,
                                     logic [15:0] write_addr, logic [31:0] write_data,
                                     logic [3:0] strb, string what);
@@ -462,10 +477,10 @@
         regs_read(read_addr, v, rresp, 0, 1);
         regs_write(write_addr, write_data, wresp, 0, 0, 0, strb, 1);
       join
-      if (regs_ar_edge != regs_release_edge + 3 || regs_aw_edge != regs_release_edge + 3 ||
-          regs_w_edge != regs_release_edge + 3) begin
+      if (regs_ar_edge != regs_release_edge + 4 || regs_aw_edge != regs_release_edge + 4 ||
+          regs_w_edge != regs_release_edge + 4) begin
         regs_fail($sformatf(
-                  "%s: AR, AW and W taken %0d, %0d and %0d edges after rst_ni rose, expected 3",
+                  "%s: AR, AW and W taken %0d, %0d and %0d edges after rst_ni rose, expected 4",
                   what,
                   regs_ar_edge - regs_release_edge,
                   regs_aw_edge - regs_release_edge,

@@ -5,7 +5,7 @@ module fb_cmd_regs
   import fb_cmd_pkg::*;
 (
     input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */  // gates the slave's ready outputs and the assertions
+    /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
@@ -77,11 +77,16 @@ module fb_cmd_regs
   logic irq_q;
 
   // write channel
+  logic awready_q;
+  logic wready_q;
   logic aw_held_q;
+  logic aw_held_d;
   logic [REG_ADDR_W-1:0] aw_addr_q;
   logic w_held_q;
+  logic w_held_d;
   logic [31:0] w_data_q;
   logic bvalid_q;
+  logic bvalid_d;
   logic [1:0] bresp_q;
   logic aw_take;
   logic w_take;
@@ -91,18 +96,22 @@ module fb_cmd_regs
   logic write_hit;
 
   // read channel
+  logic arready_q;
   logic ar_held_q;
+  logic ar_held_d;
   logic [REG_ADDR_W-1:0] ar_addr_q;
   logic rvalid_q;
+  logic rvalid_d;
   logic [31:0] rdata_q;
   logic [1:0] rresp_q;
   logic [31:0] read_data;
   logic read_hit;
 
-  // one write and one read at a time
-  assign s_axil_awready_o = rst_ni && !aw_held_q && !bvalid_q;
-  assign s_axil_wready_o = rst_ni && !w_held_q && !bvalid_q;
-  assign s_axil_arready_o = rst_ni && !ar_held_q && !rvalid_q;
+  // One write and one read at a time. The readies are registers that the reset clears, so they
+  // first rise at the first edge after the synchronized release.
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o = wready_q;
+  assign s_axil_arready_o = arready_q;
   assign s_axil_bvalid_o = bvalid_q;
   assign s_axil_bresp_o = bresp_q;
   assign s_axil_rvalid_o = rvalid_q;
@@ -148,8 +157,31 @@ module fb_cmd_regs
   assign read_hit  = mapped(ar_addr_q);
 
   // write channel handshake
+  always_comb begin
+    aw_held_d = aw_held_q;
+    w_held_d  = w_held_q;
+    bvalid_d  = bvalid_q;
+    if (write_fire) begin
+      aw_held_d = 1'b0;
+      w_held_d  = 1'b0;
+      bvalid_d  = 1'b1;
+    end else begin
+      if (aw_take) begin
+        aw_held_d = 1'b1;
+      end
+      if (w_take) begin
+        w_held_d = 1'b1;
+      end
+    end
+    if (bvalid_q && s_axil_bready_i) begin
+      bvalid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
       aw_held_q <= 1'b0;
       aw_addr_q <= '0;
       w_held_q  <= 1'b0;
@@ -157,23 +189,20 @@ module fb_cmd_regs
       bvalid_q  <= 1'b0;
       bresp_q   <= RESP_OKAY;
     end else begin
+      awready_q <= !aw_held_d && !bvalid_d;
+      wready_q  <= !w_held_d && !bvalid_d;
+      aw_held_q <= aw_held_d;
+      w_held_q  <= w_held_d;
+      bvalid_q  <= bvalid_d;
       if (write_fire) begin
-        aw_held_q <= 1'b0;
-        w_held_q  <= 1'b0;
-        bvalid_q  <= 1'b1;
-        bresp_q   <= write_hit ? RESP_OKAY : RESP_SLVERR;
+        bresp_q <= write_hit ? RESP_OKAY : RESP_SLVERR;
       end else begin
         if (aw_take) begin
-          aw_held_q <= 1'b1;
           aw_addr_q <= s_axil_awaddr_i;
         end
         if (w_take) begin
-          w_held_q <= 1'b1;
           w_data_q <= s_axil_wdata_i;
         end
-      end
-      if (bvalid_q && s_axil_bready_i) begin
-        bvalid_q <= 1'b0;
       end
     end
   end
@@ -313,26 +342,39 @@ module fb_cmd_regs
   end
 
   // read channel: address held one cycle, then data from a flop
+  always_comb begin
+    ar_held_d = ar_held_q;
+    rvalid_d  = rvalid_q;
+    if (s_axil_arvalid_i && s_axil_arready_o) begin
+      ar_held_d = 1'b1;
+    end
+    if (ar_held_q) begin
+      ar_held_d = 1'b0;
+      rvalid_d  = 1'b1;
+    end
+    if (rvalid_q && s_axil_rready_i) begin
+      rvalid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      arready_q <= 1'b0;
       ar_held_q <= 1'b0;
       ar_addr_q <= '0;
       rvalid_q  <= 1'b0;
       rdata_q   <= '0;
       rresp_q   <= RESP_OKAY;
     end else begin
+      arready_q <= !ar_held_d && !rvalid_d;
+      ar_held_q <= ar_held_d;
+      rvalid_q  <= rvalid_d;
       if (s_axil_arvalid_i && s_axil_arready_o) begin
-        ar_held_q <= 1'b1;
         ar_addr_q <= {s_axil_araddr_i[REG_ADDR_W-1:2], 2'b00};
       end
       if (ar_held_q) begin
-        ar_held_q <= 1'b0;
-        rvalid_q  <= 1'b1;
-        rdata_q   <= read_hit ? read_data : 32'd0;
-        rresp_q   <= read_hit ? RESP_OKAY : RESP_SLVERR;
-      end
-      if (rvalid_q && s_axil_rready_i) begin
-        rvalid_q <= 1'b0;
+        rdata_q <= read_hit ? read_data : 32'd0;
+        rresp_q <= read_hit ? RESP_OKAY : RESP_SLVERR;
       end
     end
   end
@@ -364,6 +406,9 @@ module fb_cmd_regs
   `FB_ASSERT_STABLE(r_stable, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o, s_axil_rresp_o})
   `FB_ASSERT(one_write, bvalid_q |-> !aw_held_q && !w_held_q)
   `FB_ASSERT(one_read, !(rvalid_q && ar_held_q))
+  `FB_ASSERT(awready_free, s_axil_awready_o |-> !aw_held_q && !bvalid_q)
+  `FB_ASSERT(wready_free, s_axil_wready_o |-> !w_held_q && !bvalid_q)
+  `FB_ASSERT(arready_free, s_axil_arready_o |-> !ar_held_q && !rvalid_q)
   `FB_ASSERT_KNOWN(valid_known, {s_axil_awvalid_i, s_axil_wvalid_i, s_axil_arvalid_i})
 
 endmodule

@@ -1089,7 +1089,8 @@ module tb_cmd;
     end
     apply_reset();
 
-    // ready low in reset, and a write in the first cycle after release
+    // ready low in reset and in the cycle of the release, and a read and a write offered from
+    // the release, taken at the second edge after it
     if (awready || wready || arready || bvalid || rvalid || irq) begin
       fail("ready or valid high in reset");
     end
@@ -1102,8 +1103,12 @@ module tb_cmd;
     arvalid = 1'b1;
     rst_n   = 1'b1;
     #1;
+    if (awready || wready || arready) begin
+      fail("slave ready before the first edge after the release");
+    end
+    @(negedge clk);
     if (!awready || !wready || !arready) begin
-      fail("slave not ready in the first cycle after reset");
+      fail("slave not ready after the first edge after the release");
     end
     @(negedge clk);
     awvalid = 1'b0;
