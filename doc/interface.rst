@@ -199,14 +199,14 @@ from the rise of ``rst_ni`` is taken at the fourth edge and not at the third.
    :widths: 50 25 25
 
    * - Ready
-     - High from
-     - First transfer
+     - First high after edge
+     - First transfer at edge
    * - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``
-     - Edge 3
-     - Edge 4
+     - 3
+     - 4
    * - ``m_axi_rready_o``, ``m_axi_bready_o``
-     - Edge 2
-     - Edge 3
+     - 2
+     - 3
 
 A reset in mid-traffic abandons all jobs, queued requests and transactions in
 flight. Registers return to their reset values, and no record is written for
