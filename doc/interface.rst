@@ -849,7 +849,9 @@ Stream error codes
        coordinate), or a higher stop or done inside an open fiber where the
        unit needs its S0 first (dropper inner input, reducer). At the
        merge-accumulator, an S1 inside an open fiber, or S2, S3 or done
-       inside an open group
+       inside an open group. At every input, and at a reducer's output, a
+       stream without stops that holds more than one DATA or EMPTY token
+       (see `Tokens`_)
    * - 3
      - SERR_REGION
      - A read at or past the end of its region, a merge-accumulator
@@ -1694,6 +1696,18 @@ Stops are never merged. Every fiber ends with its own S0, and every
 enclosing fiber ends after it with its own stop of its level. Coordinates
 within a fiber strictly increase as unsigned numbers, and 0xFFFFFFFF is a
 legal coordinate.
+
+A stream without stops is a single element. It holds exactly one DATA or
+EMPTY token before its done (``v D``), as a reducer emits for one fiber or a
+LOOKUP scanner for one reference. A done alone (``D``) is an empty stream and
+is legal at every input. A stream whose done follows two or more DATA or
+EMPTY tokens and no stop (``a b D``) is the stream error SERR_STOP. The unit
+that takes it reports the error when its done arrives, or earlier where a
+partner stream's structure disagrees first. At a DMA gather input the read
+streams unit reports it, and the rows of the references before the done may
+already have been read. A reducer whose output would be
+such a stream (two fibers and no stop above S0, ``a S0 b S0 D``) reports
+SERR_STOP in place of its done.
 
 A value token carries BF16 and INT16 values in data [15:0] with data [31:16]
 zero. FP32 and INT32 values use all 32 bits.
