@@ -2,6 +2,7 @@
 rtl/pkg/fb_pkg.sv
 rtl/common/fb_fifo.sv
 rtl/common/fb_stream_check.sv
+rtl/common/fb_scalar_check.sv
 rtl/common/fb_skid.sv
 rtl/common/fb_rr_arb.sv
 rtl/common/fb_rst_sync.sv

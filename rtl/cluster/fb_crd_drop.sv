@@ -39,6 +39,7 @@ module fb_crd_drop
   logic           [N_OUT-1:0] emit;
   logic                       error_found;
   fb_stream_err_e             error_code;
+  logic           [ N_IN-1:0] scalar_error;
 
   logic           [N_OUT-1:0] out_valid_q;
   logic           [N_OUT-1:0] out_valid_d;
@@ -74,6 +75,19 @@ module fb_crd_drop
     );
   end
 
+  // streams without stops
+  for (genvar i = 0; i < N_IN; i++) begin : gen_scalar
+    fb_scalar_check u_scalar (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush_i),
+        .element_i(pop[i] && head[i].ctl inside {CTL_DATA, CTL_EMPTY}),
+        .stop_i   (pop[i] && fb_is_stop(head[i].ctl)),
+        .done_i   (head_valid[i] && head[i].ctl == CTL_DONE),
+        .error_o  (scalar_error[i])
+    );
+  end
+
   assign outer  = head[OUTER].ctl;
   assign inner  = head[INNER].ctl;
   assign out_en = {cfg_i.inner_en, cfg_i.outer_en};
@@ -98,6 +112,9 @@ module fb_crd_drop
         head_valid[OUTER] && outer inside {CTL_EMPTY, CTL_RSVD}) begin
       error_found = 1'b1;
       error_code  = SERR_RESERVED;
+    end else if (scalar_error != '0) begin
+      error_found = 1'b1;
+      error_code  = SERR_STOP;
     end else if (in_fiber_q) begin
       if (head_valid[INNER]) begin
         if (inner == CTL_DATA) begin

@@ -258,6 +258,19 @@ module fb_gather
         : reserved_next + COUNT_W'(row_lines_q) <= COUNT_W'(size_q);
   end
 
+  // references without stops
+  logic scalar_error;
+
+  fb_scalar_check u_scalar (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (clear),
+      .element_i(take && in_token_i.ctl inside {CTL_DATA, CTL_EMPTY}),
+      .stop_i   (take && fb_is_stop(in_token_i.ctl)),
+      .done_i   (take && in_token_i.ctl == CTL_DONE),
+      .error_o  (scalar_error)
+  );
+
   // done and errors
   always_comb begin
     err_d = err_q;
@@ -268,6 +281,9 @@ module fb_gather
       end else if (take && in_token_i.ctl == CTL_RSVD) begin
         err_d.valid = 1'b1;
         err_d.code  = SERR_RESERVED;
+      end else if (scalar_error) begin
+        err_d.valid = 1'b1;
+        err_d.code  = SERR_STOP;
       end
     end
   end

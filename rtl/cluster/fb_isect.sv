@@ -44,6 +44,7 @@ module fb_isect
   logic           [SIDES-1:0] side_misaligned;
   logic           [SIDES-1:0] side_unordered;
   logic           [SIDES-1:0] side_take;
+  logic           [SIDES-1:0] scalar_error;
 
   logic                       active;
   logic                       both_valid;
@@ -145,6 +146,21 @@ module fb_isect
     assign side_unordered[s] = side_data[s] && head_unordered[s];
   end
 
+  // sides without stops
+  // A reference stream keeps the structure of its coordinates, so the coordinate input is
+  // checked for the side.
+  for (genvar s = 0; s < SIDES; s++) begin : gen_scalar
+    fb_scalar_check u_scalar (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush_i),
+        .element_i(side_take[s] && side_data[s]),
+        .stop_i   (side_take[s] && fb_is_stop(crd[s].ctl)),
+        .done_i   (side_valid[s] && crd[s].ctl == CTL_DONE),
+        .error_o  (scalar_error[s])
+    );
+  end
+
   assign active = cfg_i.enable && !err_q.valid && !done_q;
   assign both_valid = &side_valid;
   assign crd_less = crd[0].data < crd[1].data;
@@ -173,7 +189,8 @@ module fb_isect
     if (side_reserved[0] && side_valid[0] || side_reserved[1] && side_valid[1]) begin
       error_found = 1'b1;
       error_code  = SERR_RESERVED;
-    end else if (side_misaligned[0] && side_valid[0] || side_misaligned[1] && side_valid[1]) begin
+    end else if (side_misaligned[0] && side_valid[0] || side_misaligned[1] && side_valid[1] ||
+                 scalar_error != '0) begin
       error_found = 1'b1;
       error_code  = SERR_STOP;
     end else if (side_unordered[0] && side_valid[0] || side_unordered[1] && side_valid[1]) begin

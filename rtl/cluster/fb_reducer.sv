@@ -59,6 +59,7 @@ module fb_reducer
   logic             [  DATA_W-1:0]             head_value;
   logic                                        error_found;
   fb_stream_err_e                              error_code;
+  logic                                        scalar_error;
 
   logic             [  SLOT_W-1:0]             slot_q;
   logic             [  SEEN_W-1:0]             seen_q;
@@ -145,6 +146,19 @@ module fb_reducer
     endcase
   end
 
+  // output without stops
+  // Each fiber result is an output element, so a done after two results and no stop above S0
+  // would leave a stream without stops of two values.
+  fb_scalar_check u_scalar (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .element_i(take && head.ctl == CTL_S0 && needs_credit),
+      .stop_i   (take && fb_is_stop(head.ctl) && head.ctl != CTL_S0),
+      .done_i   (head_valid && head.ctl == CTL_DONE),
+      .error_o  (scalar_error)
+  );
+
   // decode
   assign head_value = (head.ctl == CTL_EMPTY) ? '0 : head.data;
   assign out_pop = out_valid_o[0] && out_ready_i[0];
@@ -171,7 +185,7 @@ module fb_reducer
       end
       default: begin
         // a higher stop or done must not cut a fiber short
-        if (seen_q != '0) begin
+        if (seen_q != '0 || scalar_error) begin
           error_found = head_valid;
           error_code  = SERR_STOP;
         end
@@ -444,8 +458,7 @@ module fb_reducer
   `FB_ASSERT(last_result_in_step, tail_q[4].valid && tail_q[4].tree |-> last_alu_valid_out)
 
   fb_stream_check #(
-      .CRD_STREAM      (1'b0),
-      .STOP_BEFORE_DONE(1'b0)
+      .CRD_STREAM(1'b0)
   ) u_out_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -42,6 +42,7 @@ module fb_repeat
   fb_token_t                 emit_token;
   logic                      error_found;
   fb_stream_err_e            error_code;
+  logic           [N_IN-1:0] scalar_error;
 
   logic                      out_valid_q;
   fb_token_t                 out_token_q;
@@ -73,6 +74,19 @@ module fb_repeat
     );
   end
 
+  // streams without stops
+  for (genvar i = 0; i < N_IN; i++) begin : gen_scalar
+    fb_scalar_check u_scalar (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush_i),
+        .element_i(pop[i] && head[i].ctl inside {CTL_DATA, CTL_EMPTY}),
+        .stop_i   (pop[i] && fb_is_stop(head[i].ctl)),
+        .done_i   (head_valid[i] && head[i].ctl == CTL_DONE),
+        .error_o  (scalar_error[i])
+    );
+  end
+
   assign ref_token = head[IN_REF];
   assign signal = head[IN_SIGNAL];
   assign ref_element = ref_token.ctl inside {CTL_DATA, CTL_EMPTY};
@@ -94,6 +108,9 @@ module fb_repeat
         head_valid[IN_SIGNAL] && signal.ctl == CTL_RSVD) begin
       error_found = 1'b1;
       error_code  = SERR_RESERVED;
+    end else if (scalar_error != '0) begin
+      error_found = 1'b1;
+      error_code  = SERR_STOP;
     end else if (&head_valid) begin
       if (ref_element && signal_element) begin
         pop[IN_SIGNAL] = 1'b1;

@@ -34,9 +34,8 @@ module fb_scanner_out
     );
 
     fb_stream_check #(
-        .CRD_STREAM      (o == 0),
-        .CHECK_ORDER     (1'b0),
-        .STOP_BEFORE_DONE(o == 0)
+        .CRD_STREAM (o == 0),
+        .CHECK_ORDER(1'b0)
     ) u_out_check (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -76,6 +76,17 @@ module fb_scanner_task
   task_t decode_task;
   fb_stream_err_e decode_err;
   logic decode_fire;
+  logic scalar_error;
+
+  fb_scalar_check u_scalar (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .element_i(in_pop && in_head.ctl inside {CTL_DATA, CTL_EMPTY}),
+      .stop_i   (in_pop && fb_is_stop(in_head.ctl)),
+      .done_i   (in_head_valid && in_head.ctl == CTL_DONE),
+      .error_o  (scalar_error)
+  );
 
   always_comb begin
     logic [1:0] level;
@@ -104,7 +115,13 @@ module fb_scanner_task
             end
           end
         end
-        CTL_DONE: decode_task.kind = TASK_DONE;
+        CTL_DONE: begin
+          decode_task.kind = TASK_DONE;
+          if (scalar_error) begin
+            decode_valid = 1'b0;
+            decode_err   = SERR_STOP;
+          end
+        end
         CTL_RSVD: begin
           decode_valid = 1'b0;
           decode_err   = SERR_RESERVED;

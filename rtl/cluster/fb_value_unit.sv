@@ -48,6 +48,7 @@ module fb_value_unit
   logic                                         credit_free;
   logic                                         error_found;
   fb_stream_err_e                               error_code;
+  logic           [       N_IN-1:0]             scalar_error;
 
   logic                                         out_push;
   fb_token_t                                    out_push_token;
@@ -120,6 +121,19 @@ module fb_value_unit
     assign element[i] = head[i].ctl inside {CTL_DATA, CTL_EMPTY};
   end
 
+  // streams without stops
+  for (genvar i = 0; i < N_IN; i++) begin : gen_scalar
+    fb_scalar_check u_scalar (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .flush_i  (flush_i),
+        .element_i(take && element[i]),
+        .stop_i   (take && fb_is_stop(head[i].ctl)),
+        .done_i   (head_valid[i] && head[i].ctl == CTL_DONE),
+        .error_o  (scalar_error[i])
+    );
+  end
+
   // issue
   // every pair gives one output token, so an issue holds one place in the output buffer
   assign out_pop = out_valid_o[0] && out_ready_i[0];
@@ -136,6 +150,9 @@ module fb_value_unit
                  head_valid[IN_B] && head[IN_B].ctl == CTL_RSVD) begin
       error_found = 1'b1;
       error_code  = SERR_RESERVED;
+    end else if (scalar_error != '0) begin
+      error_found = 1'b1;
+      error_code  = SERR_STOP;
     end else if (&head_valid && !(&element) && head[IN_A].ctl != head[IN_B].ctl) begin
       error_found = 1'b1;
       error_code  = SERR_STOP;

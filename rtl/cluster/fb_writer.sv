@@ -138,6 +138,24 @@ module fb_writer
   fb_stream_err_e step_err;
   logic [ARRAYS-1:0] want;
 
+  // level without stops
+  // The values follow the coordinates token for token, so only the stream that leads the
+  // mode is counted.
+  logic lead_input;
+  logic scalar_error;
+
+  assign lead_input = (cfg_i.mode == WRITE_DENSE) ? 1'(IN_VAL) : 1'(IN_CRD);
+
+  fb_scalar_check u_scalar (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .element_i(step && head[lead_input].ctl inside {CTL_DATA, CTL_EMPTY}),
+      .stop_i   (step && fb_is_stop(head[lead_input].ctl)),
+      .done_i   (head_valid[lead_input] && head[lead_input].ctl == CTL_DONE),
+      .error_o  (scalar_error)
+  );
+
   always_comb begin
     fb_token_t crd;
     fb_token_t val;
@@ -188,6 +206,9 @@ module fb_writer
           default:  in_fiber_d = 1'b0;
         endcase
       end
+    end
+    if (got_done && scalar_error) begin
+      step_err = SERR_STOP;
     end
 
     if (!heads_ready || state_q != STATE_RUN || !run) begin

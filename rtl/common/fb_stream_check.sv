@@ -3,12 +3,10 @@
 module fb_stream_check
   import fb_pkg::*;
 #(
-    parameter bit CRD_STREAM = 1'b0,
+    parameter bit CRD_STREAM  = 1'b0,
     // cleared where coordinates come from memory unchecked, as their order holds only for
     // well-formed tensors
-    parameter bit CHECK_ORDER = 1'b1,
-    // a reduced or looked-up value stream may end in a bare value
-    parameter bit STOP_BEFORE_DONE = 1'b1
+    parameter bit CHECK_ORDER = 1'b1
 ) (
     input logic      clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
@@ -25,6 +23,8 @@ module fb_stream_check
 
   fb_ctl_e last_ctl_q;
   logic    started_q;
+  logic    stopped_q;
+  logic    several_q;
   logic    fire;
   fb_ctl_e ctl;
   logic [LEVEL_W-1:0] level;
@@ -42,11 +42,17 @@ module fb_stream_check
     if (!rst_ni) begin
       last_ctl_q <= CTL_DONE;
       started_q  <= 1'b0;
+      stopped_q  <= 1'b0;
+      several_q  <= 1'b0;
     end else if (flush_i) begin
       started_q <= 1'b0;
+      stopped_q <= 1'b0;
+      several_q <= 1'b0;
     end else if (fire) begin
       last_ctl_q <= ctl;
       started_q  <= 1'b1;
+      stopped_q  <= stopped_q || fb_is_stop(ctl);
+      several_q  <= several_q || started_q;
     end
   end
 
@@ -59,9 +65,9 @@ module fb_stream_check
   `FB_ASSERT(stop_nested, fire && fb_is_stop(ctl) && ctl != CTL_S0 && started_q |-> fb_is_stop(
                           last_ctl_q) && last_level + LEVEL_W'(1) >= level)
 
-  if (STOP_BEFORE_DONE) begin : gen_done_check
-    `FB_ASSERT(done_after_stop, fire && ctl == CTL_DONE && started_q |-> fb_is_stop(last_ctl_q))
-  end
+  // a done after an element closes a stream that holds that element alone
+  `FB_ASSERT(done_after_stop, fire && ctl == CTL_DONE && started_q |-> fb_is_stop(last_ctl_q
+                              ) || !stopped_q && !several_q)
 
   // coordinate order within a fiber
   if (CRD_STREAM && CHECK_ORDER) begin : gen_crd_check

@@ -2,6 +2,7 @@
 rtl/pkg/fb_pkg.sv
 rtl/common/fb_fifo.sv
 rtl/common/fb_stream_check.sv
+rtl/common/fb_scalar_check.sv
 rtl/common/fb_compound_add.sv
 rtl/common/fb_fp32_add.sv
 rtl/common/fb_fp32_mul.sv
