@@ -164,6 +164,7 @@ module tb_prims;
   int        errors;
   int        tokens_out;
   int        checks;
+  int        dones_out;
 
   // helpers
   function automatic fb_token_t tok(fb_ctl_e ctl, logic [31:0] data);
@@ -502,6 +503,7 @@ module tb_prims;
       out_idx[i] = 0;
     end
     start = cycle;
+    dones_out = 0;
 
     while (1) begin
       @(negedge clk);
@@ -534,6 +536,9 @@ module tb_prims;
         if (cur_out_valid[k] && !out_en[k]) begin
           $error("tb: %s output %0d is off but valid", unit.name(), k);
           errors++;
+        end
+        if (cur_out_valid[k] && out_ready[k] && out_en[k] && cur_out_token[k].ctl == CTL_DONE) begin
+          dones_out++;
         end
         if (cur_out_valid[k] && out_ready[k] && out_en[k] && abort_after == 0) begin
           tokens_out++;
@@ -581,6 +586,9 @@ module tb_prims;
       in_valid  = '0;
       out_ready = '1;
       #0.1;
+      for (int k = 0; k < 2; k++) begin
+        if (cur_out_valid[k] && out_en[k] && cur_out_token[k].ctl == CTL_DONE) dones_out++;
+      end
       if (!expect_error && abort_after == 0 && (cur_out_valid & out_en) != '0) begin
         $error("tb: %s output after done: %s", unit.name(), show(cur_out_token[0]));
         errors++;
@@ -998,6 +1006,140 @@ module tb_prims;
     end
   endtask
 
+  // streams without stops: one element is a stream, two are SERR_STOP and no done leaves
+  task automatic run_scalar(dut_e unit, int n_in, logic [1:0] out_en, logic expect_error,
+                            string what);
+    int stalls;
+    run_stream(unit, n_in, out_en, 100, 100, expect_error, SERR_STOP, 0, -1, stalls);
+    checks++;
+    if (expect_error && dones_out != 0) begin
+      $error("tb: %s %s passed a done after its stream error", unit.name(), what);
+      errors++;
+    end
+  endtask
+
+  task automatic test_scalar();
+    fb_token_t done;
+    done = tok(CTL_DONE, 0);
+
+    // repeater reference and signal
+    repeat_cfg = '{enable: 1'b1};
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 32'hA0), done};
+    in_q[1] = '{tok(CTL_DATA, 1), tok(CTL_DATA, 2), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 32'hA0), tok(CTL_DATA, 32'hA0), stop(0), done};
+    run_scalar(DUT_REPEAT, 2, 2'b01, 1'b0, "reference of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 32'hA0), tok(CTL_DATA, 32'hA1), done};
+    in_q[1] = '{tok(CTL_DATA, 1), stop(0), tok(CTL_DATA, 2), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 32'hA0), stop(0), tok(CTL_DATA, 32'hA1), stop(0)};
+    run_scalar(DUT_REPEAT, 2, 2'b01, 1'b1, "reference of two elements");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 32'hA0), done};
+    in_q[1] = '{tok(CTL_DATA, 1), done};
+    expect_q[0] = '{tok(CTL_DATA, 32'hA0)};
+    run_scalar(DUT_REPEAT, 2, 2'b01, 1'b1, "signal of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 32'hA0), done};
+    in_q[1] = '{tok(CTL_DATA, 1), tok(CTL_DATA, 2), done};
+    expect_q[0] = '{tok(CTL_DATA, 32'hA0), tok(CTL_DATA, 32'hA0)};
+    run_scalar(DUT_REPEAT, 2, 2'b01, 1'b1, "signal of two elements");
+    repeat_cfg = '0;
+
+    // dropper outer and inner
+    drop_cfg   = '{enable: 1'b1, outer_en: 1'b1, inner_en: 1'b1};
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 4), done};
+    in_q[1] = '{tok(CTL_DATA, 7), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 4), done};
+    expect_q[1] = '{tok(CTL_DATA, 7), stop(0), done};
+    run_scalar(DUT_DROP, 2, 2'b11, 1'b0, "outer of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 4), tok(CTL_DATA, 6), done};
+    in_q[1] = '{tok(CTL_DATA, 7), stop(0), tok(CTL_DATA, 8), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 4), tok(CTL_DATA, 6)};
+    expect_q[1] = '{tok(CTL_DATA, 7), stop(0), tok(CTL_DATA, 8), stop(0)};
+    run_scalar(DUT_DROP, 2, 2'b11, 1'b1, "outer of two elements");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 4), done};
+    in_q[1] = '{tok(CTL_DATA, 7), done};
+    expect_q[0] = '{tok(CTL_DATA, 4)};
+    expect_q[1] = '{tok(CTL_DATA, 7)};
+    run_scalar(DUT_DROP, 2, 2'b11, 1'b1, "inner of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 4), done};
+    in_q[1] = '{tok(CTL_DATA, 7), tok(CTL_DATA, 8), done};
+    expect_q[0] = '{tok(CTL_DATA, 4)};
+    expect_q[1] = '{tok(CTL_DATA, 7), tok(CTL_DATA, 8)};
+    run_scalar(DUT_DROP, 2, 2'b11, 1'b1, "inner of two elements");
+    drop_cfg  = '0;
+
+    // value unit operands
+    value_cfg = '{enable: 1'b1, op: OP_ADD, a_type: VT_INT32, b_type: VT_INT32};
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), done};
+    in_q[1] = '{tok(CTL_EMPTY, 0), done};
+    expect_q[0] = '{tok(CTL_DATA, 5), done};
+    run_scalar(DUT_VALUE, 2, 2'b01, 1'b0, "operands of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 6), done};
+    in_q[1] = '{tok(CTL_DATA, 1), tok(CTL_DATA, 2), done};
+    expect_q[0] = '{tok(CTL_DATA, 6), tok(CTL_DATA, 8)};
+    run_scalar(DUT_VALUE, 2, 2'b01, 1'b1, "operands of two elements");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 6), done};
+    in_q[1] = '{tok(CTL_DATA, 1), done};
+    expect_q[0] = '{tok(CTL_DATA, 6)};
+    run_scalar(DUT_VALUE, 2, 2'b01, 1'b1, "operand a of two elements");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), done};
+    in_q[1] = '{tok(CTL_DATA, 1), tok(CTL_EMPTY, 0), done};
+    expect_q[0] = '{tok(CTL_DATA, 6)};
+    run_scalar(DUT_VALUE, 2, 2'b01, 1'b1, "operand b of two elements");
+    value_cfg   = '0;
+
+    // reducer input, which needs its fibers, and its output
+    reducer_cfg = '{enable: 1'b1, op: OP_ADD, int_mode: 1'b1, empty_zero: 1'b1};
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), done};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b1, "input of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 6), done};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b1, "input of two elements");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 6), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 11), done};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b0, "output of one element");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), stop(0), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 0)};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b1, "output of two elements");
+
+    reducer_cfg.empty_zero = 1'b0;
+    clear_streams();
+    in_q[0] = '{stop(0), tok(CTL_DATA, 5), stop(0), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 5), done};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b0, "output of one element among empty fibers");
+
+    clear_streams();
+    in_q[0] = '{tok(CTL_DATA, 5), stop(0), tok(CTL_DATA, 6), stop(0), done};
+    expect_q[0] = '{tok(CTL_DATA, 5), tok(CTL_DATA, 6)};
+    run_scalar(DUT_REDUCER, 1, 2'b01, 1'b1, "output of two elements, empty fibers dropped");
+    reducer_cfg = '0;
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -1027,6 +1169,7 @@ module tb_prims;
     value_cfg = '0;
     test_reducer();
     reducer_cfg = '0;
+    test_scalar();
 
     $display("tb_prims: %0d output tokens, %0d direct checks, %0d cycles", tokens_out, checks,
              cycle);
