@@ -55,6 +55,7 @@ module tb_isect;
   int        port_bubbles;
   int        measured_cycles;
   int        tokens_out;
+  int        dones_out;
 
   function automatic fb_token_t tok(fb_ctl_e ctl, logic [31:0] data);
     fb_token_t t;
@@ -253,8 +254,9 @@ module tb_isect;
     end
     if (!expect_error) model(1'b0);
     emit_cycle.delete();
+    dones_out = 0;
     start = cycle;
-    idle  = 0;
+    idle = 0;
 
     while (1) begin
       @(negedge clk);
@@ -305,6 +307,7 @@ module tb_isect;
           out_seen[k] = 1'b1;
           emit_cycle.push_back(cycle);
         end
+        if (out_valid[k] && out_ready[k] && en[k] && out_token[k].ctl == CTL_DONE) dones_out++;
         if (out_valid[k] && out_ready[k] && en[k]) begin
           out_seen[k] = 1'b0;
           tokens_out++;
@@ -367,6 +370,9 @@ module tb_isect;
       in_valid  = '0;
       out_ready = '1;
       #0.1;
+      for (int k = 0; k < N_OUT; k++) begin
+        if (out_valid[k] && en[k] && out_token[k].ctl == CTL_DONE) dones_out++;
+      end
       if (!expect_error && (out_valid & en) != '0) begin
         $error("tb: output after done");
         errors++;
@@ -378,6 +384,13 @@ module tb_isect;
     flush = 1'b0;
     if (err.valid) begin
       $error("tb: flush left the error set");
+      errors++;
+    end
+  endtask
+
+  task automatic check_no_done(string what);
+    if (dones_out != 0) begin
+      $error("tb: %s passed a done after its stream error", what);
       errors++;
     end
   endtask
@@ -486,6 +499,49 @@ module tb_isect;
     load_side(0, a);
     load_side(1, b);
     run_stream(100, 100, 1'b0, 1'b1, SERR_STOP);
+
+    // sides without stops: one coordinate is a stream, two are SERR_STOP and no done leaves
+    clear_streams();
+    load_side(0, '{tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    load_side(1, '{tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    run_stream(100, 100, 1'b0, 1'b0, SERR_NONE);
+    cfg.union_mode = 1'b0;
+    run_stream(100, 100, 1'b0, 1'b0, SERR_NONE);
+
+    cfg.union_mode = 1'b1;
+    clear_streams();
+    load_side(0, '{tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    load_side(1, '{tok(CTL_DONE, 0)});
+    run_stream(100, 100, 1'b0, 1'b0, SERR_NONE);
+
+    clear_streams();
+    load_side(0, '{tok(CTL_DATA, 3), tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    load_side(1, '{tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    emit3(tok(CTL_DATA, 3), tok(CTL_DATA, 32'h100), tok(CTL_EMPTY, 0), 0);
+    emit3(tok(CTL_DATA, 5), tok(CTL_DATA, 32'h101), tok(CTL_DATA, 32'h100), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_STOP);
+    check_no_done("side 0 of two coordinates");
+
+    cfg.union_mode = 1'b0;
+    clear_streams();
+    load_side(0, '{tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    load_side(1, '{tok(CTL_DATA, 2), tok(CTL_DATA, 5), tok(CTL_DONE, 0)});
+    emit3(tok(CTL_DATA, 5), tok(CTL_DATA, 32'h100), tok(CTL_DATA, 32'h101), 0);
+    run_stream(100, 100, 1'b0, 1'b1, SERR_STOP);
+    check_no_done("side 1 of two coordinates");
+
+    // a reference input of two elements beside a coordinate of one
+    cfg.union_mode = 1'b1;
+    for (int side = 0; side < 2; side++) begin
+      clear_streams();
+      push_side(side, tok(CTL_DATA, 5), tok(CTL_DATA, 32'h100));
+      in_q[2*side+1].push_back(tok(CTL_DATA, 32'h101));
+      in_q[2*side].push_back(tok(CTL_DONE, 0));
+      in_q[2*side+1].push_back(tok(CTL_DONE, 0));
+      push_side(1 - side, tok(CTL_DONE, 0), tok(CTL_DONE, 0));
+      run_stream(100, 100, 1'b0, 1'b1, SERR_STOP);
+      check_no_done($sformatf("reference %0d of two elements", side));
+    end
 
     // an empty token on a coordinate input
     clear_streams();
