@@ -855,6 +855,33 @@ module tb_merge;
     put_stop(crd, val, CTL_S1);
     put_stop(crd, val, CTL_DONE);
     run_case("err_overflow_second", c, 2, crd, val);
+
+    // inputs without stops: a group needs its stops, so one element is SERR_STOP too
+    d.columns = 11'd64;
+    run_scalar("scalar_one_element", c, {tok(CTL_DATA, 3), tok(CTL_DONE)}, {one, tok(CTL_DONE)});
+    run_scalar("scalar_two_elements", c, {tok(CTL_DATA, 3), tok(CTL_DATA, 5), tok(CTL_DONE)}, {
+               one, tok(CTL_EMPTY), tok(CTL_DONE)});
+    run_scalar("scalar_one_element_dense", d, {tok(CTL_DATA, 3), tok(CTL_DONE)}, {one, tok(CTL_DONE)
+               });
+    run_scalar("scalar_two_elements_dense", d, {tok(CTL_DATA, 3), tok(CTL_DATA, 5), tok(CTL_DONE)},
+               {one, one, tok(CTL_DONE)});
+  endtask
+
+  task automatic run_scalar(string name, fb_merge_cfg_t c, tokq_t crd, tokq_t val);
+    tokq_t exp_crd;
+    tokq_t exp_val;
+    longint unsigned start;
+    start_case(c, 8, crd, val, exp_crd, exp_val);
+    start = cycle;
+    while (!err.valid && cycle - start < 2000) @(posedge clk);
+    repeat (30) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      foreach (got[k][i]) begin
+        if (got[k][i].ctl == CTL_DONE) fail($sformatf("%s: output %0d passed a done", name, k));
+      end
+    end
+    if (model.serr != SERR_STOP) fail($sformatf("%s: model gives error %0d", name, model.serr));
+    finish_case(name, crd.size(), exp_crd, exp_val);
   endtask
 
   // spills that end at the region's last word, and spills that wrap
