@@ -859,6 +859,118 @@ module tb_scanner;
     $display("case %s: stream error %0d", name, wr_err.code);
   endtask
 
+  // a scanner input without stops: one reference scans, two are SERR_STOP with no done out
+  task automatic case_scan_scalar();
+    fb_scanner_cfg_t cfg;
+    make_level(0, 10, 8, 1, 1'b0);
+    cfg = scan_config(SCAN_CMP_VALUE, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 0);
+    place_scalar_level();
+    run_scan(0, "scalar_ref", cfg, {tok(CTL_DATA, 3), tok(CTL_DONE)});
+    do_flush();
+    place_scalar_level();
+    run_scan_err(0, "scalar_two_refs", cfg, {tok(CTL_DATA, 3), tok(CTL_EMPTY), tok(CTL_DONE)},
+                 SERR_STOP);
+    check_no_done("scalar_two_refs", 0);
+    do_flush();
+    cfg = scan_config(SCAN_LOOKUP, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 0);
+    cfg.out0_en = 1'b0;
+    place_scalar_level();
+    run_scan(0, "scalar_lookup", cfg, {tok(CTL_DATA, 5), tok(CTL_DONE)});
+    do_flush();
+    place_scalar_level();
+    run_scan_err(0, "scalar_two_lookups", cfg, {tok(CTL_DATA, 5), tok(CTL_DATA, 6), tok(CTL_DONE)},
+                 SERR_STOP);
+    check_no_done("scalar_two_lookups", 0);
+    do_flush();
+    cfg = scan_config(SCAN_COMPRESSED, ROOT_PER_TOKEN, 1'b0, at(0, 0), at(0, 1), at(0, 2), 0);
+    place_scalar_level();
+    run_scan(0, "scalar_root_per_token", cfg, {tok(CTL_DATA, 9), tok(CTL_DONE)});
+    do_flush();
+    place_scalar_level();
+    run_scan_err(0, "scalar_root_two_tokens", cfg, {tok(CTL_EMPTY), tok(CTL_DATA, 9), tok(CTL_DONE)
+                 }, SERR_STOP);
+    check_no_done("scalar_root_two_tokens", 0);
+    do_flush();
+  endtask
+
+  // a flush clears the regions, so the level is placed again before each case
+  task automatic place_scalar_level();
+    place(0, 0, 0, seg_a[0], 32);
+    place(0, 1, 10, crd_a[0], 32);
+    place(0, 2, 40, val_a[0], 16);
+  endtask
+
+  task automatic check_no_done(input string name, input int s);
+    repeat (30) @(posedge clk);
+    for (int o = 0; o < 2; o++) begin
+      foreach (scan_got[s][o][i]) begin
+        if (scan_got[s][o][i].ctl == CTL_DONE) begin
+          $error("%s: output %0d passed a done after its stream error", name, o);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // a writer level without stops: one element is written, two are SERR_STOP and no done
+  task automatic case_writer_scalar(input string name, input fb_write_mode_e mode,
+                                    input fb_token_t crd_stream[$], input fb_token_t val_stream[$],
+                                    input bit expect_error);
+    longint unsigned start;
+    int unsigned elements;
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(8)
+      };
+    end
+    wr_in_q[0] = crd_stream;
+    wr_in_q[1] = val_stream;
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: mode,
+        val_wide: 1'b1,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: 1000,
+        crd_cap: 1000,
+        val_cap: 1000
+    };
+    start = cycle;
+    while (!wr_err.valid && !wr_done && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (expect_error) begin
+      if (!wr_err.valid || wr_err.code != SERR_STOP) begin
+        $error("%s: error %0d (valid %0b), expected %0d", name, wr_err.code, wr_err.valid,
+               SERR_STOP);
+        errors++;
+      end
+      if (wr_done) begin
+        $error("%s: done after an error", name);
+        errors++;
+      end
+    end else begin
+      if (!wr_done || wr_err.valid) begin
+        $error("%s: done %0b, error %0b code %0d", name, wr_done, wr_err.valid, wr_err.code);
+        errors++;
+      end
+      elements = (mode == WRITE_DENSE) ? wr_count[ARRAY_VAL].elements
+          : wr_count[ARRAY_CRD].elements;
+      if (elements != 1 || (mode != WRITE_DENSE && wr_count[ARRAY_SEG].elements != 1)) begin
+        $error("%s: %0d elements and %0d segment entries, expected 1 and 1", name, elements,
+               wr_count[ARRAY_SEG].elements);
+        errors++;
+      end
+    end
+    $display("case %s: done %0b, stream error %0b code %0d", name, wr_done, wr_err.valid,
+             wr_err.code);
+  endtask
+
   // an enabled writer in a mode it does not support reports SERR_TYPE and writes nothing
   task automatic case_writer_bad_mode();
     longint unsigned start;
@@ -1533,6 +1645,36 @@ module tb_scanner;
 
     // unsupported writer mode
     case_writer_bad_mode();
+    do_flush();
+
+    // levels without stops
+    case_scan_scalar();
+    case_writer_scalar("writer_scalar_crd", WRITE_CRD, {tok(CTL_DATA, 7), tok(CTL_DONE)}, {
+                       tok(CTL_DONE)}, 1'b0);
+    do_flush();
+    case_writer_scalar("writer_scalar_two_crd", WRITE_CRD, {
+                       tok(CTL_DATA, 7), tok(CTL_DATA, 9), tok(CTL_DONE)}, {tok(CTL_DONE)}, 1'b1);
+    do_flush();
+    case_writer_scalar("writer_scalar_crd_val", WRITE_CRD_VAL, {tok(CTL_DATA, 7), tok(CTL_DONE)}, {
+                       tok(CTL_EMPTY), tok(CTL_DONE)}, 1'b0);
+    do_flush();
+    case_writer_scalar("writer_scalar_two_crd_val", WRITE_CRD_VAL, {
+                       tok(CTL_DATA, 7), tok(CTL_DATA, 9), tok(CTL_DONE)}, {
+                       tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_DONE)}, 1'b1);
+    do_flush();
+    case_writer_scalar("writer_scalar_two_crd_one_val", WRITE_CRD_VAL, {
+                       tok(CTL_DATA, 7), tok(CTL_DATA, 9), tok(CTL_DONE)}, {
+                       tok(CTL_DATA, 1), tok(CTL_DONE)}, 1'b1);
+    do_flush();
+    case_writer_scalar("writer_scalar_one_crd_two_val", WRITE_CRD_VAL, {
+                       tok(CTL_DATA, 7), tok(CTL_DONE)}, {
+                       tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_DONE)}, 1'b1);
+    do_flush();
+    case_writer_scalar("writer_scalar_dense", WRITE_DENSE, {tok(CTL_DONE)}, {
+                       tok(CTL_DATA, 3), tok(CTL_DONE)}, 1'b0);
+    do_flush();
+    case_writer_scalar("writer_scalar_two_dense", WRITE_DENSE, {tok(CTL_DONE)}, {
+                       tok(CTL_DATA, 3), tok(CTL_EMPTY), tok(CTL_DONE)}, 1'b1);
     do_flush();
 
     // flush in mid-scan, then a clean scan on the same tiles
