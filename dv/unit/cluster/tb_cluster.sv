@@ -880,6 +880,48 @@ module tb_cluster;
     end
   endtask
 
+  // Gather input 0 is driven here, because no unit may emit a stream without stops of two
+  // elements.
+  task automatic drive_gather(fb_token_t tokens[$]);
+    foreach (tokens[i]) begin
+      force dut.gen_gather[0].u_gather.in_valid_i = 1'b1;
+      force dut.gen_gather[0].u_gather.in_token_i = tokens[i];
+      do @(posedge clk); while (!dut.gen_gather[0].u_gather.in_ready_o && !err.valid);
+      @(negedge clk);
+      if (err.valid) break;
+    end
+    force dut.gen_gather[0].u_gather.in_valid_i = 1'b0;
+  endtask
+
+  task automatic case_gather_scalar(fb_token_t tokens[$], int unsigned rows, logic expect_error,
+                                    logic [JOB_W-1:0] number, string name);
+    int unsigned wanted = rows;
+    load_gather_job();
+    for (int g = 0; g < NUM_GATHERS; g++) gathered[g].delete();
+    start_job(number);
+    drive_gather(tokens);
+    repeat (50) @(negedge clk);
+
+    // the error stops the rows still in the front end's pipeline
+    if (expect_error && gathered[0].size() <= rows) wanted = gathered[0].size();
+    check_gathered(name, 0, wanted);
+    if (expect_error) begin
+      if (!err.valid || err.status != STATUS_STREAM || err.unit != UNIT_RDSTREAM
+          || err.info != 32'(SERR_STOP) || dut.gather_done[0]) begin
+        $error("tb_cluster: %s: error %0b status %0d unit %0d info %h done %0b", name, err.valid,
+               err.status, err.unit, err.info, dut.gather_done[0]);
+        errors++;
+      end
+    end else if (err.valid || !dut.gather_done[0]) begin
+      $error("tb_cluster: %s: error %0b info %h, done %0b", name, err.valid, err.info,
+             dut.gather_done[0]);
+      errors++;
+    end
+    release dut.gen_gather[0].u_gather.in_valid_i;
+    release dut.gen_gather[0].u_gather.in_token_i;
+    pulse(flush);
+  endtask
+
   // gathered forms of SpMM and SDDMM, shadow copy only
   localparam int unsigned SPMM_COLUMNS = 64;
   localparam int unsigned SPMM_ROW_BYTES = 128;
@@ -1766,6 +1808,16 @@ module tb_cluster;
       errors++;
     end
     pulse(flush);
+
+    // a gather input without stops: one reference reads its row, a second is SERR_STOP at the
+    // done, and no more than the two rows are requested
+    gather_input[0].refs = '{3, 5};
+    gather_input[0].region_lines = 8;
+    case_gather_scalar('{'{ctl: CTL_DATA, data: 3}, '{ctl: CTL_DONE, data: 0}}, 1, 1'b0, 10,
+                       "gather of one reference");
+    case_gather_scalar(
+        '{'{ctl: CTL_DATA, data: 3}, '{ctl: CTL_DATA, data: 5}, '{ctl: CTL_DONE, data: 0}}, 2,
+        1'b1, 11, "gather of two references");
 
     if (moved_before == 0) begin
       $error("tb_cluster: no crossbar activity seen");
