@@ -196,6 +196,13 @@ every enclosing fiber ends after it with its own stop of its level. A
 consumer can therefore count fibers. An outer fiber with no inner fibers is a
 bare S1, and one whose only inner fiber is empty is ``S0 S1``. Back-to-back
 stops are common and legal. A done comes exactly once, as the last token.
+A stream without stops holds one element (``v D``), which is how a reduced
+fiber or a looked-up reference travels alone. The units count the elements
+taken before the first stop of each input stream, to two, and report a second
+one as SERR_STOP when the done arrives. An intersect unit's reference input
+and the value input of a WRITE_CRD_VAL writer are counted through the
+coordinates, whose structure they must share, and a reducer counts its results
+(*Finback-SpTA interface*, "Tokens").
 
 The matrix below is used in the examples. Its row level is compressed with
 segment array ``[0, 3]`` and coordinates ``[0, 1, 3]``, so row 2 is not

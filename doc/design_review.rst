@@ -26,7 +26,8 @@ while their RTL was written. These three changes were then reviewed from the
 requirements and the specification alone, and each case was worked through
 the RTL (R10-6, R10-7 and R11-1 to R11-8). The write drain's count of
 appended words, the fix of R10-7, was reviewed in the same way (R12-1 to
-R12-9).
+R12-9). After release 1.0 the streams without stops, which the specification
+had left open, were worked through every unit (R13-1).
 The specification carries the fixes. The last column names the test or run
 that exercises each case; whether it passes is recorded with the test results
 in the README, and a test that fails there is listed among the known issues.
@@ -1057,6 +1058,23 @@ in the README, and a test that fails there is listed among the known issues.
        new major release changes what software sees incompatibly and that
        a minor one only adds to it.
      - None. Documentation only
+   * - R13-1
+     - A stream without stops (``a b D``) was neither allowed nor forbidden.
+       The repeater's reference, the dropper's outer input, the value unit,
+       the intersect unit, the scanner, the writer and the gather front end
+       took it as it came, and a reducer made one from ``a S0 b S0 D``.
+       The reducer's input, the repeater's signal, the dropper's inner input
+       and the merge-accumulator reported SERR_STOP, and the output
+       assertions of most primitives failed even on a legal ``v D``.
+     - medium
+     - A stream without stops holds exactly one DATA or EMPTY token, and
+       ``D`` alone is an empty stream. Two or more elements are SERR_STOP,
+       reported when the done arrives, and a reducer reports it in place of
+       the done of such an output. Every input counts its elements before
+       its first stop, and the output assertions accept ``v D`` and reject
+       ``a b D``.
+     - Unit tests of the primitives, the scanner and writer, the intersect
+       unit, the merge-accumulator and the cluster (gather input)
 
 The reviews found these parts sound: the crossbar port counts against the
 unit counts, the fit of the promised kernel mappings, the reorder buffer

@@ -302,8 +302,9 @@ Stream invariants
        own inputs and reports SERR_ORDER where the RTL must
    * - Stops and done nest correctly, one done per stream
      - Assertions on all primitive outputs (no token after done, a stop of
-       level k only where a fiber of that level is open). The stream monitors
-       count fibers by level and require exactly one done
+       level k only where a fiber of that level is open, a done after an
+       element only where that element is the stream's only token). The
+       stream monitors count fibers by level and require exactly one done
    * - No token is lost or duplicated across the fabric
      - The crossbar monitor counts tokens taken at each source and delivered
        at each destination, and requires each fork branch to receive each
@@ -427,7 +428,24 @@ Corner cases
        runs four DENSE levels from a stream that ends its fiber with S0, so
        the level 3 scanner receives S3 and must report SERR_STOP (logical
        cluster 1, scanner 3); the next job must pass
-   * - EMPTY references from a union at the dropper, a reducer, a repeater,
+   * - A stream without stops: one element, and two elements before the
+       done
+     - Unit tests, at every input. One element (``v D``) must pass, and at
+       an input that needs fibers (repeater signal, dropper inner input,
+       reducer, merge-accumulator) must end in SERR_STOP. Two elements
+       (``a b D``) must end in SERR_STOP with no done on any output.
+       Primitives: the repeater's reference and signal, the dropper's
+       outer and inner inputs, each value unit operand alone and both
+       together, the reducer's input and its output (``a S0 b S0 D``, with
+       ``empty_zero`` set and clear). Scanner: COMPRESSED, LOOKUP and root
+       PER_TOKEN inputs. Writer: WRITE_CRD, WRITE_CRD_VAL (coordinates,
+       values and both) and WRITE_DENSE, whose one-element level must end
+       with one element and one segment entry. Intersect unit: each side's
+       coordinates in both modes, and each reference input of two elements
+       beside one coordinate. Merge-accumulator: both modes. Cluster: gather
+       input 0, driven by the testbench, which must report SERR_STOP as the
+       read streams unit and request at most the rows of its two references
+
        the writers and gather input 1
      - Top-level ``closure_union_empty`` on element-wise add operands whose
        rows differ: a repeater whose reference input is C's row positions
