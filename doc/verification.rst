@@ -437,12 +437,14 @@ Corner cases
        Primitives: the repeater's reference and signal, the dropper's
        outer and inner inputs, each value unit operand alone and both
        together, the reducer's input and its output (``a S0 b S0 D``, with
-       ``empty_zero`` set and clear). Scanner: COMPRESSED, LOOKUP and root
+       ``empty_zero`` set and clear). Scanner: CMP_VALUE, LOOKUP and root
        PER_TOKEN inputs. Writer: WRITE_CRD, WRITE_CRD_VAL (coordinates,
-       values and both) and WRITE_DENSE, whose one-element level must end
-       with one element and one segment entry. Intersect unit: each side's
-       coordinates in both modes, and each reference input of two elements
-       beside one coordinate. Merge-accumulator: both modes. Cluster: gather
+       values and both) and WRITE_DENSE, where a level of one element must
+       end done with a count of one element, and of one segment entry where
+       coordinates are written. Intersect unit: one coordinate
+       a side in both modes, two on side 0 in a union and on side 1 in an
+       intersection, and each reference input of two elements beside one
+       coordinate. Merge-accumulator: both modes. Cluster: gather
        input 0, driven by the testbench, which must report SERR_STOP as the
        read streams unit and request at most the rows of its two references
 
