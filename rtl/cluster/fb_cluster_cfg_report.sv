@@ -29,7 +29,7 @@ module fb_cluster_cfg_report
   function automatic fb_cluster_err_t finding(
       group_e group, record_t record, logic [CFG_UNIT_W-1:0] unit_of_input,
       logic [1:0] port_of_input, logic [CFG_UNIT_W-1:0] unit_of_output, logic [1:0] port_of_output,
-      logic [XBAR_SEL_W-1:0] selected);
+      logic [XBAR_SEL_W-1:0] selected, fb_array_loc_t spill);
     fb_cluster_err_t result;
     logic [CFG_UNIT_W-1:0] unit;
     logic [7:0] second;
@@ -101,7 +101,7 @@ module fb_cluster_cfg_report
       end
       default: begin
         unit  = UNIT_MERGE;
-        first = INDEX_W'(spill_i);
+        first = INDEX_W'(spill);
       end
     endcase
     result.valid  = record.valid;
@@ -132,13 +132,15 @@ module fb_cluster_cfg_report
           input_port_i[input_at],
           output_unit_i[output_at],
           output_port_i[output_at],
-          g == int'(G_ROUTE) ? sel_i[route_at] : sel_i[gather_at]
+          g == int'(G_ROUTE) ? sel_i[route_at] : sel_i[gather_at],
+          spill_i
         );
       end
     end
     scanner_err_d = '0;
     if (record_i[G_SCANNER_ARRAY].valid) begin
-      scanner_err_d = finding(G_SCANNER_ARRAY, record_i[G_SCANNER_ARRAY], '0, '0, '0, '0, '0);
+      scanner_err_d =
+          finding(G_SCANNER_ARRAY, record_i[G_SCANNER_ARRAY], '0, '0, '0, '0, '0, spill_i);
     end
   end
 

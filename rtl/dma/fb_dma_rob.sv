@@ -153,9 +153,11 @@ module fb_dma_rob
   // A beat of a job being discarded never reaches its fill queue. The tag is marked from the
   // cycle after the discard, so a beat chosen up to two cycles earlier is checked against the
   // discard and its late copy both while the buffer reads and when it leaves.
-  function automatic logic killed(logic [DEST_W-1:0] dest, logic [JOB_W-1:0] job);
+  function automatic logic killed(logic [DEST_W-1:0] dest, logic [JOB_W-1:0] job, logic discard,
+                                  logic [JOB_W-1:0] discard_job, logic late_discard,
+                                  logic [JOB_W-1:0] late_job);
     return (dest < DEST_W'(FILL_DESTS)) &&
-        ((discard_i && (job == discard_job_i)) || (late_discard_i && (job == late_job_i)));
+        ((discard && (job == discard_job)) || (late_discard && (job == late_job)));
   endfunction
 
   // The buffer is read a cycle after the choice, from registers, because the choice and the
@@ -208,7 +210,9 @@ module fb_dma_rob
       read_killed_q <= 1'b0;
     end else begin
       beat_q <= read_q;
-      read_killed_q <= read_q.valid && killed(read_q.dest, read_q.job);
+      read_killed_q <= read_q.valid && killed(
+          read_q.dest, read_q.job, discard_i, discard_job_i, late_discard_i, late_job_i
+      );
     end
   end
 
@@ -259,7 +263,9 @@ module fb_dma_rob
 
   logic beat_killed;
 
-  assign beat_killed = read_killed_q || killed(beat_q.dest, beat_q.job);
+  assign beat_killed = read_killed_q || killed(
+      beat_q.dest, beat_q.job, discard_i, discard_job_i, late_discard_i, late_job_i
+  );
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
