@@ -79,7 +79,7 @@ VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT)
 all: lint test elab
 
 # lint of each shipped build, the four checks side by side
-LINT_CHECKS := lint-vlt-sim lint-vlt-syn lint-slang-sim lint-slang-syn
+LINT_CHECKS := lint-vlt-sim lint-vlt-syn lint-slang-sim lint-slang-syn lint-reads
 .PHONY: $(LINT_CHECKS)
 lint: $(LINT_CHECKS)
 

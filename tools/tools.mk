@@ -35,3 +35,22 @@ equiv_run = tools/equiv.sh $(1) $(SYN_F) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LI
 # a synthesized netlist from X, with the cell models' timing checks off: $(1) file list, $(2) top,
 # $(3) seed, $(4) plusargs
 gl_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) -nospecify --timescale 1ns/1ps $(4)
+
+# A subroutine that reads a signal other than its arguments fails lint. The elaboration of gatesyn
+# finds it (SV-222), where the netlist follows the signal at once and a simulator of the standard
+# wakes only on the arguments. Poppy runs it as the netlist does unless --pedantic, and warns of
+# neither, so both shipped builds are read here.
+.PHONY: lint-reads
+lint-reads:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	for build in sim syn; do \
+	  if [[ $$build == sim ]]; then files='-f $(SIM_F)'; else files='-f $(SYN_F) $(RAM_MODELS)'; fi; \
+	  log=$(BUILD)/lint/reads-$$build.log; \
+	  $(GATESYN) lint --rules chip --top fb_top $$files > $$log 2>&1 || { cat $$log; status=1; }; \
+	  if grep 'SV-222' $$log; then echo "lint-reads: $$build build reads signals inside subroutines"; status=1; fi; \
+	done; \
+	exit $$status
+
+# the rule above is not the default goal of the Makefile
+.DEFAULT_GOAL :=
