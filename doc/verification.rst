@@ -377,6 +377,14 @@ Corner cases
        cycle after (R11-6)
      - DMA unit test: no read of the job's fill reaches AR, the cluster
        does not run the job, and the job is idle with its writes done
+   * - A discard that reaches the reorder buffer at the edge where its
+       output stage takes a beat of the job with the same fields as the
+       beat it holds
+     - DMA unit test: in every cycle of a discard no beat of the job is
+       pushed to a fill queue, and at least one discard met such a beat.
+       On the RTL that read the discard inside a function, a simulator
+       that wakes a continuous assignment only on its operands pushed the
+       beat
    * - ``BREADY`` while write errors wait (R11-4)
      - DMA unit test: in every cycle with ``BREADY`` low a write error
        waits behind a read error reported in that cycle, and the longest

@@ -2988,6 +2988,45 @@ module tb_dma;
     $display("tb_dma: stale count done");
   endtask
 
+  // The discard is driven two cycles ahead of an edge at which the buffer's output stage takes
+  // a beat with the same fields as the one it holds, so the stage does not change as the discard
+  // lands. Logic that reads the discard inside a function called with the stage alone misses it
+  // in a simulator that wakes a continuous assignment only on its operands.
+  int unsigned held_beat_kills = 0;
+
+  function automatic logic same_beat_ahead(input int job);
+    fb_dma_pkg::fb_dma_beat_t held;
+    fb_dma_pkg::fb_dma_deliver_t next;
+    held = dut.u_rob.read_q;
+    next = dut.u_rob.deliver_i;
+    return held.valid && dut.u_rob.deliver && held.job == JOB_W'(job) &&
+        32'(held.dest) < fb_dma_pkg::FILL_DESTS && next.dest == held.dest &&
+        next.region == held.region && next.job == held.job && next.entry == held.entry &&
+        next.last == held.last && next.err == held.err;
+  endfunction
+
+  task automatic phase_held_beat_discard();
+    for (int k = 0; k < 4 && held_beat_kills == 0; k++) begin
+      int unsigned start;
+      int job;
+      job = 6 + k;
+      for (int t = 0; t < NUM_TILES; t++) begin
+        add_fill(job, 2, t, t, 5, fill_base(job, 2, t), 4096);
+      end
+      fill_rate = 100;
+      @(negedge clk);
+      start_job(job, CLASS_NORMAL, 4'b0100);
+      start = cycle;
+      while (!same_beat_ahead(job) && cycle - start < PHASE_CYCLES) @(negedge clk);
+      discard_job(job);
+      wait_job(job, 1'b1);
+    end
+    fill_rate = 60;
+    if (held_beat_kills == 0) fail("no discard landed on a held beat");
+    if (stale_appends != 0) fail("stale appends seen");
+    $display("tb_dma: held beat discard done");
+  endtask
+
   initial begin
     cmd_rd_req = '0;
     cmd_wr_req = '0;
@@ -3028,6 +3067,7 @@ module tb_dma;
     phase_start_discard();
     phase_write_stale_count();
     phase_short_fills();
+    phase_held_beat_discard();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
@@ -3088,6 +3128,25 @@ module tb_dma;
     end else begin
       bready_low_run = 0;
     end
+  end
+
+  // no beat of a job enters a fill queue in the cycle of its discard
+  fb_dma_pkg::fb_dma_beat_t held_beat;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.discard) begin
+      for (int d = 0; d < fb_dma_pkg::FILL_DESTS; d++) begin
+        if (dut.fill_push[d] && dut.fill_entry.job == dut.discard_job) begin
+          fail($sformatf("beat of job %0d pushed to fill queue %0d as it is discarded",
+                         dut.discard_job, d));
+        end
+      end
+      if (dut.u_rob.beat_q.valid && dut.u_rob.beat_q == held_beat &&
+          dut.u_rob.beat_q.job == dut.discard_job) begin
+        held_beat_kills++;
+      end
+    end
+    held_beat = dut.u_rob.beat_q;
   end
 
 endmodule
