@@ -190,7 +190,8 @@ released, every ready and valid output is low (``s_axil_awready_o``,
 low. The synchronized release takes effect
 at the second rising edge of ``clk_i`` after ``rst_ni`` rises. In the cycle
 after that edge the AXI4-Lite slave accepts a read address, a write address
-and write data, and ``m_axi_rready_o`` and ``m_axi_bready_o`` are high.
+and write data. ``m_axi_rready_o`` and ``m_axi_bready_o`` are driven from
+registers that the reset clears, so they rise one cycle later.
 
 A reset in mid-traffic abandons all jobs, queued requests and transactions in
 flight. Registers return to their reset values, and no record is written for

@@ -281,7 +281,7 @@ module fb_dma_read_props
                           (32'(alloc_dest_i) < FILL_DESTS && !alloc_entry_i)) &&
          (alloc_stream_i != watch_stream_i || (alloc_dest_i == watch_dest_i && alloc_job_i == watch_job_i)));
     r_legal = !r_valid_i ||
-        (held_q[r_tag] && received_q[r_tag] < beats_q[r_tag] &&
+        (r_ready && held_q[r_tag] && received_q[r_tag] < beats_q[r_tag] &&
          r_last_i == ((received_q[r_tag] + 1'b1) == beats_q[r_tag]) &&
          r_data_i[MARK_W-1:0] == r_mark);
     pop_legal = 1'b1;

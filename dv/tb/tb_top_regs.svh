@@ -94,14 +94,15 @@
     if (regs_errors <= 60) $error("tb_top: regs: %s", msg);
   endfunction
 
-  // ready and valid outputs stay low until the synchronized release, then the master's readies rise
+  // ready and valid outputs stay low until the synchronized release, and the master's readies
+  // rise a cycle after it
 
   longint unsigned regs_release_edge;
   bit              regs_released;
 
   always @(negedge clk) begin
     #(CLK_PERIOD / 8);
-    if (regs_sync_check && rst_n && regs_released && regs_edge <= regs_release_edge + 2) begin
+    if (regs_sync_check && rst_n && regs_released && regs_edge <= regs_release_edge + 3) begin
       if (regs_edge < regs_release_edge + 2) begin
         if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0 || axil.bvalid !== 1'b0 ||
             axil.rvalid !== 1'b0 || arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 ||
@@ -111,9 +112,17 @@
                     regs_edge - regs_release_edge
                     ));
         end
+      end else if (regs_edge == regs_release_edge + 2) begin
+        if (rready !== 1'b0 || bready !== 1'b0) begin
+          regs_fail($sformatf(
+                    "in the cycle after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
+                    rready,
+                    bready
+                    ));
+        end
       end else if (rready !== 1'b1 || bready !== 1'b1) begin
         regs_fail($sformatf(
-                  "in the cycle after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
+                  "two cycles after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
                   rready,
                   bready
                   ));

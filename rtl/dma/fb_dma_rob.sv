@@ -44,21 +44,29 @@ module fb_dma_rob
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(FILL_DEPTH);
 
   // response register
+  logic r_ready_q;
+  logic r_take;
   logic r_valid_q;
   logic [TAG_W-1:0] r_tag_q;
   logic [AXI_DATA_W-1:0] r_data_q;
   logic r_err_q;
   logic r_last_q;
 
+  // Ready comes from a register so that the reset reaches reset pins alone. It rises a cycle
+  // after the reset ends.
+  assign r_take = r_valid_i && r_ready_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
       r_tag_q   <= '0;
       r_err_q   <= 1'b0;
       r_last_q  <= 1'b0;
     end else begin
-      r_valid_q <= r_valid_i;
-      if (r_valid_i) begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= r_take;
+      if (r_take) begin
         r_tag_q  <= TAG_W'(r_id_i);
         r_err_q  <= r_resp_i[1];
         r_last_q <= r_last_i;
@@ -67,13 +75,12 @@ module fb_dma_rob
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i) begin
+    if (r_take) begin
       r_data_q <= r_data_i;
     end
   end
 
-  // the synchronized reset is a flop output, so rready follows it without a glitch and is low in reset
-  assign r_ready_o = rst_ni;
+  assign r_ready_o = r_ready_q;
   assign rx_valid_o = r_valid_q;
   assign rx_tag_o = r_tag_q;
   assign rx_err_o = r_err_q;

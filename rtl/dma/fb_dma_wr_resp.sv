@@ -41,6 +41,7 @@ module fb_dma_wr_resp
   logic [1:0] b_queue_valid;
   fb_dma_b_entry_t [1:0] b_head;
   logic [1:0] b_pop;
+  logic b_ready_q;
   logic b_open;
   logic b_fire;
   fb_class_e b_cls;
@@ -49,12 +50,20 @@ module fb_dma_wr_resp
   logic wr_err_valid_q;
   logic [JOB_W-1:0] wr_err_job_q;
 
-  // A response waits while an earlier write error has not left yet. The synchronized reset gates
-  // only the port, because its fan-out tree arrives too late for the counts behind a response.
-  // Every register is held in reset, so a response taken in by b_fire there changes nothing.
+  // A response waits while an earlier write error has not left yet. Ready is gated by a register
+  // that the reset clears, so that the reset reaches reset pins alone, and it rises a cycle after
+  // the reset ends.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+    end
+  end
+
   assign b_open = !wr_err_valid_q || wr_err_taken_i;
-  assign b_ready_o = rst_ni && b_open;
-  assign b_fire = b_valid_i && b_open;
+  assign b_ready_o = b_ready_q && b_open;
+  assign b_fire = b_valid_i && b_ready_o;
   assign b_cls = fb_class_e'(b_id_i[0]);
   assign b_done = b_head[b_cls];
 

@@ -377,7 +377,7 @@ module tb_dma;
         if (held_urgent_other > URGENT_OTHER_CAP) fail("urgent reads took a kept tag");
         if (held_normal + held_urgent_other > SHARED_TAGS) fail("a kept tag was taken");
       end
-      if (!rready) fail("RREADY low");
+      if (axi_ready_up && !rready) fail("RREADY low");
       arready <= chance(arready_rate);
 
       // next read beat, bursts interleaved and reordered across IDs
@@ -896,6 +896,8 @@ module tb_dma;
 
   // cycles in which a write error waits behind a read error
   int unsigned wr_err_held = 0;
+  // RREADY and BREADY rise a cycle after the reset ends
+  bit axi_ready_up = 1'b0;
   int unsigned bready_low_run = 0;
   int unsigned bready_low_max = 0;
 
@@ -3119,7 +3121,8 @@ module tb_dma;
   // BREADY falls only while a write error waits behind a read error reported in that cycle.
   // It stays the last process so that the random streams of the others keep their seeds.
   always @(posedge clk) begin
-    if (rst_n && !bready) begin
+    axi_ready_up <= rst_n;
+    if (rst_n && axi_ready_up && !bready) begin
       if (!(dut.u_wr.wr_err_o.valid && dma_err.valid && dma_err.kind != DMA_ERR_WRITE)) begin
         fail("BREADY low without a write error held behind a read error");
       end
