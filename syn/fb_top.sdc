@@ -16,5 +16,10 @@ set_input_delay -max $io_max -clock clk [get_ports rst_ni]
 set_input_delay -min $io_min -clock clk [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
+# Before placement the synchronized reset is one unbuffered net to every reset pin, so its
+# recovery and removal would be timed against a tree that does not exist yet. These reports
+# cover data pins only, and the layouts time the reset pins once they have built the tree.
+set_false_path -to [all_registers -async_pins]
+
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
