@@ -230,6 +230,8 @@ module fb_dma_rob
   logic [FILL_DESTS-1:0] delivered_q;
   logic [FILL_DESTS-1:0] flushed_q;
   logic [FILL_DESTS-1:0] spent;
+  logic [FILL_DESTS-1:0] room_one_q;
+  logic [FILL_DESTS-1:0] room_two_q;
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
@@ -252,19 +254,26 @@ module fb_dma_rob
       credit_q    <= {FILL_DESTS{FULL_CREDIT}};
       delivered_q <= '0;
       flushed_q   <= '0;
+      room_one_q  <= '1;
+      room_two_q  <= '1;
     end else begin
       credit_q  <= credit_d;
       flushed_q <= fill_flush_i;
       for (int d = 0; d < FILL_DESTS; d++) begin
         delivered_q[d] <= deliver && (deliver_i.dest == DEST_W'(d));
+        room_one_q[d]  <= credit_d[d] != '0;
+        room_two_q[d]  <= credit_d[d] > CREDIT_W'(1);
       end
     end
   end
 
+  // Room is chosen between two registered answers by the delivery of the last cycle, which keeps
+  // the credit compare off the path through the grant. A flush restores full credit, and full
+  // credit covers two beats, so a flushed queue has room either way.
   always_comb begin
     room_o = '1;
     for (int d = 0; d < FILL_DESTS; d++) begin
-      room_o[d] = credit_q[d] > CREDIT_W'(spent[d]);
+      room_o[d] = delivered_q[d] ? room_two_q[d] : room_one_q[d];
     end
   end
 
@@ -305,6 +314,7 @@ module fb_dma_rob
 
   assign cmd_rd_beat_o = cmd_beat_q;
 
+  `FB_ASSERT_INIT(room_two_at_full, FILL_DEPTH >= 2)
   `FB_ASSERT_KNOWN(r_valid_known, r_valid_i)
   `FB_ASSERT(r_id_in_range, r_valid_i |-> (32'(r_id_i) < NUM_TAGS))
   `FB_ASSERT(r_data_known, r_valid_i |-> !$isunknown({r_id_i, r_resp_i, r_last_i}))
@@ -318,6 +328,7 @@ module fb_dma_rob
   for (genvar d = 0; d < FILL_DESTS; d++) begin : gen_credit_check
     `FB_ASSERT(credit_bounded, credit_q[d] <= FULL_CREDIT)
     `FB_ASSERT(credit_spent, spent[d] |-> credit_q[d] != '0)
+    `FB_ASSERT(room_exact, room_o[d] == (credit_q[d] > CREDIT_W'(spent[d])))
   end
 `endif
 

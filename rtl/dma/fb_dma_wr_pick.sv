@@ -185,6 +185,34 @@ module fb_dma_wr_pick
     assign killed_o[c] = |(pick_gnt[c] & stream_killed);
   end
 
+  // The written counts step in two parts. The low bits add the burst, and their carry chooses
+  // between the high bits and the high bits plus one, which come from the registers alone. The
+  // far count is 16 above, so its low bits are those of the written count.
+  localparam int unsigned STEP_LOW_W = $clog2(2 * BURST_BEATS);
+  localparam int unsigned STEP_HIGH_W = WRITE_BEATS_W - STEP_LOW_W;
+
+  logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] written_step;
+  logic [WR_ALL_STREAMS-1:0][  WRITE_BEATS_W:0] written_far_step;
+
+  always_comb begin
+    for (int s = 0; s < WR_ALL_STREAMS; s++) begin
+      logic [STEP_LOW_W:0] low_sum;
+      logic [STEP_HIGH_W-1:0] high_up;
+      logic [STEP_HIGH_W:0] far_high_up;
+      low_sum = {1'b0, written_q[s][STEP_LOW_W-1:0]} + (STEP_LOW_W + 1)'(next_beats_q[s]);
+      high_up = written_q[s][WRITE_BEATS_W-1:STEP_LOW_W] + 1'b1;
+      far_high_up = written_far_q[s][WRITE_BEATS_W:STEP_LOW_W] + 1'b1;
+      written_step[s] = {
+        low_sum[STEP_LOW_W] ? high_up : written_q[s][WRITE_BEATS_W-1:STEP_LOW_W],
+        low_sum[STEP_LOW_W-1:0]
+      };
+      written_far_step[s] = {
+        low_sum[STEP_LOW_W] ? far_high_up : written_far_q[s][WRITE_BEATS_W:STEP_LOW_W],
+        low_sum[STEP_LOW_W-1:0]
+      };
+    end
+  end
+
   // stream updates; a picked stream sits out one cycle while its next burst is worked out
   always_comb begin
     active_d = active_q;
@@ -197,8 +225,8 @@ module fb_dma_wr_pick
         if (pick_gnt[c][s]) begin
           picked_d[s] = 1'b1;
           addr_d[s] = addr_q[s] + BEAT_ADDR_W'(next_beats_q[s]);
-          written_d[s] = written_q[s] + WRITE_BEATS_W'(next_beats_q[s]);
-          written_far_d[s] = written_far_q[s] + (WRITE_BEATS_W + 1)'(next_beats_q[s]);
+          written_d[s] = written_step[s];
+          written_far_d[s] = written_far_step[s];
         end
       end
     end
@@ -264,10 +292,12 @@ module fb_dma_wr_pick
   `FB_ASSERT(pick_one_engine,
              !(burst_o[0].valid && burst_o[1].valid && (burst_o[0].engine == burst_o[1].engine)))
   `FB_ASSERT(pick_nonempty, burst_o[0].valid |-> burst_o[0].words != '0)
+  `FB_ASSERT_INIT(step_carry_once, (1 << STEP_LOW_W) == 2 * BURST_BEATS)
 
 `ifdef FB_ASSERTIONS_ON
   for (genvar s = 0; s < WR_ALL_STREAMS; s++) begin : gen_stream_check
     `FB_ASSERT(far_follows, 32'(written_far_q[s]) == 32'(written_q[s]) + 2 * BURST_BEATS)
+    `FB_ASSERT(step_exact, 32'(written_step[s]) == 32'(written_q[s]) + 32'(next_beats_q[s]))
   end
 `endif
 
