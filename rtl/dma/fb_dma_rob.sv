@@ -94,51 +94,61 @@ module fb_dma_rob
   assign rx_active_o = r_valid_q && !rx_command_i;
   assign rx_active_job_o = rx_job_i;
 
-  // delivery choice: urgent heads first, then round robin
-  logic any_urgent;
-  logic [NUM_TAGS-1:0] arb_req;
+  // Delivery choice: urgent heads first, then round robin. The urgent heads and all heads are
+  // picked side by side, and the urgent pick is taken when it finds one, which keeps the wide OR
+  // of the urgent requests off the path into the pickers.
+  logic [1:0][NUM_TAGS-1:0] pick_req;
   logic [NUM_TAGS-1:0] mask_q;
   logic [NUM_TAGS-1:0] mask_d;
-  logic after_found;
-  logic [TAG_W-1:0] after_tag;
-  logic [NUM_TAGS-1:0] after_onehot;
-  logic first_found;
-  logic [TAG_W-1:0] first_tag;
-  logic [NUM_TAGS-1:0] first_onehot;
+  logic [1:0] after_found;
+  logic [1:0][TAG_W-1:0] after_tag;
+  logic [1:0][NUM_TAGS-1:0] after_onehot;
+  logic [1:0] first_found;
+  logic [1:0][TAG_W-1:0] first_tag;
+  logic [1:0][NUM_TAGS-1:0] first_onehot;
+  logic [1:0][NUM_TAGS-1:0] pick_gnt;
+  logic [1:0][TAG_W-1:0] pick_tag;
+  logic any_urgent;
   logic [TAG_W-1:0] gnt_tag;
   logic deliver;
 
-  assign any_urgent = |(req_i & urgent_i);
-  assign arb_req = any_urgent ? (req_i & urgent_i) : req_i;
+  assign pick_req[0] = req_i & urgent_i;
+  assign pick_req[1] = req_i;
 
   // round robin: the lowest request above the last grant, else the lowest of all
-  fb_dma_first #(
-      .WIDTH(NUM_TAGS),
-      .GROUP(8)
-  ) u_pick_after (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (arb_req & mask_q),
-      .found_o (after_found),
-      .index_o (after_tag),
-      .onehot_o(after_onehot)
-  );
+  for (genvar p = 0; p < 2; p++) begin : gen_pick
+    fb_dma_first #(
+        .WIDTH(NUM_TAGS),
+        .GROUP(8)
+    ) u_pick_after (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (pick_req[p] & mask_q),
+        .found_o (after_found[p]),
+        .index_o (after_tag[p]),
+        .onehot_o(after_onehot[p])
+    );
 
-  fb_dma_first #(
-      .WIDTH(NUM_TAGS),
-      .GROUP(8)
-  ) u_pick_first (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (arb_req),
-      .found_o (first_found),
-      .index_o (first_tag),
-      .onehot_o(first_onehot)
-  );
+    fb_dma_first #(
+        .WIDTH(NUM_TAGS),
+        .GROUP(8)
+    ) u_pick_first (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (pick_req[p]),
+        .found_o (first_found[p]),
+        .index_o (first_tag[p]),
+        .onehot_o(first_onehot[p])
+    );
 
-  assign deliver = first_found;
-  assign gnt_o   = after_found ? after_onehot : first_onehot;
-  assign gnt_tag = after_found ? after_tag : first_tag;
+    assign pick_gnt[p] = after_found[p] ? after_onehot[p] : first_onehot[p];
+    assign pick_tag[p] = after_found[p] ? after_tag[p] : first_tag[p];
+  end
+
+  assign any_urgent = first_found[0];
+  assign deliver = first_found[1];
+  assign gnt_o = any_urgent ? pick_gnt[0] : pick_gnt[1];
+  assign gnt_tag = any_urgent ? pick_tag[0] : pick_tag[1];
 
   always_comb begin
     mask_d = mask_q;
@@ -319,8 +329,8 @@ module fb_dma_rob
   `FB_ASSERT(r_id_in_range, r_valid_i |-> (32'(r_id_i) < NUM_TAGS))
   `FB_ASSERT(r_data_known, r_valid_i |-> !$isunknown({r_id_i, r_resp_i, r_last_i}))
   `FB_ASSERT_ONEHOT0(grant_onehot, gnt_o)
-  `FB_ASSERT(grant_requested, (gnt_o & ~arb_req) == '0)
-  `FB_ASSERT(grant_urgent_first, any_urgent && deliver |-> (gnt_o & urgent_i) != '0)
+  `FB_ASSERT(grant_requested, (gnt_o & ~req_i) == '0)
+  `FB_ASSERT(grant_urgent_first, |(req_i & urgent_i) |-> (gnt_o & urgent_i) != '0)
   `FB_ASSERT(deliver_has_credit,
              deliver && (deliver_i.dest < DEST_W'(FILL_DESTS)) |-> room_o[deliver_i.dest])
 
