@@ -52,6 +52,7 @@ module fb_lb_tile
   logic [TILE_CLIENTS-1:0] req_below_bound;
   logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_offset;
   logic [TILE_CLIENTS-1:0][PTR_W-1:0] req_gather_used;
+  logic [TILE_CLIENTS-1:0][TILE_ADDR_W-1:0] req_offset;
 
   logic [CLIENT_W-1:0] grant_client;
   /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is implied by the grant
@@ -63,6 +64,7 @@ module fb_lb_tile
   logic grant_fill_ok;
   logic [PTR_W-1:0] grant_gather_offset;
   logic [PTR_W-1:0] grant_gather_used;
+  logic [TILE_ADDR_W-1:0] grant_offset;
   logic [NUM_REGIONS-1:0] fill_en;
   logic [NUM_REGIONS-1:0] append_en;
   logic [NUM_REGIONS-1:0] pop_en;
@@ -247,6 +249,23 @@ module fb_lb_tile
     end
   end
 
+  // the access offset of each client, read from its region's pointers ahead of the grant
+  always_comb begin
+    for (int c = 0; c < TILE_CLIENTS; c++) begin
+      logic [REGION_W-1:0] region;
+      region = client_req[c].region;
+      unique case (client_req[c].op)
+        TILE_APPEND: req_offset[c] = head_q[region][TILE_ADDR_W-1:0];
+        TILE_POP: req_offset[c] = tail_q[region][TILE_ADDR_W-1:0];
+        TILE_READ: begin
+          req_offset[c] = (req_kind[c] == REGION_GATHER) ?
+              req_gather_offset[c][TILE_ADDR_W-1:0] : client_req[c].offset;
+        end
+        default: req_offset[c] = client_req[c].offset;
+      endcase
+    end
+  end
+
   // the flush cycle's grant is held back at the end, off the arbiter's inputs
   for (genvar c = 0; c < TILE_CLIENTS; c++) begin : gen_request
     assign request[c] = client_req[c].valid && eligible[c];
@@ -288,6 +307,7 @@ module fb_lb_tile
     grant_fill_ok = 1'b0;
     grant_gather_offset = '0;
     grant_gather_used = '0;
+    grant_offset = '0;
     for (int c = 0; c < TILE_CLIENTS; c++) begin
       if (grant[c]) begin
         grant_client = CLIENT_W'(c);
@@ -299,6 +319,7 @@ module fb_lb_tile
       grant_fill_ok = grant_fill_ok | (req_fill_ok[c] & grant[c]);
       grant_gather_offset = grant_gather_offset | (req_gather_offset[c] & {PTR_W{grant[c]}});
       grant_gather_used = grant_gather_used | (req_gather_used[c] & {PTR_W{grant[c]}});
+      grant_offset = grant_offset | (req_offset[c] & {TILE_ADDR_W{grant[c]}});
     end
   end
 
@@ -336,8 +357,6 @@ module fb_lb_tile
 
   // pointer update and access decode
   always_comb begin
-    logic [REGION_W-1:0] region;
-    region = grant_req.region;
     head_d = head_q;
     tail_d = tail_q;
     used_d = used_q;
@@ -345,7 +364,7 @@ module fb_lb_tile
     write_d = 1'b0;
     respond_d = 1'b0;
     error_d = 1'b0;
-    offset_d = grant_req.offset;
+    offset_d = grant_offset;
 
     if (|grant) begin
       unique case (grant_req.op)
@@ -353,12 +372,8 @@ module fb_lb_tile
           respond_d = 1'b1;
           error_d   = !grant_in_range || grant_kind == REGION_OFF;
           access_d  = !error_d;
-          if (grant_kind == REGION_GATHER) begin
-            offset_d = grant_gather_offset[TILE_ADDR_W-1:0];
-          end
         end
         TILE_APPEND: begin
-          offset_d = head_q[region][TILE_ADDR_W-1:0];
           if (grant_kind == REGION_INPUT) begin
             // fill of a discarded job: granted, then dropped
             if (grant_fill_ok) begin
@@ -374,7 +389,6 @@ module fb_lb_tile
           end
         end
         TILE_POP: begin
-          offset_d = tail_q[region][TILE_ADDR_W-1:0];
           // a GATHER pop only frees words and has no response
           if (grant_kind == REGION_OUTPUT) begin
             respond_d = 1'b1;
