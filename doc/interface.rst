@@ -188,8 +188,9 @@ released, every ready and valid output is low (``s_axil_awready_o``,
 ``s_axil_rvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
 ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``) and ``irq_o`` is
 low. The synchronized release takes effect at the second rising edge of
-``clk_i`` after ``rst_ni`` rises. The readies of the AXI4-Lite slave are
-registers that the reset clears, and they rise one edge after the release.
+``clk_i`` after ``rst_ni`` rises. The readies of the AXI4-Lite slave and
+``m_axi_rready_o`` and ``m_axi_bready_o`` are registers that the reset
+clears, and they rise one edge after the release.
 Counting the rising edges of ``clk_i`` from the rise of ``rst_ni``, each port
 first takes a transfer as the table gives. A transfer offered on the slave
 from the rise of ``rst_ni`` is taken at the fourth edge and not at the third.
@@ -205,8 +206,8 @@ from the rise of ``rst_ni`` is taken at the fourth edge and not at the third.
      - 3
      - 4
    * - ``m_axi_rready_o``, ``m_axi_bready_o``
-     - 2
      - 3
+     - 4
 
 A reset in mid-traffic abandons all jobs, queued requests and transactions in
 flight. Registers return to their reset values, and no record is written for

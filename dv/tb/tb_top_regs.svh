@@ -94,8 +94,8 @@
     if (regs_errors <= 60) $error("tb_top: regs: %s", msg);
   endfunction
 
-  // Ready and valid outputs stay low until the synchronized release, then the master's readies
-  // rise. The slave's readies rise one edge later.
+  // ready and valid outputs stay low until the synchronized release, and every ready rises one
+  // edge after it
 
   longint unsigned regs_release_edge;
   bit              regs_released;
@@ -125,9 +125,17 @@
                     regs_edge - regs_release_edge
                     ));
         end
-      end else if (regs_edge == regs_release_edge + 2 && (rready !== 1'b1 || bready !== 1'b1)) begin
+      end else if (regs_edge == regs_release_edge + 2) begin
+        if (rready !== 1'b0 || bready !== 1'b0) begin
+          regs_fail($sformatf(
+                    "in the cycle after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
+                    rready,
+                    bready
+                    ));
+        end
+      end else if (rready !== 1'b1 || bready !== 1'b1) begin
         regs_fail($sformatf(
-                  "in the cycle after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
+                  "two cycles after the synchronized release: m_axi_rready_o %b m_axi_bready_o %b",
                   rready,
                   bready
                   ));

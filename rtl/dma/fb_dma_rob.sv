@@ -44,21 +44,29 @@ module fb_dma_rob
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(FILL_DEPTH);
 
   // response register
+  logic r_ready_q;
+  logic r_take;
   logic r_valid_q;
   logic [TAG_W-1:0] r_tag_q;
   logic [AXI_DATA_W-1:0] r_data_q;
   logic r_err_q;
   logic r_last_q;
 
+  // Ready comes from a register so that the reset reaches reset pins alone. It rises a cycle
+  // after the reset ends.
+  assign r_take = r_valid_i && r_ready_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
       r_tag_q   <= '0;
       r_err_q   <= 1'b0;
       r_last_q  <= 1'b0;
     end else begin
-      r_valid_q <= r_valid_i;
-      if (r_valid_i) begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= r_take;
+      if (r_take) begin
         r_tag_q  <= TAG_W'(r_id_i);
         r_err_q  <= r_resp_i[1];
         r_last_q <= r_last_i;
@@ -67,13 +75,12 @@ module fb_dma_rob
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i) begin
+    if (r_take) begin
       r_data_q <= r_data_i;
     end
   end
 
-  // the synchronized reset is a flop output, so rready follows it without a glitch and is low in reset
-  assign r_ready_o = rst_ni;
+  assign r_ready_o = r_ready_q;
   assign rx_valid_o = r_valid_q;
   assign rx_tag_o = r_tag_q;
   assign rx_err_o = r_err_q;
@@ -87,51 +94,61 @@ module fb_dma_rob
   assign rx_active_o = r_valid_q && !rx_command_i;
   assign rx_active_job_o = rx_job_i;
 
-  // delivery choice: urgent heads first, then round robin
-  logic any_urgent;
-  logic [NUM_TAGS-1:0] arb_req;
+  // Delivery choice: urgent heads first, then round robin. The urgent heads and all heads are
+  // picked side by side, and the urgent pick is taken when it finds one, which keeps the wide OR
+  // of the urgent requests off the path into the pickers.
+  logic [1:0][NUM_TAGS-1:0] pick_req;
   logic [NUM_TAGS-1:0] mask_q;
   logic [NUM_TAGS-1:0] mask_d;
-  logic after_found;
-  logic [TAG_W-1:0] after_tag;
-  logic [NUM_TAGS-1:0] after_onehot;
-  logic first_found;
-  logic [TAG_W-1:0] first_tag;
-  logic [NUM_TAGS-1:0] first_onehot;
+  logic [1:0] after_found;
+  logic [1:0][TAG_W-1:0] after_tag;
+  logic [1:0][NUM_TAGS-1:0] after_onehot;
+  logic [1:0] first_found;
+  logic [1:0][TAG_W-1:0] first_tag;
+  logic [1:0][NUM_TAGS-1:0] first_onehot;
+  logic [1:0][NUM_TAGS-1:0] pick_gnt;
+  logic [1:0][TAG_W-1:0] pick_tag;
+  logic any_urgent;
   logic [TAG_W-1:0] gnt_tag;
   logic deliver;
 
-  assign any_urgent = |(req_i & urgent_i);
-  assign arb_req = any_urgent ? (req_i & urgent_i) : req_i;
+  assign pick_req[0] = req_i & urgent_i;
+  assign pick_req[1] = req_i;
 
   // round robin: the lowest request above the last grant, else the lowest of all
-  fb_dma_first #(
-      .WIDTH(NUM_TAGS),
-      .GROUP(8)
-  ) u_pick_after (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (arb_req & mask_q),
-      .found_o (after_found),
-      .index_o (after_tag),
-      .onehot_o(after_onehot)
-  );
+  for (genvar p = 0; p < 2; p++) begin : gen_pick
+    fb_dma_first #(
+        .WIDTH(NUM_TAGS),
+        .GROUP(8)
+    ) u_pick_after (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (pick_req[p] & mask_q),
+        .found_o (after_found[p]),
+        .index_o (after_tag[p]),
+        .onehot_o(after_onehot[p])
+    );
 
-  fb_dma_first #(
-      .WIDTH(NUM_TAGS),
-      .GROUP(8)
-  ) u_pick_first (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (arb_req),
-      .found_o (first_found),
-      .index_o (first_tag),
-      .onehot_o(first_onehot)
-  );
+    fb_dma_first #(
+        .WIDTH(NUM_TAGS),
+        .GROUP(8)
+    ) u_pick_first (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (pick_req[p]),
+        .found_o (first_found[p]),
+        .index_o (first_tag[p]),
+        .onehot_o(first_onehot[p])
+    );
 
-  assign deliver = first_found;
-  assign gnt_o   = after_found ? after_onehot : first_onehot;
-  assign gnt_tag = after_found ? after_tag : first_tag;
+    assign pick_gnt[p] = after_found[p] ? after_onehot[p] : first_onehot[p];
+    assign pick_tag[p] = after_found[p] ? after_tag[p] : first_tag[p];
+  end
+
+  assign any_urgent = first_found[0];
+  assign deliver = first_found[1];
+  assign gnt_o = any_urgent ? pick_gnt[0] : pick_gnt[1];
+  assign gnt_tag = any_urgent ? pick_tag[0] : pick_tag[1];
 
   always_comb begin
     mask_d = mask_q;
@@ -153,9 +170,11 @@ module fb_dma_rob
   // A beat of a job being discarded never reaches its fill queue. The tag is marked from the
   // cycle after the discard, so a beat chosen up to two cycles earlier is checked against the
   // discard and its late copy both while the buffer reads and when it leaves.
-  function automatic logic killed(logic [DEST_W-1:0] dest, logic [JOB_W-1:0] job);
+  function automatic logic killed(logic [DEST_W-1:0] dest, logic [JOB_W-1:0] job, logic discard,
+                                  logic [JOB_W-1:0] discard_job, logic late_discard,
+                                  logic [JOB_W-1:0] late_job);
     return (dest < DEST_W'(FILL_DESTS)) &&
-        ((discard_i && (job == discard_job_i)) || (late_discard_i && (job == late_job_i)));
+        ((discard && (job == discard_job)) || (late_discard && (job == late_job)));
   endfunction
 
   // The buffer is read a cycle after the choice, from registers, because the choice and the
@@ -208,7 +227,9 @@ module fb_dma_rob
       read_killed_q <= 1'b0;
     end else begin
       beat_q <= read_q;
-      read_killed_q <= read_q.valid && killed(read_q.dest, read_q.job);
+      read_killed_q <= read_q.valid && killed(
+          read_q.dest, read_q.job, discard_i, discard_job_i, late_discard_i, late_job_i
+      );
     end
   end
 
@@ -219,6 +240,8 @@ module fb_dma_rob
   logic [FILL_DESTS-1:0] delivered_q;
   logic [FILL_DESTS-1:0] flushed_q;
   logic [FILL_DESTS-1:0] spent;
+  logic [FILL_DESTS-1:0] room_one_q;
+  logic [FILL_DESTS-1:0] room_two_q;
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
@@ -241,25 +264,34 @@ module fb_dma_rob
       credit_q    <= {FILL_DESTS{FULL_CREDIT}};
       delivered_q <= '0;
       flushed_q   <= '0;
+      room_one_q  <= '1;
+      room_two_q  <= '1;
     end else begin
       credit_q  <= credit_d;
       flushed_q <= fill_flush_i;
       for (int d = 0; d < FILL_DESTS; d++) begin
         delivered_q[d] <= deliver && (deliver_i.dest == DEST_W'(d));
+        room_one_q[d]  <= credit_d[d] != '0;
+        room_two_q[d]  <= credit_d[d] > CREDIT_W'(1);
       end
     end
   end
 
+  // Room is chosen between two registered answers by the delivery of the last cycle, which keeps
+  // the credit compare off the path through the grant. A flush restores full credit, and full
+  // credit covers two beats, so a flushed queue has room either way.
   always_comb begin
     room_o = '1;
     for (int d = 0; d < FILL_DESTS; d++) begin
-      room_o[d] = credit_q[d] > CREDIT_W'(spent[d]);
+      room_o[d] = delivered_q[d] ? room_two_q[d] : room_one_q[d];
     end
   end
 
   logic beat_killed;
 
-  assign beat_killed = read_killed_q || killed(beat_q.dest, beat_q.job);
+  assign beat_killed = read_killed_q || killed(
+      beat_q.dest, beat_q.job, discard_i, discard_job_i, late_discard_i, late_job_i
+  );
 
   always_comb begin
     for (int d = 0; d < FILL_DESTS; d++) begin
@@ -292,12 +324,13 @@ module fb_dma_rob
 
   assign cmd_rd_beat_o = cmd_beat_q;
 
+  `FB_ASSERT_INIT(room_two_at_full, FILL_DEPTH >= 2)
   `FB_ASSERT_KNOWN(r_valid_known, r_valid_i)
   `FB_ASSERT(r_id_in_range, r_valid_i |-> (32'(r_id_i) < NUM_TAGS))
   `FB_ASSERT(r_data_known, r_valid_i |-> !$isunknown({r_id_i, r_resp_i, r_last_i}))
   `FB_ASSERT_ONEHOT0(grant_onehot, gnt_o)
-  `FB_ASSERT(grant_requested, (gnt_o & ~arb_req) == '0)
-  `FB_ASSERT(grant_urgent_first, any_urgent && deliver |-> (gnt_o & urgent_i) != '0)
+  `FB_ASSERT(grant_requested, (gnt_o & ~req_i) == '0)
+  `FB_ASSERT(grant_urgent_first, |(req_i & urgent_i) |-> (gnt_o & urgent_i) != '0)
   `FB_ASSERT(deliver_has_credit,
              deliver && (deliver_i.dest < DEST_W'(FILL_DESTS)) |-> room_o[deliver_i.dest])
 
@@ -305,6 +338,7 @@ module fb_dma_rob
   for (genvar d = 0; d < FILL_DESTS; d++) begin : gen_credit_check
     `FB_ASSERT(credit_bounded, credit_q[d] <= FULL_CREDIT)
     `FB_ASSERT(credit_spent, spent[d] |-> credit_q[d] != '0)
+    `FB_ASSERT(room_exact, room_o[d] == (credit_q[d] > CREDIT_W'(spent[d])))
   end
 `endif
 
