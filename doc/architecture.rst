@@ -120,8 +120,12 @@ cycles:
      - Fiber DMA
      - C + 2
    * - Job start
-     - Fiber DMA, which copies the stream tables in the next cycle
-     - C + 3, tables in C + 4
+     - Fiber DMA
+     - C + 3
+   * - Stream tables of the started job, entry s
+     - Fiber DMA, through each cluster's table register and the DMA's
+       input register (see `Stream tables`_)
+     - C + 5 + s
 
 The command reads and writes between the command processor and the DMA
 are valid/ready pairs that meet the rule as they stand. Their beats and
@@ -132,8 +136,9 @@ cycle to every command read and none to the urgent budget below.
 Flush, start and configuration writes keep their order and spacing on the
 way, so every unit sees them as the command processor issued them, and the
 DMA discards a job in the same cycle as its clusters are flushed. The DMA
-takes the start one cycle after the clusters, because it copies the stream
-tables from the active configuration through its own input register.
+takes the start one cycle after the clusters, and each cluster then sends
+the stream tables of its new active configuration to the DMA, one entry a
+cycle. The tables do not cross the boundary at any other time.
 
 Status flows back the same way. The table gives, for a change in cycle t of
 the condition named, the cycle in which the receiver acts on it.
@@ -1865,8 +1870,8 @@ cycle below is counted from the cycle of that decision. A job that ends in
 cycle E has its flush and discard in the output registers in cycle E + 1,
 and they act at the clusters, the ring links and the DMA in cycle E + 3.
 A start decided in cycle S is in the output register in S + 1 and acts at
-the clusters in S + 3 and at the DMA in S + 4, which copies the stream
-tables in S + 5. The clusters are free for the controller in the cycle after
+the clusters in S + 3 and at the DMA in S + 4, which loads read stream s and
+write stream s of each cluster in S + 6 + s. The clusters are free for the controller in the cycle after
 the end, so a loaded job can start on them in S = E + 1.
 
 The controller reads the end conditions and the stream errors of a started
@@ -1903,8 +1908,8 @@ goes on.
    * - The first fill of a new job while the old job's flush travels
      - Cannot arrive first. The old flush acts at the tiles at least one
        cycle before the new start, the tiles take the new job number one
-       cycle after the start, and the DMA loads the new streams one cycle
-       after that
+       cycle after the start, and the DMA loads the first new stream two
+       cycles after that
    * - A fill of the ended job after the flush
      - The DMA drops the job's fill entries in the flush cycle and never
        issues more, and the tile drops any fill without its current job
@@ -2129,6 +2134,97 @@ cycle is not written.
 The job's completion record waits for the write responses of its sent
 bursts, in order per ``AWID``, as it waits for its discarded reads. The
 clusters do not wait for them and are free from the cycle after the end.
+
+Stream tables
+-------------
+
+The DMA keeps the stream tables of every running job in the state of its
+read request, gather and write pick units, one entry for each of the 64
+read streams and 32 write streams. A read stream entry holds the next burst's
+address, its length, the beats behind it and the destination. A gather
+stream adds its row length, and a write stream entry holds the address, the
+source region and the writer array. These entries are loaded once, at job
+start, from the active configuration of each cluster of the job. The gather
+source and stride stay with the cluster's gather front end.
+
+Each cluster has a table port to the DMA that leaves its table register and
+meets the DMA's input register. One entry is copied a cycle in index order,
+read stream s together with write stream s for s below 8, so a copy takes 16
+cycles. For a start that reaches the clusters in cycle T (C + 2 in `Unit
+boundaries`_) the steps are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Step
+   * - T
+     - The active configuration takes the shadow, and the cluster's copy
+       counter is set to entry 0
+   * - T + 1 + s
+     - The table register takes entry s from the active configuration
+   * - T + 2 + s
+     - The DMA's input register holds entry s
+   * - T + 3 + s
+     - Entry s is loaded into the units if the cluster runs a job that is
+       not discarded in that cycle. The stream can be granted from the next
+       cycle
+
+.. list-table:: Table port, one per cluster
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - An entry is on the port
+   * - ``index``
+     - 4
+     - Stream number s within the cluster
+   * - ``rd``
+     - 103
+     - Kind, destination, address, length and row bytes of read stream s
+   * - ``wr_valid``
+     - 1
+     - Write stream s is on the port (s below 8)
+   * - ``wr``
+     - 58
+     - Write stream s as configured
+
+A stream takes part in the job from the cycle after its entry is loaded, and
+the job runs while the rest of its tables are copied. A gather row for a
+read stream not yet loaded waits in the DMA's gather input until the stream
+loads, at most 16 cycles after the start. The DMA counts the job busy and
+its writes not done from the start until the last entry of every cluster of
+the job is loaded, so the job cannot end before its write streams are known.
+
+An end or abort in the middle of a copy flushes the cluster in the same
+cycle as the DMA discards the job. The flush stops the copy and clears the
+table register, and the entry in the DMA's input register in that cycle is
+dropped with the discard. Streams already loaded are cleared by the discard
+like any other stream of the job. The DMA drops every entry that arrives
+for a cluster without a running job, which also covers a start that the
+discard overtook on its way into the DMA. A job that starts on the cluster
+after the flush copies its tables again from entry 0. Its first entry
+reaches the DMA at least three cycles after the last entry of the old copy,
+and the DMA marks the cluster running one cycle before that first entry, so
+no entry of the old job is loaded for the new one.
+
+The clusters of a multi-cluster job start in one cycle and copy their tables
+over their own ports in parallel, so every cluster of the run is loaded in
+the same cycle, C + 20 at the latest. The ports do not arbitrate between
+clusters or classes, so an urgent job's copy never waits for a normal job's.
+The urgent doorbell's first read is a command read that uses no table (see
+`Urgent doorbell to first read`_), and a job's first fill can be granted
+from C + 6.
+
+The entries are registers and not a RAM because the request arbiters
+compare and select all 64 read streams and all 32 write streams every
+cycle, to grant one burst a cycle. A RAM read a cycle would add a cycle to
+every grant.
 
 Gather streams
 --------------
@@ -2478,8 +2574,8 @@ inside the region. Its pointers are not used.
 Each tile compares the job number of a fill with its own registered copy of
 the cluster's job number, which takes a new job one cycle after the start
 reaches the cluster's units. No fill of the new job can arrive sooner,
-because the DMA takes the start in that same cycle, starts the job's streams
-one cycle later and a fill waits for its read data.
+because the DMA takes the start in that same cycle, loads the job's first
+stream two cycles later and a fill waits for its read data.
 
 Tile ports
 ----------
