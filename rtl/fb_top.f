@@ -43,6 +43,7 @@ rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
 rtl/cluster/fb_gather.sv
 rtl/cluster/fb_cluster_ctl.sv
+rtl/cluster/fb_cluster_tables.sv
 rtl/cluster/fb_cluster.sv
 rtl/dma/fb_dma_pkg.sv
 rtl/dma/fb_dma_first.sv

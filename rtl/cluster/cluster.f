@@ -35,4 +35,5 @@ rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
 rtl/cluster/fb_gather.sv
 rtl/cluster/fb_cluster_ctl.sv
+rtl/cluster/fb_cluster_tables.sv
 rtl/cluster/fb_cluster.sv

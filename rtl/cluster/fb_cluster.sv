@@ -14,8 +14,7 @@ module fb_cluster
     output logic                                     sinks_done_o,
     output fb_cluster_err_t                          err_o,
     output logic                                     active_o,
-    output fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream_o,
-    output fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream_o,
+    output fb_stream_table_t                         table_o,
     output fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count_o,
     input  fb_tile_fill_t     [  NUM_TILES-1:0]      fill_i,
     output logic              [  NUM_TILES-1:0]      fill_credit_o,
@@ -117,6 +116,8 @@ module fb_cluster
   fb_region_cfg_t  [   NUM_TILES-1:0][NUM_REGIONS-1:0] region_cfg;
   fb_cluster_cfg_t                                     cluster_cfg;
   fb_lane_mode_e   [  RING_LANES-1:0]                  ring_mode;
+  fb_rd_stream_cfg_t [RD_STREAMS-1:0]                  rd_stream;
+  fb_wr_stream_cfg_t [WR_STREAMS-1:0]                  wr_stream;
 
   fb_cluster_err_t shadow_err;
 
@@ -142,10 +143,21 @@ module fb_cluster
       .merge_cfg_o  (merge_cfg),
       .xbar_sel_o   (xbar_sel),
       .region_o     (region_cfg),
-      .rd_stream_o  (rd_stream_o),
-      .wr_stream_o  (wr_stream_o),
+      .rd_stream_o  (rd_stream),
+      .wr_stream_o  (wr_stream),
       .cluster_cfg_o(cluster_cfg),
       .ring_mode_o  (ring_mode)
+  );
+
+  // stream tables to the DMA, copied once per start
+  fb_cluster_tables u_tables (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start[START_CFG]),
+      .flush_i    (flush[FLUSH_CFG]),
+      .rd_stream_i(rd_stream),
+      .wr_stream_i(wr_stream),
+      .table_o    (table_o)
   );
 
   // crossbar
@@ -268,7 +280,7 @@ module fb_cluster
         .rst_ni     (rst_ni),
         .flush_i    (flush[FLUSH_GATHER+g]),
         .start_i    (start[START_GATHER+g]),
-        .rd_stream_i(rd_stream_o),
+        .rd_stream_i(rd_stream),
         .region_i   (region_cfg),
         .free_i     (tile_gather_free),
         .in_valid_i (dst_valid[DST_GATHER+g]),

@@ -59,8 +59,7 @@ module fb_dma
     output logic              [    NUM_JOBS-1:0]                       job_active_o,
     output fb_dma_err_t                                                err_o,
     // clusters
-    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][ RD_STREAMS-1:0]      rd_stream_i,
-    input  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][ WR_STREAMS-1:0]      wr_stream_i,
+    input  fb_stream_table_t  [NUM_CLUSTERS-1:0]                       table_i,
     input  fb_array_count_t   [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_i,
     output fb_tile_fill_t     [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_o,
     input  logic              [NUM_CLUSTERS-1:0][  NUM_TILES-1:0]      fill_credit_i,
@@ -79,12 +78,11 @@ module fb_dma
   localparam int unsigned START_STAGES = CTL_LATENCY + 1;
 
   // boundary registers; the discard reaches the DMA with the cluster flush,
-  // the start one cycle after the clusters, once their tables can be copied
+  // the start one cycle after the clusters, ahead of their first table entry
   fb_job_start_t [START_STAGES-1:0] start_pipe_q;
   logic [DISCARD_STAGES-1:0] discard_pipe_q;
   logic [DISCARD_STAGES-1:0][JOB_W-1:0] discard_job_pipe_q;
-  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream_q;
-  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream_q;
+  fb_stream_table_t [NUM_CLUSTERS-1:0] table_q;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_q;
   logic [START_STAGES-1:0] start_killed;
   logic discard;
@@ -105,11 +103,8 @@ module fb_dma
       start_pipe_q <= '0;
       discard_pipe_q <= '0;
       discard_job_pipe_q <= '0;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        rd_stream_q[c] <= '0;
-        wr_stream_q[c] <= '0;
-        array_count_q[c] <= '0;
-      end
+      table_q <= '0;
+      array_count_q <= '0;
     end else begin
       start_pipe_q[0] <= job_start_i;
       discard_pipe_q[0] <= job_discard_i;
@@ -124,22 +119,12 @@ module fb_dma
         discard_pipe_q[i] <= discard_pipe_q[i-1];
         discard_job_pipe_q[i] <= discard_job_pipe_q[i-1];
       end
-      // the gather source and stride stay with the cluster's gather front end
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        for (int r = 0; r < RD_STREAMS; r++) begin
-          rd_stream_q[c][r] <= rd_stream_i[c][r];
-          rd_stream_q[c][r].gather_src <= '0;
-          rd_stream_q[c][r].stride <= '0;
-        end
-      end
-      wr_stream_q <= wr_stream_i;
+      table_q <= table_i;
       array_count_q <= array_count_i;
     end
   end
 
   fb_job_start_t job_start;
-  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
-  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
 
   always_comb begin
@@ -151,8 +136,6 @@ module fb_dma
 
   assign discard = discard_pipe_q[DISCARD_STAGES-1];
   assign discard_job = discard_job_pipe_q[DISCARD_STAGES-1];
-  assign rd_stream = rd_stream_q;
-  assign wr_stream = wr_stream_q;
   assign array_count = array_count_q;
 
   // clusters and their jobs
@@ -167,16 +150,22 @@ module fb_dma
   logic [FILL_DESTS-1:0] fill_flush;
   logic discard_late_q;
   logic [JOB_W-1:0] discard_late_job_q;
+  logic [NUM_CLUSTERS-1:0] copy_q;
+  fb_stream_table_t [NUM_CLUSTERS-1:0] stream_table;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cluster_discard[c] = discard && run_q[c] && (cluster_job_q[c] == discard_job);
-      // stream tables are read a cycle after the start, once the clusters have swapped them in
       load[c] = start_valid_q && start_clusters_q[c] &&
           !(discard && (start_job_q == discard_job));
       for (int t = 0; t < NUM_TILES; t++) begin
         fill_flush[c*NUM_TILES+t] = cluster_discard[c];
       end
+      // an entry loads only into the running job of its cluster; one left over from an ended
+      // copy finds no job there
+      stream_table[c] = table_q[c];
+      stream_table[c].valid = table_q[c].valid && run_q[c] && !cluster_discard[c];
+      stream_table[c].wr_valid = table_q[c].wr_valid && stream_table[c].valid;
     end
   end
 
@@ -190,6 +179,7 @@ module fb_dma
       start_clusters_q <= '0;
       discard_late_q <= 1'b0;
       discard_late_job_q <= '0;
+      copy_q <= '0;
     end else begin
       discard_late_q <= discard;
       discard_late_job_q <= discard_job;
@@ -197,11 +187,16 @@ module fb_dma
       start_job_q <= job_start.job;
       start_clusters_q <= job_start.clusters;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (stream_table[c].valid && (stream_table[c].index == RD_STREAM_W'(RD_STREAMS - 1))) begin
+          copy_q[c] <= 1'b0;
+        end
         if (cluster_discard[c]) begin
           run_q[c] <= 1'b0;
+          copy_q[c] <= 1'b0;
         end
         if (job_start.valid && job_start.clusters[c]) begin
           run_q[c] <= 1'b1;
+          copy_q[c] <= 1'b1;
           cluster_job_q[c] <= job_start.job;
           cluster_cls_q[c] <= job_start.cls;
         end
@@ -229,9 +224,8 @@ module fb_dma
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .run_i         (run_q),
-      .load_i        (load),
       .discard_i     (cluster_discard),
-      .rd_stream_i   (rd_stream),
+      .table_i       (stream_table),
       .gather_valid_i(gather_valid_i),
       .gather_req_i  (gather_req_i),
       .gather_ready_o(gather_ready_o),
@@ -244,10 +238,9 @@ module fb_dma
   fb_dma_rd_req u_rd_req (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .load_i         (load),
       .cluster_job_i  (cluster_job_q),
       .cluster_cls_i  (cluster_cls_q),
-      .rd_stream_i    (rd_stream),
+      .table_i        (stream_table),
       .row_idle_o     (row_idle),
       .row_take_i     (row_take),
       .row_addr_i     (row_addr),
@@ -403,7 +396,7 @@ module fb_dma
       .load_i        (load),
       .cluster_job_i (cluster_job_q),
       .cluster_cls_i (cluster_cls_q),
-      .wr_stream_i   (wr_stream),
+      .table_i       (stream_table),
       .array_count_i (array_count),
       .discard_i     (discard),
       .discard_job_i (discard_job),
@@ -478,6 +471,10 @@ module fb_dma
       if (run_q[c] && !cluster_discard[c]) begin
         job_running[cluster_job_q[c]] = 1'b1;
       end
+      // the writes of a job are not done before its write streams are loaded
+      if (copy_q[c] && !cluster_discard[c]) begin
+        job_starting[cluster_job_q[c]] = 1'b1;
+      end
     end
   end
 
@@ -516,7 +513,14 @@ module fb_dma
   `FB_ASSERT(start_on_idle_clusters, job_start.valid |-> (job_start.clusters & run_q) == '0)
   `FB_ASSERT(start_not_discarded,
              job_start.valid && discard |-> job_start.job != discard_job)
+  `FB_ASSERT(copy_while_running, (copy_q & ~run_q) == '0)
   `FB_ASSERT_KNOWN(axi_valid_known, {m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o,
                                      m_axi_bready_o, m_axi_rready_o})
+
+`ifdef FB_ASSERTIONS_ON
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_copy_check
+    `FB_ASSERT(entry_while_copying, stream_table[c].valid |-> copy_q[c])
+  end
+`endif
 
 endmodule

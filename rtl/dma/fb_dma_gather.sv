@@ -4,24 +4,23 @@ module fb_dma_gather
   import fb_pkg::*;
   import fb_dma_pkg::*;
 (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  logic              [NUM_CLUSTERS-1:0]                  run_i,
-    input  logic              [NUM_CLUSTERS-1:0]                  load_i,
-    input  logic              [NUM_CLUSTERS-1:0]                  discard_i,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic             [NUM_CLUSTERS-1:0]                  run_i,
+    input  logic             [NUM_CLUSTERS-1:0]                  discard_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the row length are read here
-    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][ RD_STREAMS-1:0] rd_stream_i,
+    input  fb_stream_table_t [NUM_CLUSTERS-1:0]                  table_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid_i,
-    input  fb_gather_req_t    [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req_i,
-    output logic              [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready_o,
-    input  logic              [DATA_STREAMS-1:0]                  idle_i,
-    output logic              [DATA_STREAMS-1:0]                  row_take_o,
-    output logic              [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr_o,
-    output logic              [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats_o
+    input  logic             [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_valid_i,
+    input  fb_gather_req_t   [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_req_i,
+    output logic             [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] gather_ready_o,
+    input  logic             [DATA_STREAMS-1:0]                  idle_i,
+    output logic             [DATA_STREAMS-1:0]                  row_take_o,
+    output logic             [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr_o,
+    output logic             [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats_o
 );
 
-  // stream kind and row length, kept from the job start
+  // stream kind and row length, kept from the table entry
   logic [DATA_STREAMS-1:0] gather_q;
   logic [DATA_STREAMS-1:0] gather_d;
   logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats_q;
@@ -91,9 +90,9 @@ module fb_dma_gather
     row_beats_d = row_beats_q;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int r = 0; r < RD_STREAMS; r++) begin
-        if (load_i[c]) begin
-          gather_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind == RD_GATHER;
-          row_beats_d[c*RD_STREAMS+r] = rd_stream_i[c][r].row_bytes[15:BEAT_OFFSET_W];
+        if (table_i[c].valid && (table_i[c].index == RD_STREAM_W'(r))) begin
+          gather_d[c*RD_STREAMS+r] = table_i[c].rd.kind == RD_GATHER;
+          row_beats_d[c*RD_STREAMS+r] = table_i[c].rd.row_bytes[15:BEAT_OFFSET_W];
         end
         if (discard_i[c]) begin
           gather_d[c*RD_STREAMS+r] = 1'b0;
@@ -125,6 +124,27 @@ module fb_dma_gather
   `FB_ASSERT_INIT(two_gather_inputs, NUM_GATHERS == 2)
 
 `ifdef FB_ASSERTIONS_ON
+  // Streams whose entry has been loaded. A row may arrive for a stream that is still on its
+  // way from the cluster, and it waits for the entry.
+  logic [DATA_STREAMS-1:0] known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int r = 0; r < RD_STREAMS; r++) begin
+          if (table_i[c].valid && (table_i[c].index == RD_STREAM_W'(r))) begin
+            known_q[c*RD_STREAMS+r] <= 1'b1;
+          end
+          if (discard_i[c]) begin
+            known_q[c*RD_STREAMS+r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_cluster_check
     for (genvar g = 0; g < NUM_GATHERS; g++) begin : gen_input_check
       `FB_ASSERT(request_stable,
@@ -137,9 +157,9 @@ module fb_dma_gather
                  gather_valid_i[c][g] |-> gather_req_i[c][g].addr[BEAT_OFFSET_W-1:0] == '0)
       `FB_ASSERT(ready_means_empty, gather_ready_o[c][g] |-> !in_valid_q[c][g])
       `FB_ASSERT_ONEHOT0(stream_decoded, in_stream_q[c][g])
-      `FB_ASSERT(
-          row_for_gather_stream,
-          in_valid_q[c][g] |-> (in_stream_q[c][g] & ~gather_q[c*RD_STREAMS+:RD_STREAMS]) == '0)
+      `FB_ASSERT(row_for_gather_stream,
+                 in_valid_q[c][g] |-> (in_stream_q[c][g] & known_q[c*RD_STREAMS+:RD_STREAMS] &
+                                ~gather_q[c*RD_STREAMS+:RD_STREAMS]) == '0)
     end
   end
   for (genvar s = 0; s < DATA_STREAMS; s++) begin : gen_stream_check

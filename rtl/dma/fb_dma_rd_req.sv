@@ -6,11 +6,10 @@ module fb_dma_rd_req
 (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
-    input  logic              [NUM_CLUSTERS-1:0]                  load_i,
     input  logic              [NUM_CLUSTERS-1:0][      JOB_W-1:0] cluster_job_i,
     input  fb_class_e         [NUM_CLUSTERS-1:0]                  cluster_cls_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the gather unit reads the gather fields
-    input  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][ RD_STREAMS-1:0] rd_stream_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the row length and the write entry go elsewhere
+    input  fb_stream_table_t  [NUM_CLUSTERS-1:0]                  table_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              [DATA_STREAMS-1:0]                  row_idle_o,
     input  logic              [DATA_STREAMS-1:0]                  row_take_i,
@@ -200,11 +199,13 @@ module fb_dma_rd_req
   logic [DATA_STREAMS-1:0][BURST_W-1:0] stream_burst;
   logic [DATA_STREAMS-1:0] rest_full;
   /* verilator lint_off UNUSEDSIGNAL */  // a short fill needs only its last beat's number
-  logic [DATA_STREAMS-1:0][32:0] load_end;
+  logic [NUM_CLUSTERS-1:0][32:0] load_end;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the byte offset within the last beat is dropped
-  logic [DATA_STREAMS-1:0][33:0] load_rest;
+  logic [NUM_CLUSTERS-1:0][33:0] load_rest;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_CLUSTERS-1:0][BURST_W-1:0] load_burst;
+  logic [NUM_CLUSTERS-1:0][READ_BEATS_W-1:0] load_rest_beats;
   logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_rest;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] row_burst;
   logic [DATA_STREAMS-1:0] data_req;
@@ -319,13 +320,24 @@ module fb_dma_rd_req
       row_burst[s] = burst_beats(row_addr_i[s][BEAT_INDEX_W-1:0], READ_BEATS_W'(row_beats_i[s]));
       row_rest[s] = row_beats_i[s] - ROW_BEATS_W'(row_burst[s]);
     end
+    // one table entry a cluster, worked out once for whichever stream it names
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int r = 0; r < RD_STREAMS; r++) begin
-        load_end[c*RD_STREAMS+r] =
-            stream_end(rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0]);
-        load_rest[c*RD_STREAMS+r] = rest_bytes(
-            rd_stream_i[c][r].len, rd_stream_i[c][r].addr[BEAT_OFFSET_W-1:0],
-            rd_stream_i[c][r].addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
+      load_end[c] = stream_end(table_i[c].rd.len, table_i[c].rd.addr[BEAT_OFFSET_W-1:0]);
+      load_rest[c] = rest_bytes(
+          table_i[c].rd.len, table_i[c].rd.addr[BEAT_OFFSET_W-1:0],
+          table_i[c].rd.addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
+      // a gather stream's length bounds its rows, and it reads nothing until a row comes.
+      // A fill that ends before its first burst boundary is one short burst.
+      load_burst[c] = '0;
+      load_rest_beats[c] = '0;
+      if (table_i[c].rd.kind == RD_FILL) begin
+        if (load_rest[c][33]) begin
+          load_burst[c] = BURST_W'(load_end[c][BEAT_OFFSET_W+BURST_W-1:BEAT_OFFSET_W]);
+        end else begin
+          load_burst[c] = BURST_W'(BURST_BEATS) -
+              BURST_W'(table_i[c].rd.addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
+          load_rest_beats[c] = load_rest[c][32:BEAT_OFFSET_W];
+        end
       end
     end
   end
@@ -390,28 +402,16 @@ module fb_dma_rd_req
       end
     end
 
-    // job start
+    // table entries, one stream a cluster a cycle
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (load_i[c]) begin
-        for (int r = 0; r < RD_STREAMS; r++) begin
-          active_d[c*RD_STREAMS+r] = rd_stream_i[c][r].kind inside {RD_FILL, RD_GATHER};
-          addr_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
-          // a gather stream's length bounds its rows, and it reads nothing until a row comes.
-          // A fill that ends before its first burst boundary is one short burst.
-          burst_d[c*RD_STREAMS+r] = '0;
-          rest_d[c*RD_STREAMS+r]  = '0;
-          if (rd_stream_i[c][r].kind == RD_FILL) begin
-            if (load_rest[c*RD_STREAMS+r][33]) begin
-              burst_d[c*RD_STREAMS+r] =
-                  BURST_W'(load_end[c*RD_STREAMS+r][BEAT_OFFSET_W+BURST_W-1:BEAT_OFFSET_W]);
-            end else begin
-              burst_d[c*RD_STREAMS+r] = BURST_W'(BURST_BEATS) - BURST_W'(
-                  rd_stream_i[c][r].addr[BEAT_OFFSET_W+BEAT_INDEX_W-1:BEAT_OFFSET_W]);
-              rest_d[c*RD_STREAMS+r] = load_rest[c*RD_STREAMS+r][32:BEAT_OFFSET_W];
-            end
-          end
-          dst_d[c*RD_STREAMS+r]   = rd_stream_i[c][r].dst;
-          count_d[c*RD_STREAMS+r] = '0;
+      for (int r = 0; r < RD_STREAMS; r++) begin
+        if (table_i[c].valid && (table_i[c].index == RD_STREAM_W'(r))) begin
+          active_d[c*RD_STREAMS+r] = table_i[c].rd.kind inside {RD_FILL, RD_GATHER};
+          addr_d[c*RD_STREAMS+r]   = table_i[c].rd.addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+          burst_d[c*RD_STREAMS+r]  = load_burst[c];
+          rest_d[c*RD_STREAMS+r]   = load_rest_beats[c];
+          dst_d[c*RD_STREAMS+r]    = table_i[c].rd.dst;
+          count_d[c*RD_STREAMS+r]  = '0;
         end
       end
     end
@@ -611,6 +611,8 @@ module fb_dma_rd_req
                  !rest_full[s] || (32'(rest_step(rest_q[s])) == 32'(rest_q[s]) - BURST_BEATS))
       `FB_ASSERT(addr_steps, addr_step(addr_q[s], burst_q[s]) == addr_q[s] + BEAT_ADDR_W'(burst_q[s]))
       `FB_ASSERT(row_whole, row_take_i[s] |-> row_idle_o[s] && !(arb_take && arb_gnt[s]))
+      `FB_ASSERT(load_once, table_i[s/RD_STREAMS].valid &&
+                 (table_i[s/RD_STREAMS].index == RD_STREAM_W'(s % RD_STREAMS)) |-> !active_q[s])
     end else begin : gen_uncapped
       `FB_ASSERT(stream_count_no_wrap, count_q[s] != '1)
     end

@@ -9,7 +9,9 @@ module fb_dma_wr_pick
     input  logic              [ NUM_CLUSTERS-1:0]                       load_i,
     input  logic              [ NUM_CLUSTERS-1:0][      JOB_W-1:0]      cluster_job_i,
     input  fb_class_e         [ NUM_CLUSTERS-1:0]                       cluster_cls_i,
-    input  fb_wr_stream_cfg_t [ NUM_CLUSTERS-1:0][ WR_STREAMS-1:0]      wr_stream_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the read entry goes to the read engine
+    input  fb_stream_table_t  [ NUM_CLUSTERS-1:0]                       table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  fb_array_count_t   [ NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count_i,
     input  logic                                                        discard_i,
     input  logic              [        JOB_W-1:0]                       discard_job_i,
@@ -208,10 +210,10 @@ module fb_dma_wr_pick
       end
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (load_i[c]) begin
-        for (int w = 0; w < WR_STREAMS; w++) begin
-          active_d[c*WR_STREAMS+w] = wr_stream_i[c][w].enable;
-          addr_d[c*WR_STREAMS+w] = wr_stream_i[c][w].addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
+      for (int w = 0; w < WR_STREAMS; w++) begin
+        if (table_i[c].wr_valid && (32'(table_i[c].index) == w)) begin
+          active_d[c*WR_STREAMS+w] = table_i[c].wr.enable;
+          addr_d[c*WR_STREAMS+w] = table_i[c].wr.addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
           written_d[c*WR_STREAMS+w] = '0;
           written_far_d[c*WR_STREAMS+w] = (WRITE_BEATS_W + 1)'(2 * BURST_BEATS);
         end
@@ -236,11 +238,11 @@ module fb_dma_wr_pick
       written_q <= written_d;
       written_far_q <= written_far_d;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (load_i[c]) begin
-          for (int w = 0; w < WR_STREAMS; w++) begin
-            src_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].src;
-            writer_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].writer[0];
-            array_q[c*WR_STREAMS+w] <= wr_stream_i[c][w].array;
+        for (int w = 0; w < WR_STREAMS; w++) begin
+          if (table_i[c].wr_valid && (32'(table_i[c].index) == w)) begin
+            src_q[c*WR_STREAMS+w] <= table_i[c].wr.src;
+            writer_q[c*WR_STREAMS+w] <= table_i[c].wr.writer[0];
+            array_q[c*WR_STREAMS+w] <= table_i[c].wr.array;
           end
         end
       end

@@ -414,6 +414,24 @@ package fb_pkg;
     logic [2:0]  elem_bytes;
   } fb_array_count_t;
 
+  // read stream fields that the DMA loads at job start
+  typedef struct packed {
+    fb_rd_kind_e           kind;
+    fb_array_loc_t         dst;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [31:0]           len;
+    logic [15:0]           row_bytes;
+  } fb_rd_table_t;
+
+  // entry s of a cluster's stream tables on its table port
+  typedef struct packed {
+    logic                   valid;
+    logic [RD_STREAM_W-1:0] index;
+    fb_rd_table_t           rd;
+    logic                   wr_valid;
+    fb_wr_stream_cfg_t      wr;
+  } fb_stream_table_t;
+
   typedef enum logic {
     CLASS_NORMAL = 1'b0,
     CLASS_URGENT = 1'b1

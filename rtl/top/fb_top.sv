@@ -100,8 +100,7 @@ module fb_top
   logic [NUM_CLUSTERS-1:0] sinks_done;
   fb_cluster_err_t [NUM_CLUSTERS-1:0] cluster_err;
   logic [NUM_CLUSTERS-1:0] cluster_active;
-  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
-  fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
+  fb_stream_table_t [NUM_CLUSTERS-1:0] stream_table;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
   fb_tile_fill_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill;
   logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_credit;
@@ -228,8 +227,7 @@ module fb_top
       .job_writes_done_o(job_writes_done),
       .job_active_o     (job_active),
       .err_o            (dma_err),
-      .rd_stream_i      (rd_stream),
-      .wr_stream_i      (wr_stream),
+      .table_i          (stream_table),
       .array_count_i    (array_count),
       .fill_o           (fill),
       .fill_credit_i    (fill_credit),
@@ -255,8 +253,7 @@ module fb_top
         .sinks_done_o  (sinks_done[c]),
         .err_o         (cluster_err[c]),
         .active_o      (cluster_active[c]),
-        .rd_stream_o   (rd_stream[c]),
-        .wr_stream_o   (wr_stream[c]),
+        .table_o       (stream_table[c]),
         .array_count_o (array_count[c]),
         .fill_i        (fill[c]),
         .fill_credit_o (fill_credit[c]),

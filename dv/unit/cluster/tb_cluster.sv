@@ -243,8 +243,7 @@ module tb_cluster;
   logic                                     sinks_done;
   fb_cluster_err_t                          err;
   logic                                     active;
-  fb_rd_stream_cfg_t [ RD_STREAMS-1:0]      rd_stream;
-  fb_wr_stream_cfg_t [ WR_STREAMS-1:0]      wr_stream;
+  fb_stream_table_t                         stream_table;
   fb_array_count_t   [NUM_WRITERS-1:0][2:0] array_count;
   fb_tile_fill_t     [  NUM_TILES-1:0]      fill_port;
   logic              [  NUM_TILES-1:0]      fill_credit;
@@ -267,8 +266,7 @@ module tb_cluster;
       .sinks_done_o  (sinks_done),
       .err_o         (err),
       .active_o      (active),
-      .rd_stream_o   (rd_stream),
-      .wr_stream_o   (wr_stream),
+      .table_o       (stream_table),
       .array_count_o (array_count),
       .fill_i        (fill_port),
       .fill_credit_o (fill_credit),
@@ -641,8 +639,53 @@ module tb_cluster;
     end
   endtask
 
+  // the table port, gathered into the tables it copies; a start at the port begins a new copy
+  fb_rd_stream_cfg_t [RD_STREAMS-1:0] rd_stream;
+  fb_wr_stream_cfg_t [WR_STREAMS-1:0] wr_stream;
+  int unsigned table_entries = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || cfg_start) begin
+      rd_stream = '0;
+      wr_stream = '0;
+      table_entries = 0;
+    end
+    if (rst_n && stream_table.valid) begin
+      if (32'(stream_table.index) != table_entries) begin
+        $error("tb_cluster: table entry %0d sent as entry %0d", table_entries, stream_table.index);
+        errors++;
+      end
+      rd_stream[stream_table.index].kind = stream_table.rd.kind;
+      rd_stream[stream_table.index].dst = stream_table.rd.dst;
+      rd_stream[stream_table.index].addr = stream_table.rd.addr;
+      rd_stream[stream_table.index].len = stream_table.rd.len;
+      rd_stream[stream_table.index].row_bytes = stream_table.rd.row_bytes;
+      if (stream_table.wr_valid != (32'(stream_table.index) < WR_STREAMS)) begin
+        $error("tb_cluster: write entry flag wrong at entry %0d", stream_table.index);
+        errors++;
+      end
+      if (stream_table.wr_valid) wr_stream[stream_table.index[2:0]] = stream_table.wr;
+      table_entries++;
+    end
+  end
+
+  // the copy takes one entry a cycle, all of it within RD_STREAMS cycles of the first
   task automatic check_tables(ip_example e);
     logic [WORD_W-1:0] w[$];
+    int unsigned waited = 0;
+    while (table_entries < RD_STREAMS) begin
+      @(negedge clk);
+      if (++waited > RD_STREAMS + CTL_LATENCY + 4) begin
+        $error("tb_cluster: %0d table entries copied in %0d cycles", table_entries, waited);
+        errors++;
+        break;
+      end
+    end
+    repeat (4) @(negedge clk);
+    if (table_entries != RD_STREAMS) begin
+      $error("tb_cluster: %0d table entries copied for one start", table_entries);
+      errors++;
+    end
     for (int a = 0; a < INPUTS; a++) begin
       e.words(input_e'(a), w);
       if (rd_stream[a].kind != RD_FILL || rd_stream[a].len != 8 * w.size()

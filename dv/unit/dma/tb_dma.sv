@@ -126,6 +126,7 @@ module tb_dma;
   fb_dma_err_t dma_err;
   fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
   fb_wr_stream_cfg_t [NUM_CLUSTERS-1:0][WR_STREAMS-1:0] wr_stream;
+  fb_stream_table_t [NUM_CLUSTERS-1:0] stream_table;
   fb_array_count_t [NUM_CLUSTERS-1:0][NUM_WRITERS-1:0][2:0] array_count;
   fb_tile_fill_t [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill;
   logic [NUM_CLUSTERS-1:0][NUM_TILES-1:0] fill_credit;
@@ -189,8 +190,7 @@ module tb_dma;
       .job_writes_done_o(job_writes_done),
       .job_active_o     (job_active),
       .err_o            (dma_err),
-      .rd_stream_i      (rd_stream),
-      .wr_stream_i      (wr_stream),
+      .table_i          (stream_table),
       .array_count_i    (array_count),
       .fill_o           (fill),
       .fill_credit_i    (fill_credit),
@@ -605,6 +605,43 @@ module tb_dma;
   function automatic bit cluster_flushed(input int c);
     return flush_discard && cluster_job[c] == int'(flush_discard_job);
   endfunction
+
+  // The clusters' table ports. Each stand-in copies the tables that the test holds for the
+  // cluster, from the start as the cluster's units take it, and stops at the cluster's flush.
+  // The stand-ins keep the job number that reached each cluster, since the test moves
+  // cluster_job on at the port, ahead of the flush of the job before.
+  fb_job_start_t [CTL_LATENCY-1:0] cluster_start_pipe;
+  logic [NUM_CLUSTERS-1:0][JOB_W-1:0] table_job;
+  logic [NUM_CLUSTERS-1:0] cluster_start;
+  logic [NUM_CLUSTERS-1:0] cluster_flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cluster_start_pipe <= '0;
+      table_job <= '0;
+    end else begin
+      cluster_start_pipe <= {cluster_start_pipe[CTL_LATENCY-2:0], job_start};
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (cluster_start[c]) table_job[c] <= cluster_start_pipe[CTL_LATENCY-1].job;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : gen_table
+    assign cluster_start[c] = cluster_start_pipe[CTL_LATENCY-1].valid &&
+        cluster_start_pipe[CTL_LATENCY-1].clusters[c];
+    assign cluster_flush[c] = flush_discard && table_job[c] == flush_discard_job;
+
+    fb_cluster_tables u_tables (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .start_i    (cluster_start[c]),
+        .flush_i    (cluster_flush[c]),
+        .rd_stream_i(rd_stream[c]),
+        .wr_stream_i(wr_stream[c]),
+        .table_o    (stream_table[c])
+    );
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1085,7 +1122,7 @@ module tb_dma;
     foreach (writers[i]) begin
       if (writers[i].job == job && clusters[writers[i].c]) writers[i].active = 1'b1;
     end
-    // no gather row reaches the DMA before it has taken the start and copied the tables
+    // no gather row reaches the DMA before it has taken the start
     repeat (CTL_LATENCY + 1) @(negedge clk);
   endtask
 

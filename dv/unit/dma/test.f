@@ -18,4 +18,5 @@ rtl/dma/fb_dma_wr_stage.sv
 rtl/dma/fb_dma_wr_resp.sv
 rtl/dma/fb_dma_wr.sv
 rtl/dma/fb_dma.sv
+rtl/cluster/fb_cluster_tables.sv
 dv/unit/dma/tb_dma.sv
