@@ -1513,8 +1513,9 @@ number of cycles after reset and says nothing beyond them.
    * - ``fb_dma_rd_req``
      - Read request state and read tag table, wired as in the DMA, at full
        size (64 tags, 64 data streams, two command streams). Jobs start
-       only on clusters whose job has ended. Stream tables are narrowed to
-       16 bits of address and length, one gather row serves every stream,
+       only on clusters whose job has ended. Each cluster's table entries
+       arrive in order after its start, on any cycle, and are narrowed to
+       16 bits of address and length. One gather row serves every stream,
        responses come on any held tag and deliveries go to any requesting
        tag
      - Each class holds at most 56 tags, urgent reads other than ring

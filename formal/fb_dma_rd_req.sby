@@ -1,11 +1,12 @@
 # the read request state and the read tag table at full size, wired as in the
-# DMA, with job starts and ends, stream tables, gather rows and command reads
-# from the inputs, responses on any held tag owing beats and deliveries to any
-# requesting tag: each class and the watched stream stay within their caps,
-# four tags stay free or held by urgent ring-entry reads, a granted tag is not
-# held, every release frees a held and finished tag of the class it reports;
-# the counters and the tag table agree with the harness's record of every
-# burst, the strengthening invariants for a k-induction proof
+# DMA, with job starts and ends, stream table entries in order from each
+# cluster's port, gather rows and command reads from the inputs, responses on
+# any held tag owing beats and deliveries to any requesting tag: each class
+# and the watched stream stay within their caps, four tags stay free or held
+# by urgent ring-entry reads, a granted tag is not held, every release frees a
+# held and finished tag of the class it reports; the counters and the tag
+# table agree with the harness's record of every burst, the strengthening
+# invariants for a k-induction proof
 # prove is bounded (smtbmc bmc, depth 8 cycles from reset, near five minutes
 # of CPU time), because k-induction did not close; cover searches to depth 8
 [tasks]

@@ -16,7 +16,8 @@ module fb_dma_rd_req_props
     input logic        [NUM_CLUSTERS-1:0]              start_clusters_i,
     input logic                                        discard_i,
     input logic        [      JOB_W-1:0]               discard_job_i,
-    // stream tables, narrowed to the low address and length bits
+    // stream tables, narrowed to the low address and length bits, and the table ports
+    input logic        [NUM_CLUSTERS-1:0]              table_valid_i,
     input fb_rd_kind_e [DATA_STREAMS-1:0]              stream_kind_i,
     input logic        [DATA_STREAMS-1:0][ TILE_SEL_W-1:0] stream_tile_i,
     input logic        [ADDR_USED_W-1:0]               stream_addr_i,
@@ -51,12 +52,15 @@ module fb_dma_rd_req_props
   logic                                          late_discard_q;
   logic          [       JOB_W-1:0]              late_job_q;
   logic          [NUM_CLUSTERS-1:0]              cluster_discard;
-  logic          [NUM_CLUSTERS-1:0]              load;
+  // each cluster's copy, one entry in order on any cycle that the port offers one
+  logic          [NUM_CLUSTERS-1:0]              copy_q;
+  logic          [NUM_CLUSTERS-1:0][RD_STREAM_W-1:0] index_q;
+  logic          [NUM_CLUSTERS-1:0]              entry_load;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       cluster_discard[c] = discard_i && run_q[c] && (cluster_job_q[c] == discard_job_i);
-      load[c] = start_valid_q && start_clusters_q[c] && !(discard_i && (start_job_q == discard_job_i));
+      entry_load[c] = table_valid_i[c] && copy_q[c] && run_q[c] && !cluster_discard[c];
     end
   end
 
@@ -70,6 +74,8 @@ module fb_dma_rd_req_props
       start_clusters_q <= '0;
       late_discard_q   <= 1'b0;
       late_job_q       <= '0;
+      copy_q           <= '0;
+      index_q          <= '0;
     end else begin
       late_discard_q   <= discard_i;
       late_job_q       <= discard_job_i;
@@ -77,11 +83,20 @@ module fb_dma_rd_req_props
       start_job_q      <= start_job_i;
       start_clusters_q <= start_clusters_i;
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (entry_load[c]) begin
+          index_q[c] <= index_q[c] + 1'b1;
+          if (index_q[c] == RD_STREAM_W'(RD_STREAMS - 1)) begin
+            copy_q[c] <= 1'b0;
+          end
+        end
         if (cluster_discard[c]) begin
-          run_q[c] <= 1'b0;
+          run_q[c]  <= 1'b0;
+          copy_q[c] <= 1'b0;
         end
         if (start_valid_i && start_clusters_i[c]) begin
           run_q[c]         <= 1'b1;
+          copy_q[c]        <= 1'b1;
+          index_q[c]       <= '0;
           cluster_job_q[c] <= start_job_i;
           cluster_cls_q[c] <= start_cls_i;
         end
@@ -89,20 +104,24 @@ module fb_dma_rd_req_props
     end
   end
 
-  fb_rd_stream_cfg_t [NUM_CLUSTERS-1:0][RD_STREAMS-1:0] rd_stream;
+  fb_stream_table_t  [NUM_CLUSTERS-1:0]                 stream_table;
   fb_cmd_rd_req_t    [             1:0]                 cmd_rd_req;
   logic              [DATA_STREAMS-1:0][BEAT_ADDR_W-1:0] row_addr;
   logic              [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_beats;
 
   always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      stream_table[c]             = '0;
+      stream_table[c].valid       = entry_load[c];
+      stream_table[c].index       = index_q[c];
+      stream_table[c].rd.kind     = stream_kind_i[c*RD_STREAMS+int'(index_q[c])];
+      stream_table[c].rd.dst.tile = stream_tile_i[c*RD_STREAMS+int'(index_q[c])];
+      stream_table[c].rd.addr     = AXI_ADDR_W'(stream_addr_i);
+      stream_table[c].rd.len      = 32'(stream_len_i);
+    end
     for (int s = 0; s < DATA_STREAMS; s++) begin
-      rd_stream[s/RD_STREAMS][s%RD_STREAMS]          = '0;
-      rd_stream[s/RD_STREAMS][s%RD_STREAMS].kind     = stream_kind_i[s];
-      rd_stream[s/RD_STREAMS][s%RD_STREAMS].dst.tile = stream_tile_i[s];
-      rd_stream[s/RD_STREAMS][s%RD_STREAMS].addr     = AXI_ADDR_W'(stream_addr_i);
-      rd_stream[s/RD_STREAMS][s%RD_STREAMS].len      = 32'(stream_len_i);
-      row_addr[s]                                    = BEAT_ADDR_W'(row_addr_i);
-      row_beats[s]                                   = row_beats_i;
+      row_addr[s]  = BEAT_ADDR_W'(row_addr_i);
+      row_beats[s] = row_beats_i;
     end
     for (int c = 0; c < 2; c++) begin
       cmd_rd_req[c].valid = cmd_valid_i[c];
@@ -129,10 +148,9 @@ module fb_dma_rd_req_props
   fb_dma_rd_req u_rd_req (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .load_i         (load),
       .cluster_job_i  (cluster_job_q),
       .cluster_cls_i  (cluster_cls_q),
-      .rd_stream_i    (rd_stream),
+      .table_i        (stream_table),
       .row_idle_o     (row_idle),
       .row_take_i     (row_take_i),
       .row_addr_i     (row_addr),
