@@ -2162,12 +2162,12 @@ boundaries`_) the steps are:
    * - T
      - The active configuration takes the shadow, and the cluster's copy
        counter is set to entry 0
-   * - T + 1 + s
-     - The table register takes entry s from the active configuration
    * - T + 2 + s
-     - The DMA's input register holds entry s
+     - The cluster's table register holds entry s, taken from the active
+       configuration
    * - T + 3 + s
-     - Entry s is loaded into the units if the cluster runs a job that is
+     - The DMA's input register holds entry s, and the entry is loaded into
+       the units at the end of the cycle if the cluster runs a job that is
        not discarded in that cycle. The stream can be granted from the next
        cycle
 
