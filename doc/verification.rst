@@ -197,9 +197,15 @@ five epochs URGENT_CLUSTERS is 0b1110, so the normal class owns cluster 0
 alone and the second job starts on cluster 0 as soon as the first one ends.
 In the second chain URGENT_CLUSTERS is 0b1000, both jobs take two clusters,
 the first ends by the watchdog, and a third job, a gathered SpMM or SDDMM on
-one cluster, is submitted with them and the rest of the epoch under one
-doorbell. The next job waits in the shadow configuration of clusters 0 and
-1, so the gathered job is allocated to cluster 2. The test logs every read
+one cluster, is submitted with them and the rest of the epoch. The gathered
+job is urgent and runs on cluster 3. It cannot be a normal job, because the
+aborted job's held fills can keep every tag of the normal class until its
+watchdog end, while eight tags always stay for the urgent class (see
+*Finback-SpTA interface*, "Reads"). The normal doorbell is written first,
+and the urgent doorbell only once the aborted job's first fill has been
+seen on AR, so a short gathered job cannot finish before the abort
+starts. The next normal job waits in the shadow configuration of clusters
+0 and 1. The test logs every read
 address on AR, and fails unless the gathered job read its own input arrays
 or rows while the aborted job ran. The aborted job's run starts after the
 last read of its descriptor and no later than its first fill, and ends its

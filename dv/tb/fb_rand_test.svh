@@ -87,7 +87,9 @@ function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch 
   bit            victim = chain && index == 0;
   bit            neighbour = chain && epoch.wide_chain && index == 2;
   bit            quiet = chain && !victim || epoch.mix;
-  int unsigned   urgent_percent = (chain || epoch.mix) ? 0 : epoch.urgent_percent;
+  // The gathered job of a wide chain is urgent, because the aborted job's held fills can keep every
+  // tag the normal class may take until its watchdog end. The urgent class keeps tags of its own.
+  int unsigned   urgent_percent = neighbour ? 100 : (chain || epoch.mix) ? 0 : epoch.urgent_percent;
   int unsigned   normal_run = class_run(epoch.urgent_clusters, 0);
   int unsigned   urgent_run = class_run(epoch.urgent_clusters, 1);
   int unsigned   runs;
@@ -499,8 +501,16 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
       rang[entries[next].job.cls] = 1;
       next++;
     end
-    if (rang[CLASS_URGENT]) drv.wr(REG_UQ_TAIL, uq_tail);
-    if (rang[CLASS_NORMAL]) drv.wr(REG_NQ_TAIL, nq_tail);
+    if (epoch.wide_chain) begin
+      // the urgent doorbell waits for the aborted job's first fill, so that a short gathered job
+      // cannot finish before the abort starts
+      if (rang[CLASS_NORMAL]) drv.wr(REG_NQ_TAIL, nq_tail);
+      for (int k = 0; k < epoch.wdog_limit && chain_reads[1].seen.size() == 0; k++) @(posedge clk);
+      if (rang[CLASS_URGENT]) drv.wr(REG_UQ_TAIL, uq_tail);
+    end else begin
+      if (rang[CLASS_URGENT]) drv.wr(REG_UQ_TAIL, uq_tail);
+      if (rang[CLASS_NORMAL]) drv.wr(REG_NQ_TAIL, nq_tail);
+    end
     if (!epoch.mix && !epoch.wide_chain) wait_cycles(sub.gap);
   end
 
