@@ -682,10 +682,12 @@ Corner cases
        writer appends. Its writes must not be done before its count is
        final, and the array must be exact
    * - Faults and results that the random regression draws only by chance:
-       a ring check, urgent fetch errors, SLVERR on a summary write, DECERR
-       on a gathered row and FP32 results at the smallest normal
+       a ring check, an unrouted input, urgent fetch errors, SLVERR on a
+       summary write, DECERR on a gathered row and FP32 results at the
+       smallest normal
      - Top-level ``cover_faults``: lane 0 in PASS mode in a one-cluster job
-       (check 14, the model's code), SLVERR on the second beat of an urgent
+       (check 14, the model's code), reducer 1 enabled with its input
+       unrouted (check 4), SLVERR on the second beat of an urgent
        descriptor and DECERR on an urgent ring entry read (STATUS_FETCH, an
        urgent record, the error address in the failed beat's burst), and
        SLVERR on the summary beat (STATUS_WRITE with the summary's address),

@@ -37,7 +37,7 @@
     j.check_scipy = 0;
   endfunction
 
-  // a ring check, an urgent descriptor and ring entry read error, and a SLVERR on a summary write,
+  // a ring check, an unrouted input, an urgent descriptor and ring entry read error, and a SLVERR on a summary write,
   // then a clean job
   class cover_faults_test extends top_test;
     virtual task run();
@@ -61,6 +61,21 @@
       closure_expect_code(j, 14);
       closure_sample_job(j);
       if (j.record != null) u_cov.fault_cg.sample(INJECT_DESC_CHECK, CHECK_RING);
+
+      // reducer 1 enabled with its input unrouted
+      j = new_job("cover_unrouted_input", slot++, case_job(0));
+      j.build();
+      j.desc.add(0, UNIT_REDUCER + 1, 0, 32'h1 | (32'(OP_ADD) << 1));
+      submit(j);
+      if (j.exp_status != STATUS_DESCRIPTOR || !j.model_cfg.check(unit, why) || j.model_cfg.code != 4) begin
+        sb.fail(j, $sformatf("model predicts %s with check %0d (%s), the case needs check 4", j.exp_status.name(),
+                             j.model_cfg.code, why));
+      end
+      cover_expect_error(j, STATUS_DESCRIPTOR);
+      collect();
+      closure_expect_code(j, 4);
+      closure_sample_job(j);
+      if (j.record != null) u_cov.fault_cg.sample(INJECT_DESC_CHECK, CHECK_UNROUTED);
 
       // urgent descriptor read, SLVERR on its second beat
       j = new_job("cover_urgent_descriptor", slot++, case_job(0));
