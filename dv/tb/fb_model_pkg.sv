@@ -26,6 +26,17 @@ package fb_model_pkg;
     return t.ctl == CTL_DATA || t.ctl == CTL_EMPTY;
   endfunction
 
+  // two or more DATA or EMPTY tokens and no stop before the done: SERR_STOP at the unit that takes it
+  function automatic bit fb_stop_free_many(fb_tokq_t q);
+    int n = 0;
+    foreach (q[i]) begin
+      if (q[i].ctl == CTL_DONE) return n > 1;
+      if (fb_is_value(q[i])) n++;
+      else if (q[i].ctl != CTL_RSVD) return 0;
+    end
+    return 0;
+  endfunction
+
   function automatic string fb_tok_str(fb_token_t t);
     case (t.ctl)
       CTL_DATA: return $sformatf("%0h", t.data);
@@ -292,6 +303,7 @@ package fb_model_pkg;
             return;
           end else begin
             out1.push_back(t);
+            if (t.ctl == CTL_DONE) return;
           end
         end else if (t.ctl == CTL_DATA || (t.ctl == CTL_EMPTY && cfg.root == ROOT_PER_TOKEN)) begin
           emit_fiber(tiles, res, (cfg.root == ROOT_PER_TOKEN) ? 32'd0 : t.data, out0, out1, ok);
@@ -391,6 +403,11 @@ package fb_model_pkg;
       r0 = new(r0_q);
       c1 = new(c1_q);
       r1 = new(r1_q);
+      if (fb_stop_free_many(c0_q) || fb_stop_free_many(c1_q) || fb_stop_free_many(r0_q) ||
+          fb_stop_free_many(r1_q)) begin
+        res.fail(STATUS_STREAM, unit, "isect input without stops holds several elements");
+        return;
+      end
       if (!in_order(c0_q) || !in_order(c1_q)) begin
         res.fail(STATUS_STREAM, unit, "isect input coordinates out of order");
         return;
@@ -560,6 +577,10 @@ package fb_model_pkg;
         res.fail(STATUS_STREAM, unit, "value type mix");
         return;
       end
+      if (fb_stop_free_many(a_q) || fb_stop_free_many(b_q)) begin
+        res.fail(STATUS_STREAM, unit, "value input without stops holds several elements");
+        return;
+      end
       while (1) begin
         fb_token_t t;
         fb_token_t u;
@@ -611,6 +632,10 @@ package fb_model_pkg;
       fb_cursor in = new(in_q);
       logic [31:0] elems[$];
       out = {};
+      if (fb_stop_free_many(in_q)) begin
+        res.fail(STATUS_STREAM, unit, "reducer input without stops holds several elements");
+        return;
+      end
       while (1) begin
         fb_token_t t;
         if (!in.more()) begin
@@ -627,7 +652,12 @@ package fb_model_pkg;
         end else if (fb_is_stop(t.ctl)) begin
           out.push_back(fb_tok(fb_stop(fb_stop_level(t.ctl) - 2'd1)));
         end else if (t.ctl == CTL_DONE) begin
+          // two fibers and no stop above S0 give a stream without stops, reported in place of done
           out.push_back(t);
+          if (fb_stop_free_many(out)) begin
+            void'(out.pop_back());
+            res.fail(STATUS_STREAM, unit, "reducer output without stops holds several elements");
+          end
           return;
         end else begin
           res.fail(STATUS_STREAM, unit, "reserved token");
@@ -662,6 +692,11 @@ package fb_model_pkg;
       fb_cursor v = new(val_q);
       foreach (arr[i]) arr[i].delete();
       done = 0;
+      if (fb_stop_free_many(val_q) && cfg.mode != WRITE_CRD ||
+          fb_stop_free_many(crd_q) && cfg.mode != WRITE_DENSE) begin
+        res.fail(STATUS_STREAM, unit, "writer input without stops holds several elements");
+        return;
+      end
       if (cfg.mode == WRITE_DENSE) begin
         while (1) begin
           fb_token_t t;
@@ -1183,6 +1218,52 @@ package fb_model_pkg;
           if (region[l.tile][l.region].kind != REGION_INPUT) begin
             return flag(15, UNIT_SCANNER + u, $sformatf("scanner %0d array %0d not in an input region", u, a));
           end
+        end
+      end
+
+      // 16: write streams whose source is not the location of the array they name
+      foreach (wr[s]) begin
+        fb_array_loc_t l;
+        if (!wr[s].enable) continue;
+        l = writer_loc(int'(wr[s].writer), wr[s].array);
+        if (wr[s].src != l) return flag(16, UNIT_WRSTREAM, $sformatf("write stream %0d not at its array's location", s));
+      end
+
+      // 17: two write streams on one array
+      foreach (wr[s]) begin
+        if (!wr[s].enable) continue;
+        for (int q = s + 1; q < WR_STREAMS; q++) begin
+          if (wr[q].enable && wr[q].writer == wr[s].writer && wr[q].array == wr[s].array) begin
+            return flag(17, UNIT_WRSTREAM, $sformatf("write streams %0d and %0d name one array", s, q));
+          end
+        end
+      end
+
+      // 18: OUTPUT regions that hold two used arrays
+      foreach (region[t, r]) begin
+        int held = 0;
+        if (region[t][r].kind != REGION_OUTPUT) continue;
+        foreach (writer[w]) begin
+          for (int a = 0; a < 3; a++) begin
+            fb_array_loc_t l = writer_loc(w, fb_array_e'(a));
+            if (writer_uses(w, fb_array_e'(a)) && l.tile == t && l.region == r) held++;
+          end
+        end
+        if (held > 1) return flag(18, UNIT_TILE + t, $sformatf("output region t%0d r%0d holds %0d arrays", t, r, held));
+      end
+
+      // 19: used arrays that can outgrow their region and have no write stream
+      foreach (writer[w]) begin
+        for (int a = 0; a < 3; a++) begin
+          fb_array_loc_t  l;
+          fb_region_cfg_t rc;
+          bit             drained = 0;
+          if (!writer_uses(w, fb_array_e'(a))) continue;
+          l = writer_loc(w, fb_array_e'(a));
+          rc = region[l.tile][l.region];
+          if (writer_cap(w, fb_array_e'(a)) * array_bytes(w, fb_array_e'(a)) <= longint'(rc.size) * 32) continue;
+          foreach (wr[s]) if (wr[s].enable && int'(wr[s].writer) == w && int'(wr[s].array) == a) drained = 1;
+          if (!drained) return flag(19, UNIT_WRITER + w, $sformatf("writer %0d array %0d can outgrow its region, no stream", w, a));
         end
       end
       return 0;

@@ -851,17 +851,21 @@ module tb_top;
     endtask
   endclass
 
-  // a writer whose value input comes from a value unit fed only by itself
+  // Writer 0's coordinates come from value unit 1, whose second operand is its own output, so it
+  // never emits. The stream that fed writer 0 ends at value unit 1 and stalls there. Writer 0 keeps
+  // its own arrays and streams, so the descriptor keeps the write streams' placement rules.
   function automatic fb_job hang_job(string name, int slot, fb_job_data d);
     fb_job j = new_job(name, slot, d);
+    int    feed = -1;
     j.build();
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(j.loc(A_X_VAL)));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 32'd1024);
+    foreach (j.desc.addr[i]) begin
+      if (j.desc.lc[i] == 0 && j.desc.addr[i] == cfg_addr(UNIT_XBAR, DST_WRITER + 0)) feed = int'(j.desc.data[i]);
+    end
+    if (feed < 0) $fatal(1, "tb_top: %s has no route to writer 0", name);
     j.desc.add(0, UNIT_VALUE + 1, 0, 32'h1 | (OP_ADD << 1) | (VT_FP32 << 3) | (VT_FP32 << 5));
-    j.route(DST_VALUE + 2, SRC_VALUE + 1);
+    j.route(DST_VALUE + 2, feed);
     j.route(DST_VALUE + 3, SRC_VALUE + 1);
-    j.route(DST_WRITER + 1, SRC_VALUE + 1);
+    j.route(DST_WRITER + 0, SRC_VALUE + 1);
     return j;
   endfunction
 
@@ -1020,6 +1024,8 @@ module tb_top;
   `include "tb_wdog_desc.svh"
 `endif
   `include "tb_drain_tile.svh"
+  `include "tb_stopfree.svh"
+  `include "tb_cfg_wr.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1094,6 +1100,12 @@ module tb_top;
     cover_urgent_cap_test      cover_urgent_cap = new();
     cover_tile_crowd_test      cover_tile_crowd = new();
     cover_tile_nine_test       cover_tile_nine = new();
+    stopfree_scalar_test       stopfree_scalar = new();
+    stopfree_two_test          stopfree_two = new();
+    cfg_wr_test                cfg_wr_region = new("region", 16);
+    cfg_wr_test                cfg_wr_two_streams = new("two_streams", 17);
+    cfg_wr_test                cfg_wr_shared_region = new("shared_region", 18);
+    cfg_wr_test                cfg_wr_no_drain = new("no_drain", 19);
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1173,6 +1185,12 @@ module tb_top;
     tests["cover_urgent_cap"] = cover_urgent_cap;
     tests["cover_tile_crowd"] = cover_tile_crowd;
     tests["cover_tile_nine"] = cover_tile_nine;
+    tests["stopfree_scalar"] = stopfree_scalar;
+    tests["stopfree_two"] = stopfree_two;
+    tests["cfg_wr_region"] = cfg_wr_region;
+    tests["cfg_wr_two_streams"] = cfg_wr_two_streams;
+    tests["cfg_wr_shared_region"] = cfg_wr_shared_region;
+    tests["cfg_wr_no_drain"] = cfg_wr_no_drain;
   endfunction
 
   initial begin
