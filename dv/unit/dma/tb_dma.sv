@@ -487,6 +487,10 @@ module tb_dma;
   logic [7:0] wmem[longint unsigned];
   int unsigned w_beats = 0;
   int unsigned w_last_cycle = 0;
+  // W beats of a rate phase, each with its cycle and burst address
+  bit w_log_on = 1'b0;
+  int unsigned w_log_cycle[$];
+  longint unsigned w_log_addr[$];
   int unsigned aw_start = 0;
   bit aw_waiting = 1'b0;
   // bursts of each ID from AW to B, extra response latency per ID
@@ -540,6 +544,10 @@ module tb_dma;
           aw_q[0].got++;
           w_beats++;
           w_last_cycle = cycle;
+          if (w_log_on) begin
+            w_log_cycle.push_back(cycle);
+            w_log_addr.push_back(w.addr);
+          end
           if (wlast) begin
             b_q[w.id].push_back(
                 '{longint'(cycle) + latency() + longint'(b_hold[w.id] + b_hold_once[w.id]),
@@ -2502,11 +2510,16 @@ module tb_dma;
       if (!urgent[c]) start_job(first_job + c, CLASS_NORMAL, 4'(1 << c));
     end
     if (urgent != '0) start_job(first_job + 4, CLASS_URGENT, urgent);
+    w_log_cycle.delete();
+    w_log_addr.delete();
+    w_log_on = 1'b1;
     while (w_beats == b0) @(negedge clk);
     c0 = w_last_cycle;
     b0 = w_beats - 1;
     for (int j = first_job; j <= first_job + 4; j++) wait_job(j, 1'b0);
+    w_log_on = 1'b0;
     rate = rate_x100(w_beats - b0, w_last_cycle - c0 + 1);
+    rate_tail(key, c0);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       if (!urgent[c]) begin
         check_writes(first_job + c);
@@ -2522,6 +2535,29 @@ module tb_dma;
     end
     if (urgent != '0) end_jobs(first_job + 4, 1);
   endtask
+
+  // the window split where the first stream sends its last beat: W rate while every stream
+  // writes, then the tail in which fewer streams are left
+  function automatic void rate_tail(input int key, input int unsigned c0);
+    int unsigned first_end = '1;
+    int unsigned full_beats = 0;
+    int unsigned tail_beats = 0;
+    int unsigned last = w_log_cycle[$];
+    foreach (writers[i]) begin
+      int unsigned end_cycle = 0;
+      longint unsigned hi = writers[i].addr + 64'(writers[i].elements * writers[i].elem_bytes);
+      foreach (w_log_addr[b]) begin
+        if (w_log_addr[b] >= writers[i].addr && w_log_addr[b] < hi) end_cycle = w_log_cycle[b];
+      end
+      if (end_cycle < first_end) first_end = end_cycle;
+    end
+    foreach (w_log_cycle[b]) begin
+      if (w_log_cycle[b] <= first_end) full_beats++;
+      else tail_beats++;
+    end
+    $display("tb_dma: rate phase %0d: %0d beats in %0d cycles while all %0d streams wrote, then %0d beats in %0d cycles",
+             key, full_beats, first_end - c0 + 1, writers.size(), tail_beats, last - first_end);
+  endfunction
 
   task automatic report_rate(input string name, input int unsigned rate);
     $display("MEASURE %s=%0d.%02d", name, rate / 100, rate % 100);
