@@ -603,6 +603,30 @@ Corner cases
        (STATUS_TIMEOUT) with the next job of the class on the same cluster,
        and gives an urgent writer one element less than its count
        (STATUS_OVERFLOW)
+   * - Write stream placements that break the write drain's rules
+       (checks 16 to 19, *Finback-SpTA interface*, "Configuration checks")
+     - Top-level ``cfg_wr_region`` (writer 1's value stream drains the
+       region of its coordinates, check 16), ``cfg_wr_two_streams`` (a
+       second enabled stream on writer 1's values, 17),
+       ``cfg_wr_shared_region`` (writer 1's coordinates placed in its value
+       region, their stream moved with them, 18) and ``cfg_wr_no_drain``
+       (writer 1's value capacity one element past its region, with its
+       stream off, 19), each on an inner-product job. The model must
+       predict the code, and the job must end with STATUS_DESCRIPTOR and
+       that code in ``err_info``. No write burst may fall in its output
+       arrays or its summary, and a clean job behind it on the same cluster
+       must pass
+   * - Streams without stops (*Finback-SpTA interface*, "Tokens")
+     - Top-level ``stopfree_scalar``: two LOOKUP roots read val[0] of B and
+       of C, the value unit multiplies them, and writer 1 stores the one
+       product as a dense value. The job must end with STATUS_OK and the
+       model's value. ``stopfree_two``: the same roots, with different
+       values, feed both coordinate and reference inputs of a union, so
+       each reference output holds two elements and no stop (``b EMPTY D``
+       and ``EMPTY c D``). The value unit that takes them must report
+       SERR_STOP (STATUS_STREAM, ``err_unit`` 11 of logical cluster 0).
+       The stream monitors on the crossbar accept a done after the values
+       of a stream without stops
    * - A configuration walk cut by a clear, a reset or a flush, and two
        faulty descriptors back to back on one cluster
      - Cluster unit test: no finding before the walk ends, a second load
