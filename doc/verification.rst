@@ -1348,6 +1348,38 @@ Each result is printed as a line ``MEASURE name=value`` and compared with
 its limit by the test itself. The limits come from the requirements and are
 never changed to fit a result.
 
+The write rate with both classes at 400 cycles of response latency stays
+just under one beat a cycle for a reason of the stimulus. Urgent addresses
+go first, so the urgent job's four streams end about halfway through the
+window. The four normal streams left drain from four tile ports at one word
+(a quarter beat) a cycle each, which is exactly one beat a cycle together.
+Once the first of them has sent its last beat, the others supply at most
+three quarters of a beat a cycle, so the window ends with a tail whose
+length depends on the spread of the streams' lengths (up to 300 elements).
+The test prints the window split where the first stream ends (``rate phase
+84``). The simulator's last run had 1,997 beats in 2,004 cycles before that
+point and 2,148 beats in 2,162 cycles after it, 0.995 in all, which prints
+as 0.99. With one class the eight streams supply two beats a cycle, and the
+tail costs four or five cycles.
+
+The SpMM figure of *Finback-SpTA architecture*, "SpMM", is an estimate T of
+the job's cycles, not a bound. The port statistics of ``+port_stats`` show
+that the merge takes its inputs one a cycle and never holds them: 13,518
+tokens at 0.1 % density, which are z (N + 1) + r, the last stop and done,
+as T assumes. The difference lies in the fixed terms, which the test prints from
+the job's AXI events. The first beat of C arrives at least 12 cycles after L,
+because the DMA starts four cycles after the job, and C's 2,048 words take
+about 2,140 cycles instead of 2,048, because rows whose row of C has arrived
+already run and their reads of C share its tile's port. After the last
+row, the last W beat follows the drain of the row's N/2 words, and the job
+ends up to 7 cycles after the last write response. T leaves these out, and
+the rows that run during the fill win back part of them. At 0.1 % density
+the simulator's run took 16,461 cycles against T = 16,429 (0.797 against
+0.799 multiplies a cycle). C's first and last beats were 2,138 cycles
+apart, and the last write response came 14 cycles before the summary's
+address. A figure up to about 0.5 % below the
+estimate is therefore expected.
+
 Coverage
 ========
 
