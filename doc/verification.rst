@@ -197,9 +197,15 @@ five epochs URGENT_CLUSTERS is 0b1110, so the normal class owns cluster 0
 alone and the second job starts on cluster 0 as soon as the first one ends.
 In the second chain URGENT_CLUSTERS is 0b1000, both jobs take two clusters,
 the first ends by the watchdog, and a third job, a gathered SpMM or SDDMM on
-one cluster, is submitted with them and the rest of the epoch under one
-doorbell. The next job waits in the shadow configuration of clusters 0 and
-1, so the gathered job is allocated to cluster 2. The test logs every read
+one cluster, is submitted with them and the rest of the epoch. The gathered
+job is urgent and runs on cluster 3. It cannot be a normal job, because the
+aborted job's held fills can keep every tag of the normal class until its
+watchdog end, while eight tags always stay for the urgent class (see
+*Finback-SpTA interface*, "Reads"). The normal doorbell is written first,
+and the urgent doorbell only once the aborted job's first fill has been
+seen on AR, so a short gathered job cannot finish before the abort
+starts. The next normal job waits in the shadow configuration of clusters
+0 and 1. The test logs every read
 address on AR, and fails unless the gathered job read its own input arrays
 or rows while the aborted job ran. The aborted job's run starts after the
 last read of its descriptor and no later than its first fill, and ends its
@@ -629,6 +635,30 @@ Corner cases
        (STATUS_TIMEOUT) with the next job of the class on the same cluster,
        and gives an urgent writer one element less than its count
        (STATUS_OVERFLOW)
+   * - Write stream placements that break the write drain's rules
+       (checks 16 to 19, *Finback-SpTA interface*, "Configuration checks")
+     - Top-level ``cfg_wr_region`` (writer 1's value stream drains the
+       region of its coordinates, check 16), ``cfg_wr_two_streams`` (a
+       second enabled stream on writer 1's values, 17),
+       ``cfg_wr_shared_region`` (writer 1's coordinates placed in its value
+       region, their stream moved with them, 18) and ``cfg_wr_no_drain``
+       (writer 1's value capacity one element past its region, with its
+       stream off, 19), each on an inner-product job. The model must
+       predict the code, and the job must end with STATUS_DESCRIPTOR and
+       that code in ``err_info``. No write burst may fall in its output
+       arrays or its summary, and a clean job behind it on the same cluster
+       must pass
+   * - Streams without stops (*Finback-SpTA interface*, "Tokens")
+     - Top-level ``stopfree_scalar``: two LOOKUP roots read val[0] of B and
+       of C, the value unit multiplies them, and writer 1 stores the one
+       product as a dense value. The job must end with STATUS_OK and the
+       model's value. ``stopfree_two``: the same roots, with different
+       values, feed both coordinate and reference inputs of a union, so
+       each reference output holds two elements and no stop (``b EMPTY D``
+       and ``EMPTY c D``). The value unit that takes them must report
+       SERR_STOP (STATUS_STREAM, ``err_unit`` 11 of logical cluster 0).
+       The stream monitors on the crossbar accept a done after the values
+       of a stream without stops
    * - A configuration walk cut by a clear, a reset or a flush, and two
        faulty descriptors back to back on one cluster
      - Cluster unit test: no finding before the walk ends, a second load
@@ -730,10 +760,12 @@ Corner cases
        writer appends. Its writes must not be done before its count is
        final, and the array must be exact
    * - Faults and results that the random regression draws only by chance:
-       a ring check, urgent fetch errors, SLVERR on a summary write, DECERR
-       on a gathered row and FP32 results at the smallest normal
+       a ring check, an unrouted input, urgent fetch errors, SLVERR on a
+       summary write, DECERR on a gathered row and FP32 results at the
+       smallest normal
      - Top-level ``cover_faults``: lane 0 in PASS mode in a one-cluster job
-       (check 14, the model's code), SLVERR on the second beat of an urgent
+       (check 14, the model's code), reducer 1 enabled with its input
+       unrouted (check 4), SLVERR on the second beat of an urgent
        descriptor and DECERR on an urgent ring entry read (STATUS_FETCH, an
        urgent record, the error address in the failed beat's burst), and
        SLVERR on the summary beat (STATUS_WRITE with the summary's address),
@@ -1451,6 +1483,38 @@ Measured targets
 Each result is printed as a line ``MEASURE name=value`` and compared with
 its limit by the test itself. The limits come from the requirements and are
 never changed to fit a result.
+
+The write rate with both classes at 400 cycles of response latency stays
+just under one beat a cycle for a reason of the stimulus. Urgent addresses
+go first, so the urgent job's four streams end about halfway through the
+window. The four normal streams left drain from four tile ports at one word
+(a quarter beat) a cycle each, which is exactly one beat a cycle together.
+Once the first of them has sent its last beat, the others supply at most
+three quarters of a beat a cycle, so the window ends with a tail whose
+length depends on the spread of the streams' lengths (up to 300 elements).
+The test prints the window split where the first stream ends (``rate phase
+84``). The simulator's last run had 1,997 beats in 2,004 cycles before that
+point and 2,148 beats in 2,162 cycles after it, 0.995 in all, which prints
+as 0.99. With one class the eight streams supply two beats a cycle, and the
+tail costs four or five cycles.
+
+The SpMM figure of *Finback-SpTA architecture*, "SpMM", is an estimate T of
+the job's cycles, not a bound. The port statistics of ``+port_stats`` show
+that the merge takes its inputs one a cycle and never holds them: 13,518
+tokens at 0.1 % density, which are z (N + 1) + r, the last stop and done,
+as T assumes. The difference lies in the fixed terms, which the test prints from
+the job's AXI events. The first beat of C arrives at least 12 cycles after L,
+because the DMA starts four cycles after the job, and C's 2,048 words take
+about 2,140 cycles instead of 2,048, because rows whose row of C has arrived
+already run and their reads of C share its tile's port. After the last
+row, the last W beat follows the drain of the row's N/2 words, and the job
+ends up to 7 cycles after the last write response. T leaves these out, and
+the rows that run during the fill win back part of them. At 0.1 % density
+the simulator's run took 16,461 cycles against T = 16,429 (0.797 against
+0.799 multiplies a cycle). C's first and last beats were 2,138 cycles
+apart, and the last write response came 14 cycles before the summary's
+address. A figure up to about 0.5 % below the
+estimate is therefore expected.
 
 Coverage
 ========

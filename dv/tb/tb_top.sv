@@ -245,32 +245,6 @@ module tb_top;
   endtask
 
   // reset is asserted after time 0, so the asynchronous reset sees an edge
-  // A read of ID offered from the release of rst_ni, which is called at that falling edge. The
-  // slave must take it at the fourth rising edge after the release and at none before.
-  task automatic first_read_after_reset(string what);
-    int n = 0;
-    axil.araddr  = REG_ID;
-    axil.arprot  = 3'h0;
-    axil.arvalid = 1'b1;
-    axil.rready  = 1'b1;
-    #1;
-    while (!axil.arready) begin
-      @(negedge clk);
-      #1;
-      if (++n > 20) $fatal(1, "tb_top: %s: no read handshake after reset", what);
-    end
-    $display("MEASURE %s_release_to_arready=%0d", what, n);
-    if (n != 3) $error("%s: arready first high %0d cycles after release, expected 3", what, n);
-    @(negedge clk);
-    axil.arvalid = 1'b0;
-    while (!axil.rvalid) @(negedge clk);
-    if (axil.rdata != ID_VALUE || axil.rresp != AXI_OKAY) begin
-      $error("%s: first read after reset: %h resp %0d", what, axil.rdata, axil.rresp);
-    end
-    @(negedge clk);
-    axil.rready = 1'b0;
-  endtask
-
   task automatic do_reset(int unsigned cycles = 20);
     drv.idle();
     #(CLK_PERIOD / 8);
@@ -788,7 +762,7 @@ module tb_top;
       @(negedge clk);
       rst_n = 1'b1;
 
-      // a read and a write offered from the release, first taken at the fourth edge after it
+      // a read and a write offered in the first cycle after release
       axil.araddr = REG_ID;
       axil.arvalid = 1;
       axil.rready = 1;
@@ -807,11 +781,11 @@ module tb_top;
             #1;
             if (axil.awvalid && axil.awready) begin
               $display("MEASURE reset_release_to_awready=%0d", n);
-              if (n != 3) $error("first awready %0d cycles after release, expected 3", n);
+              if (n != 2) $error("first awready %0d cycles after release, expected 2", n);
               aw_done = 1;
             end
             if (axil.wvalid && axil.wready) begin
-              if (n != 3) $error("first wready %0d cycles after release, expected 3", n);
+              if (n != 2) $error("first wready %0d cycles after release, expected 2", n);
               w_done = 1;
             end
             @(negedge clk);
@@ -837,7 +811,7 @@ module tb_top;
             #1;
             if (axil.arready) begin
               $display("MEASURE reset_release_to_arready=%0d", n);
-              if (n != 3) $error("first arready %0d cycles after release, expected in the cycle after the third edge", n);
+              if (n != 2) $error("first arready %0d cycles after release, expected in the cycle after the second edge", n);
               @(negedge clk);
               axil.arvalid = 0;
               break;
@@ -877,34 +851,21 @@ module tb_top;
     endtask
   endclass
 
-  // a writer whose value input comes from a value unit fed only by itself
+  // Writer 0's coordinates come from value unit 1, whose second operand is its own output, so it
+  // never emits. The stream that fed writer 0 ends at value unit 1 and stalls there. Writer 0 keeps
+  // its own arrays and streams, so the descriptor keeps the write streams' placement rules.
   function automatic fb_job hang_job(string name, int slot, fb_job_data d);
-    fb_job         j = new_job(name, slot, d);
-    fb_array_loc_t values;
-    int            t = 0;
+    fb_job j = new_job(name, slot, d);
+    int    feed = -1;
     j.build();
-
-    // Writer 0's values get an output region of one line, which holds their whole capacity,
-    // because the configuration check rejects an array that shares a region or can outgrow
-    // its region without a write stream.
-    while (t < NUM_TILES - 1 && (j.place.used_regions[t] == NUM_REGIONS ||
-                                 j.place.used_lines[t] == TILE_LINES)) t++;
-    if (j.place.used_regions[t] == NUM_REGIONS || j.place.used_lines[t] == TILE_LINES) begin
-      $fatal(1, "placement: no room for the hung writer's values");
+    foreach (j.desc.addr[i]) begin
+      if (j.desc.lc[i] == 0 && j.desc.addr[i] == cfg_addr(UNIT_XBAR, DST_WRITER + 0)) feed = int'(j.desc.data[i]);
     end
-    values.tile = TILE_SEL_W'(t);
-    values.region = REGION_W'(j.place.used_regions[t]);
-    j.desc.add(0, UNIT_TILE + t, 2 * int'(values.region), 32'(j.place.used_lines[t]));
-    j.desc.add(0, UNIT_TILE + t, 2 * int'(values.region) + 1, (32'(REGION_OUTPUT) << 16) | 32'h1);
-    j.place.used_regions[t]++;
-    j.place.used_lines[t]++;
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 32'h1 | (WRITE_CRD_VAL << 1) | (1 << 3));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(values));
-    j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 32'(2 * LINE_WORDS));
+    if (feed < 0) $fatal(1, "tb_top: %s has no route to writer 0", name);
     j.desc.add(0, UNIT_VALUE + 1, 0, 32'h1 | (OP_ADD << 1) | (VT_FP32 << 3) | (VT_FP32 << 5));
-    j.route(DST_VALUE + 2, SRC_VALUE + 1);
+    j.route(DST_VALUE + 2, feed);
     j.route(DST_VALUE + 3, SRC_VALUE + 1);
-    j.route(DST_WRITER + 1, SRC_VALUE + 1);
+    j.route(DST_WRITER + 0, SRC_VALUE + 1);
     return j;
   endfunction
 
@@ -1063,6 +1024,8 @@ module tb_top;
   `include "tb_wdog_desc.svh"
 `endif
   `include "tb_drain_tile.svh"
+  `include "tb_stopfree.svh"
+  `include "tb_cfg_wr.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1137,6 +1100,12 @@ module tb_top;
     cover_urgent_cap_test      cover_urgent_cap = new();
     cover_tile_crowd_test      cover_tile_crowd = new();
     cover_tile_nine_test       cover_tile_nine = new();
+    stopfree_scalar_test       stopfree_scalar = new();
+    stopfree_two_test          stopfree_two = new();
+    cfg_wr_test                cfg_wr_region = new("region", 16);
+    cfg_wr_test                cfg_wr_two_streams = new("two_streams", 17);
+    cfg_wr_test                cfg_wr_shared_region = new("shared_region", 18);
+    cfg_wr_test                cfg_wr_no_drain = new("no_drain", 19);
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1216,6 +1185,12 @@ module tb_top;
     tests["cover_urgent_cap"] = cover_urgent_cap;
     tests["cover_tile_crowd"] = cover_tile_crowd;
     tests["cover_tile_nine"] = cover_tile_nine;
+    tests["stopfree_scalar"] = stopfree_scalar;
+    tests["stopfree_two"] = stopfree_two;
+    tests["cfg_wr_region"] = cfg_wr_region;
+    tests["cfg_wr_two_streams"] = cfg_wr_two_streams;
+    tests["cfg_wr_shared_region"] = cfg_wr_shared_region;
+    tests["cfg_wr_no_drain"] = cfg_wr_no_drain;
   endfunction
 
   initial begin
