@@ -226,6 +226,11 @@ NUM_CORES ?= 2
 PNR_CONFIG := pnr/config.mk
 PNR_SDC := pnr/unit.sdc
 PNR_OUT = $(BUILD)/pnr/$(UNIT)
+# The DMA whole is laid out with one cluster, its synthesis and equivalence alone given the define,
+# because at the block's four clusters it is far past what the flow takes in one piece.
+LAYOUT_CLUSTERS ?= 1
+REDUCED_UNITS ?= fb_dma
+VERILOG_DEFINES ?= $(if $(filter $(UNIT),$(REDUCED_UNITS)),-D FB_LAYOUT_CLUSTERS=$(LAYOUT_CLUSTERS))
 PNR_RESULTS = $(PNR_OUT)/flow/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_OUT)/flow/reports/asap7/$(UNIT)/base
 PNR_LOGS = $(PNR_OUT)/flow/logs/asap7/$(UNIT)/base

@@ -27,7 +27,7 @@ ifeq ($(UNIT),fb_lb_tile)
   export ADDITIONAL_LEFS = $(MACRO_DIR)/lef/fakeram7_2048x39.lef
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeram7_2048x39.lib
 endif
-ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc fb_dma_rob fb_dma_wr_stage fb_dma_wr_resp),)
+ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc fb_dma_rob fb_dma_wr fb_dma_wr_stage fb_dma_wr_resp),)
   # the register files' pins crowd M4; a 2 um halo left shorts and spacing faults beside them
   export CORE_UTILIZATION = 35
   export MACRO_PLACE_HALO = 5 5
@@ -35,8 +35,9 @@ ifneq ($(filter $(UNIT),fb_merge_acc fb_dma fb_cmd_proc fb_dma_rob fb_dma_wr_sta
   export ADDITIONAL_LIBS = $(MACRO_DIR)/lib/NLDM/fakeregfile_128x64.lib
 endif
 # DMA units that take every read or write stream's table entry as ports (about 13,100 pins for the
-# read requests and the gather rows, 5,000 for the staging) place pins on every track of M4 to M7
-ifneq ($(filter $(UNIT),fb_dma_rd_req fb_dma_gather fb_dma_wr_stage),)
+# read requests and the gather rows, 5,000 for the staging and the write engine, 5,500 for the DMA
+# at one cluster) place pins on every track of M4 to M7
+ifneq ($(filter $(UNIT),fb_dma fb_dma_rd_req fb_dma_gather fb_dma_wr fb_dma_wr_stage),)
   export IO_PLACER_H = M4 M6
   export IO_PLACER_V = M5 M7
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

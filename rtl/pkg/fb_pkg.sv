@@ -1,7 +1,12 @@
 package fb_pkg;
 
   // block sizes
+  // a layout of the DMA alone may take fewer clusters; every build of the block has four
+`ifdef FB_LAYOUT_CLUSTERS
+  localparam int unsigned NUM_CLUSTERS = `FB_LAYOUT_CLUSTERS;
+`else
   localparam int unsigned NUM_CLUSTERS = 4;
+`endif
   localparam int unsigned CLUSTER_W = 2;
   localparam int unsigned NUM_SCANNERS = 4;
   localparam int unsigned NUM_WRITERS = 2;
@@ -653,7 +658,7 @@ package fb_pkg;
   localparam int unsigned INT_FATAL = 3;
   localparam int unsigned INT_BITS = 4;
 
-  localparam logic [NUM_CLUSTERS-1:0] URGENT_CLUSTERS_RESET = 4'b1000;
+  localparam logic [NUM_CLUSTERS-1:0] URGENT_CLUSTERS_RESET = NUM_CLUSTERS'(1) << (NUM_CLUSTERS - 1);
   localparam logic [31:0] WDOG_LIMIT_RESET = 32'd1_000_000;
   localparam int unsigned RING_SIZE_MAX_LOG2 = 16;
 
