@@ -26,8 +26,18 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
-gatesyn ref --top "$unit" "${lib_args[@]}" "${includes[@]}" --findings "$work/in/findings.txt" \
-  -o "$work/in/ref.v" "${sources[@]}"
+
+# the reference takes the defines that the unit's synthesis took
+define_args=()
+for word in ${VERILOG_DEFINES:-}; do
+  case $word in
+    -D) ;;
+    -D*) define_args+=(-D "${word#-D}") ;;
+    *) define_args+=(-D "$word") ;;
+  esac
+done
+gatesyn ref --top "$unit" "${lib_args[@]}" "${includes[@]}" "${define_args[@]}" \
+  --findings "$work/in/findings.txt" -o "$work/in/ref.v" "${sources[@]}"
 
 cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/st"

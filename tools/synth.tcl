@@ -43,7 +43,21 @@ set include_args {}
 foreach dir $includes {
   lappend include_args -include $dir
 }
-read_rtl -top $top {*}$include_args {*}$sources
+
+# defines of a reduced layout, in the flow's VERILOG_DEFINES form (-D NAME=VALUE or -DNAME=VALUE)
+set define_args {}
+if {[info exists ::env(VERILOG_DEFINES)]} {
+  foreach word $::env(VERILOG_DEFINES) {
+    if {$word eq "-D"} {
+      continue
+    }
+    if {[string match "-D*" $word]} {
+      set word [string range $word 2 end]
+    }
+    lappend define_args -define $word
+  }
+}
+read_rtl -top $top {*}$include_args {*}$define_args {*}$sources
 read_sdc $sdc_file
 # a fixed seed, 0 unless SYNTH_SEED is given, so that every run of a tree draws its gates alike
 set seed [expr {[info exists ::env(SYNTH_SEED)] ? $::env(SYNTH_SEED) : 0}]

@@ -20,8 +20,8 @@ synth_run = set -o pipefail; rm -f $(SYN_OUT)/units.txt $(SYN_OUT)/crossing.txt 
   $(PYTHON) tools/unit_area.py $(SYN_OUT)/cell_usage.txt --top fb_top | tee $(SYN_OUT)/units.txt && \
   $(PYTHON) tools/crossing.py $(SYN_OUT) --top fb_top --output $(SYN_OUT)/crossing.txt
 
-# synthesis of one unit for layout: $(1) unit, $(2) output folder
-synth_unit_run = NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
+# synthesis of one unit for layout, with the defines of a reduced layout: $(1) unit, $(2) output folder
+synth_unit_run = NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) VERILOG_DEFINES='$(VERILOG_DEFINES)' $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
 
 # the stock flow with the router as its OpenROAD executable: $(1) unit, $(2) netlist, $(3) work folder
 pnr_run = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
@@ -30,7 +30,7 @@ pnr_run = $(MAKE) -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR
 
 # equivalence of a routed unit netlist to its RTL: $(1) unit, $(2) netlist, $(3) synthesis stages,
 # $(4) work folder
-equiv_run = tools/equiv.sh $(1) $(SYN_F) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LIBS)
+equiv_run = VERILOG_DEFINES='$(VERILOG_DEFINES)' tools/equiv.sh $(1) $(SYN_F) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LIBS)
 
 # a synthesized netlist from X, with the cell models' timing checks off: $(1) file list, $(2) top,
 # $(3) seed, $(4) plusargs
