@@ -55,10 +55,10 @@ ifeq ($(UNIT),fb_dma_wr_stage)
 endif
 export MACRO_PLACE_HALO ?= 2 2
 
-# the staging register files of the write engine and of the DMA missed hold at BC by 2 to 3 ps after
-# detailed route, which repair had met on global-route wires, so their repair keeps 10 ps in hand
+# Repair meets hold on global-route wires, and detailed route took up to 15 ps of it at BC from the
+# write data of the write engine's staging register files, so these two units keep 25 ps in hand.
 ifneq ($(filter $(UNIT),fb_dma fb_dma_wr),)
-  export HOLD_SLACK_MARGIN = 10
+  export HOLD_SLACK_MARGIN = 25
 endif
 
 # register files are placed by pnr/regfile_place.tcl, and the macro placer gives such fixed macros
