@@ -245,6 +245,32 @@ module tb_top;
   endtask
 
   // reset is asserted after time 0, so the asynchronous reset sees an edge
+  // A read of ID offered from the release of rst_ni, which is called at that falling edge. The
+  // slave must take it at the fourth rising edge after the release and at none before.
+  task automatic first_read_after_reset(string what);
+    int n = 0;
+    axil.araddr  = REG_ID;
+    axil.arprot  = 3'h0;
+    axil.arvalid = 1'b1;
+    axil.rready  = 1'b1;
+    #1;
+    while (!axil.arready) begin
+      @(negedge clk);
+      #1;
+      if (++n > 20) $fatal(1, "tb_top: %s: no read handshake after reset", what);
+    end
+    $display("MEASURE %s_release_to_arready=%0d", what, n);
+    if (n != 3) $error("%s: arready first high %0d cycles after release, expected 3", what, n);
+    @(negedge clk);
+    axil.arvalid = 1'b0;
+    while (!axil.rvalid) @(negedge clk);
+    if (axil.rdata != ID_VALUE || axil.rresp != AXI_OKAY) begin
+      $error("%s: first read after reset: %h resp %0d", what, axil.rdata, axil.rresp);
+    end
+    @(negedge clk);
+    axil.rready = 1'b0;
+  endtask
+
   task automatic do_reset(int unsigned cycles = 20);
     drv.idle();
     #(CLK_PERIOD / 8);
@@ -762,7 +788,7 @@ module tb_top;
       @(negedge clk);
       rst_n = 1'b1;
 
-      // a read and a write offered in the first cycle after release
+      // a read and a write offered from the release, first taken at the fourth edge after it
       axil.araddr = REG_ID;
       axil.arvalid = 1;
       axil.rready = 1;
@@ -781,11 +807,11 @@ module tb_top;
             #1;
             if (axil.awvalid && axil.awready) begin
               $display("MEASURE reset_release_to_awready=%0d", n);
-              if (n != 2) $error("first awready %0d cycles after release, expected 2", n);
+              if (n != 3) $error("first awready %0d cycles after release, expected 3", n);
               aw_done = 1;
             end
             if (axil.wvalid && axil.wready) begin
-              if (n != 2) $error("first wready %0d cycles after release, expected 2", n);
+              if (n != 3) $error("first wready %0d cycles after release, expected 3", n);
               w_done = 1;
             end
             @(negedge clk);
@@ -811,7 +837,7 @@ module tb_top;
             #1;
             if (axil.arready) begin
               $display("MEASURE reset_release_to_arready=%0d", n);
-              if (n != 2) $error("first arready %0d cycles after release, expected in the cycle after the second edge", n);
+              if (n != 3) $error("first arready %0d cycles after release, expected in the cycle after the third edge", n);
               @(negedge clk);
               axil.arvalid = 0;
               break;
