@@ -244,7 +244,6 @@ module tb_top;
     repeat (n) @(posedge clk);
   endtask
 
-  // reset is asserted after time 0, so the asynchronous reset sees an edge
   // A read of ID offered from the release of rst_ni, which is called at that falling edge. The
   // slave must take it at the fourth rising edge after the release and at none before.
   task automatic first_read_after_reset(string what);
@@ -271,6 +270,7 @@ module tb_top;
     axil.rready = 1'b0;
   endtask
 
+  // reset is asserted after time 0, so the asynchronous reset sees an edge
   task automatic do_reset(int unsigned cycles = 20);
     drv.idle();
     #(CLK_PERIOD / 8);
