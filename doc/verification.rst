@@ -605,6 +605,17 @@ Corner cases
        and a walk that a flush leaves running. Command processor unit test:
        no start before the walk ends, and each of two back-to-back
        descriptors reports its own unit and ``err_info``
+   * - Stream tables copied into the DMA at job start (*Finback-SpTA
+       architecture*, "Stream tables")
+     - Cluster unit test: each start sends exactly 16 entries on the table
+       port, in index order, for a first job and for a job started in the
+       cycle after a flush in mid-job, and the copied tables match the
+       loaded configuration. DMA unit test: the clusters' table ports
+       are driven by the cluster's own copy logic, a job discarded with its
+       start or one cycle later loads no stream and reads nothing, and a
+       job started one cycle after an end is not done before its writer's
+       count is final. Assertions in the DMA hold that an entry loads only
+       while its cluster copies, into a stream that is not active
    * - Findings whose items are walked out of the order of *Finback-SpTA
        interface*, "Check findings", and items checked at the first and the
        last step
