@@ -985,7 +985,9 @@ in the README, and a test that fails there is listed among the known issues.
        arrays, with the named array's location fetched a step ahead, so the
        findings are still final in W + 42. A stream that names a disabled
        writer, or an array that its writer's mode does not use, is still
-       the descriptor's to keep.
+       the descriptor's to keep. The testbench's hung job placed writer 0's
+       values in writer 1's value region, so the check rejected it, and it
+       now gives them an output region of one line.
      - Cluster unit test (each code with its indices and the codes that
        win over it, and legal placements of the inner-product, gathered
        SpMM and SDDMM mappings). Top-level ``cfg_wr_region``,
