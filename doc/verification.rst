@@ -1495,6 +1495,10 @@ testbench and no longer include an enabled unit with an unrouted port. It
 failed the gate in that run and is now listed in
 ``dv/cov/known_misses.txt``. The coverage report was run again on that run's
 merged data with the list, and passed.
+``cover_faults`` now also submits a job whose reducer 1 is enabled with its
+input unrouted (check 4) and samples this bin, so it no longer depends on
+the random draws and has left the list. Its Verilator run counts the bin
+once.
 
 Sign-off runs
 =============
