@@ -1778,7 +1778,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 148 rows (M01 to M172; the numbers
+when that test fails. The table has 160 rows (M01 to M184; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -1841,6 +1841,20 @@ is used only for a fill that ends before its first burst boundary, and M94
 (the end rounded up by two more bytes) survived the DMA unit test, whose
 random fills seldom end on a beat boundary there. The test now has four
 such fills (``phase_short_fills``), and M94 is killed.
+Rows M173 to M184 were drawn with ``draw.py --since`` over the lines changed
+since release 1.0 in the command registers, front end and processor, the
+scalar stream check, the cluster's tables and configuration check and report,
+and the DMA's top level, read requests, gather, reorder buffer, write pick and
+write responses. Sixteen rows were asked for, but only four of the changed
+lines are datapath logic, so eight rows are in control and four in datapath
+logic. The scalar stream check is placed in several units and is run against
+the primitives test. The twelve rows were run three at a time against their
+unit tests, and all twelve were killed. M174 (``AWREADY`` raised while a
+write response waits) is killed by an assertion in the register block, and
+the testbench's own checks pass with it.
+Lines added above M53 and M141 had moved them onto the reset branches of
+their blocks. Both name the statements they were drawn on again (the value
+unit's flush and the clear of the write error when it is taken).
 
 Layout
 ------
