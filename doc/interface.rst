@@ -1822,7 +1822,10 @@ partner stream's structure disagrees first. At a DMA gather input the read
 streams unit reports it, and the rows of the references before the done may
 already have been read. A reducer whose output would be
 such a stream (two fibers and no stop above S0, ``a S0 b S0 D``) reports
-SERR_STOP in place of its done.
+SERR_STOP in place of its done. A union of two streams without stops whose
+coordinates differ (``a D`` and ``b D``) gives such a stream, ``a b D`` with
+EMPTY on the side that lacks each coordinate, and the unit that takes it
+reports the error.
 
 A value token carries BF16 and INT16 values in data [15:0] with data [31:16]
 zero. FP32 and INT32 values use all 32 bits.

@@ -300,7 +300,8 @@ module fb_isect
 
   for (genvar k = 0; k < N_OUT; k++) begin : gen_out_check
     fb_stream_check #(
-        .CRD_STREAM(k == OUT_CRD)
+        .CRD_STREAM (k == OUT_CRD),
+        .FLAT_SINGLE(1'b0)
     ) u_out_check (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

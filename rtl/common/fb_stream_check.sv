@@ -6,7 +6,10 @@ module fb_stream_check
     parameter bit CRD_STREAM  = 1'b0,
     // cleared where coordinates come from memory unchecked, as their order holds only for
     // well-formed tensors
-    parameter bit CHECK_ORDER = 1'b1
+    parameter bit CHECK_ORDER = 1'b1,
+    // cleared at a union's outputs, where two streams without stops give two elements that the
+    // next unit reports
+    parameter bit FLAT_SINGLE = 1'b1
 ) (
     input logic      clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertion disable terms sample the reset
@@ -67,7 +70,7 @@ module fb_stream_check
 
   // a done after an element closes a stream that holds that element alone
   `FB_ASSERT(done_after_stop, fire && ctl == CTL_DONE && started_q |-> fb_is_stop(last_ctl_q
-                              ) || !stopped_q && !several_q)
+                              ) || !stopped_q && (!several_q || !FLAT_SINGLE))
 
   // coordinate order within a fiber
   if (CRD_STREAM && CHECK_ORDER) begin : gen_crd_check
