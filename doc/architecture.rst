@@ -2540,8 +2540,9 @@ stream that names the same array.
      - 7, 8, 10, 11
      - For each scanner, whether a GATHER stream into its VAL region has
        another row or reference source
-   * - Write stream s (region and the location of the array it names
-       fetched a step ahead), compared with the lower write streams
+   * - Write stream s (region, and the location of the array it names and
+       whether its writer's CTRL uses it, fetched a step ahead), compared
+       with the lower write streams
      - s + 1, 1 to 8
      - 9, 11, 16, 17
      -

@@ -1611,7 +1611,10 @@ the copy.
        LOOKUP read VAL, and DENSE reads no array
    * - 16
      - An enabled write stream whose source tile and region differ from the
-       location of the array that its ``writer`` and ``array`` fields name
+       location of the array that its ``writer`` and ``array`` fields name,
+       or whose named writer is disabled or in a mode that does not write
+       that array (WRITE_CRD writes SEG and CRD, WRITE_CRD_VAL all three and
+       WRITE_DENSE only VAL)
    * - 17
      - Two enabled write streams that name one array (the same ``writer``
        and ``array``)
@@ -1950,8 +1953,7 @@ Where requests meet
    * - A pop at the head of a tile's drain queue while its output region is
        empty
      - Does not arise while the placement rules of "Unit registers" hold,
-       which the configuration check enforces but for a stream that names
-       an array its writer does not use. The writer counts an element only once its word has
+       which the configuration check enforces. The writer counts an element only once its word has
        been appended to the region, and a burst is picked on that count, so
        every pop finds its word. The tile would hold such a pop at the head
        until the region held a word

@@ -691,8 +691,10 @@ Corner cases
        (R12-2, checks 16 to 19)
      - Cluster unit test, on the inner-product mapping: streams from another
        array's OUTPUT region, one and two at once (16), and from an INPUT
-       region (9 ahead of 16), streams of a disabled writer from its
-       arrays' regions (pass) and from another region (16), a second and a
+       region (9 ahead of 16), streams on arrays that a WRITE_CRD or
+       WRITE_DENSE writer does not write, or of a disabled writer, each at
+       the array's location (16), the disabled writer's streams off (pass),
+       a second and a
        third stream on one array (17, with the lowest stream that names
        it), two used arrays in one region, of one writer and of both (18,
        lowest tile first), an unused array of a WRITE_DENSE writer in a used

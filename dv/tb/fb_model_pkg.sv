@@ -1221,12 +1221,13 @@ package fb_model_pkg;
         end
       end
 
-      // 16: write streams whose source is not the location of the array they name
+      // 16: write streams whose source is not the location of the array they name, or that name
+      // an array its writer does not use
       foreach (wr[s]) begin
         fb_array_loc_t l;
         if (!wr[s].enable) continue;
         l = writer_loc(int'(wr[s].writer), wr[s].array);
-        if (wr[s].src != l) return flag(16, UNIT_WRSTREAM, $sformatf("write stream %0d not at its array's location", s));
+        if (wr[s].src != l || !writer_uses(int'(wr[s].writer), wr[s].array)) return flag(16, UNIT_WRSTREAM, $sformatf("write stream %0d not at its array's location", s));
       end
 
       // 17: two write streams on one array

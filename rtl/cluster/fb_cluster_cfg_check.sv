@@ -96,6 +96,7 @@ module fb_cluster_cfg_check
   logic [LINE_SIZE_W-1:0] stream_size_d, stream_size_q;
   fb_region_kind_e write_kind_d, write_kind_q;
   fb_array_loc_t named_loc_d, named_loc_q;
+  logic named_used_d, named_used_q;
   fb_region_kind_e array_kind_d, array_kind_q;
   logic [LINE_SIZE_W-1:0] array_size_d, array_size_q;
   fb_region_kind_e [SCANNER_ARRAYS-1:0] scanner_kind_d, scanner_kind_q;
@@ -128,6 +129,8 @@ module fb_cluster_cfg_check
     // location of the array that a write stream names
     named_loc_d = named_array == ARRAY_SEG ? writer_i[named_writer].seg
         : named_array == ARRAY_CRD ? writer_i[named_writer].crd : writer_i[named_writer].val;
+    named_used_d = writer_i[named_writer].enable && (named_array == ARRAY_VAL ?
+        writer_i[named_writer].mode != WRITE_CRD : writer_i[named_writer].mode != WRITE_DENSE);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,6 +141,7 @@ module fb_cluster_cfg_check
       stream_size_q <= '0;
       write_kind_q <= REGION_OFF;
       named_loc_q <= '0;
+      named_used_q <= 1'b0;
       array_kind_q <= REGION_OFF;
       array_size_q <= '0;
       scanner_kind_q <= '0;
@@ -148,6 +152,7 @@ module fb_cluster_cfg_check
       stream_size_q <= stream_size_d;
       write_kind_q <= write_kind_d;
       named_loc_q <= named_loc_d;
+      named_used_q <= named_used_d;
       array_kind_q <= array_kind_d;
       array_size_q <= array_size_d;
       scanner_kind_q <= scanner_kind_d;
@@ -468,7 +473,8 @@ module fb_cluster_cfg_check
       end
 
       group_fault[G_WRITE_REGION] = stream_step && stream_enable && source_kind != REGION_OUTPUT;
-      group_fault[G_WRITE_SOURCE] = stream_step && stream_enable && wr_stream_i[s].src != named_loc_q;
+      group_fault[G_WRITE_SOURCE] = stream_step && stream_enable
+          && (wr_stream_i[s].src != named_loc_q || !named_used_q);
       group_fault[G_WRITE_SHARED] = stream_step && stream_enable && stream_shared;
       group_case[G_WRITE_SHARED] = CASE_W'(first_namer);
       group_fault[G_ENC_WR] = stream_step && stream_enable

@@ -1723,13 +1723,23 @@ module tb_cluster;
     expect_shadow("stream named after the other array", 1'b1, UNIT_WRSTREAM, CHECK_WRITE_SOURCE,
                   0, 3);
     write_stream(3, 1'b1, 1, ARRAY_CRD, 2, OUT_REGION);
-    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 0);
-    expect_shadow("streams of a disabled writer from its regions", 1'b0, 0, 0, 0, 0);
-    write_stream(4, 1'b1, 1, ARRAY_VAL, 2, OUT_REGION);
-    expect_shadow("stream of a disabled writer from another region", 1'b1, UNIT_WRSTREAM,
+
+    // streams on arrays that their writer does not use, each at the array's own location
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD << 1) | (1 << 3));
+    expect_shadow("stream on the values of a coordinate writer", 1'b1, UNIT_WRSTREAM,
                   CHECK_WRITE_SOURCE, 0, 4);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_DENSE << 1) | (1 << 3));
+    expect_shadow("stream on the segments of a dense writer", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 2);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 0);
+    expect_shadow("streams of a disabled writer from its regions", 1'b1, UNIT_WRSTREAM,
+                  CHECK_WRITE_SOURCE, 0, 2);
+    write_stream(2, 1'b0, 1, ARRAY_SEG, 1, OUT_REGION);
+    write_stream(3, 1'b0, 1, ARRAY_CRD, 2, OUT_REGION);
     write_stream(4, 1'b0, 1, ARRAY_VAL, 2, OUT_REGION);
-    expect_shadow("disabled stream from another region", 1'b0, 0, 0, 0, 0);
+    expect_shadow("disabled streams of a disabled writer", 1'b0, 0, 0, 0, 0);
+    write_stream(2, 1'b1, 1, ARRAY_SEG, 1, OUT_REGION);
+    write_stream(3, 1'b1, 1, ARRAY_CRD, 2, OUT_REGION);
     write_stream(4, 1'b1, 1, ARRAY_VAL, 3, OUT_REGION);
     cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 3));
     expect_shadow("inner product placement again", 1'b0, 0, 0, 0, 0);

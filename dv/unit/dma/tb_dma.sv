@@ -3121,6 +3121,66 @@ module tb_dma;
     $display("tb_dma: held beat discard done");
   endtask
 
+  // load cycles of a full table copy counted from the start at the port (S + 1), and a job
+  // discarded in the middle of its copy
+  task automatic phase_table_copy();
+    int unsigned load_offset[RD_STREAMS];
+    int unsigned done_offset;
+    int unsigned offset;
+    int unsigned loaded;
+    bit done_low;
+
+    foreach (load_offset[s]) load_offset[s] = 0;
+    @(negedge clk);
+    job_start = '0;
+    job_start.valid = 1'b1;
+    job_start.job = JOB_W'(13);
+    job_start.cls = CLASS_NORMAL;
+    job_start.clusters = 4'b0100;
+    cluster_job[2] = 13;
+    done_offset = 0;
+    done_low = 1'b0;
+    for (offset = 0; offset < 40; offset++) begin
+      if (offset == 1) job_start = '0;
+      if (dut.stream_table[2].valid) load_offset[dut.stream_table[2].index] = offset;
+      if (!job_writes_done[13]) done_low = 1'b1;
+      if (done_low && job_writes_done[13] && done_offset == 0) done_offset = offset;
+      @(negedge clk);
+    end
+    foreach (load_offset[s]) begin
+      if (load_offset[s] != 5 + s) begin
+        fail($sformatf("table entry %0d loaded %0d cycles after the start at the port, expected %0d",
+                       s, load_offset[s], 5 + s));
+      end
+    end
+    $display("MEASURE dma_table_last_load=%0d", load_offset[RD_STREAMS-1]);
+    $display("MEASURE dma_writes_done_after_start=%0d", done_offset);
+    if (done_offset != 22) fail($sformatf("writes done %0d cycles after the start", done_offset));
+    discard_job(13);
+    wait_job(13, 1'b1);
+
+    // write streams that never see a count, so the job stays open until its discard
+    for (int w = 0; w < WR_STREAMS; w++) begin
+      wr_table[2][w] = '0;
+      wr_table[2][w].enable = 1'b1;
+      wr_table[2][w].array = ARRAY_CRD;
+      wr_table[2][w].addr = 48'h0000_7800_0000 + 48'(w) * 48'h1000;
+    end
+    @(negedge clk);
+    start_job(14, CLASS_NORMAL, 4'b0100);
+    loaded = 0;
+    while (loaded < 6) begin
+      if (dut.stream_table[2].valid) loaded++;
+      @(negedge clk);
+    end
+    if (!dut.copy_q[2]) fail("copy over after six entries");
+    discard_job(14);
+    repeat (10) @(negedge clk);
+    if (dut.copy_q[2] || dut.run_q[2]) fail("cluster 2 still copying after the discard");
+    if (!job_idle[14] || !job_writes_done[14]) fail("job discarded in the middle of its copy is not idle");
+    $display("tb_dma: table copy done");
+  endtask
+
   initial begin
     cmd_entry_req = '0;
     cmd_desc_req = '0;
@@ -3163,6 +3223,7 @@ module tb_dma;
     phase_write_stale_count();
     phase_short_fills();
     phase_held_beat_discard();
+    phase_table_copy();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
