@@ -99,6 +99,7 @@ module tb_dma;
   logic [3:0] arqos;
   logic arvalid;
   logic arready;
+  logic arready_port;
   logic [AXI_ID_W-1:0] rid;
   logic [AXI_DATA_W-1:0] rdata;
   logic [1:0] rresp;
@@ -172,7 +173,7 @@ module tb_dma;
       .m_axi_arprot_o   (arprot),
       .m_axi_arqos_o    (arqos),
       .m_axi_arvalid_o  (arvalid),
-      .m_axi_arready_i  (arready),
+      .m_axi_arready_i  (arready_port),
       .m_axi_rid_i      (rid),
       .m_axi_rdata_i    (rdata),
       .m_axi_rresp_i    (rresp),
@@ -300,6 +301,19 @@ module tb_dma;
   int unsigned max_key_seen = 0;
   int unsigned max_normal_seen = 0;
 
+  // a fixed ARREADY wait on every address when arready_wait is set
+  int arready_wait = -1;
+  int unsigned ar_age = 0;
+  assign arready_port = (arready_wait >= 0) ? rst_n && (ar_age >= arready_wait) : arready;
+
+  always @(posedge clk) begin
+    if (!rst_n || !arvalid || arready_port) begin
+      ar_age <= 0;
+    end else begin
+      ar_age <= ar_age + 1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 1'b0;
@@ -311,7 +325,7 @@ module tb_dma;
     end else begin
       int eligible[$];
       eligible.delete();
-      if (arvalid && arready) begin
+      if (arvalid && arready_port) begin
         rd_burst_t b;
         longint unsigned a;
         a = 64'(araddr);
@@ -3121,6 +3135,42 @@ module tb_dma;
     $display("tb_dma: held beat discard done");
   endtask
 
+  // four urgent entry reads queued back to back, every address held off for a fixed number of
+  // cycles; the spacing of their addresses on AR
+  task automatic phase_entry_queue();
+    int unsigned accepted[4];
+    int unsigned issued[4];
+    int mark;
+    for (int wait_cycles = 0; wait_cycles <= 3; wait_cycles++) begin
+      mark = ar_log.size();
+      arready_wait = wait_cycles;
+      for (int k = 0; k < 4; k++) begin
+        cmd_read(CLASS_URGENT, 64'h0000_4E00_0000 + 64'(4096 * wait_cycles + 32 * k), 1,
+                 accepted[k], 1'b1);
+      end
+      repeat (40) @(negedge clk);
+      foreach (issued[k]) begin
+        issued[k] = 0;
+        for (int i = mark; i < ar_log.size(); i++) begin
+          if (ar_log[i].addr == 64'h0000_4E00_0000 + 64'(4096 * wait_cycles + 32 * k)) begin
+            issued[k] = ar_log[i].cycle;
+          end
+        end
+      end
+      $display("MEASURE dma_entry_queue_wait%0d=%0d,%0d,%0d", wait_cycles, issued[1] - issued[0],
+               issued[2] - issued[1], issued[3] - issued[2]);
+      for (int k = 1; k < 4; k++) begin
+        if (issued[k] - issued[k-1] != ((wait_cycles < 1) ? 2 : wait_cycles + 1)) begin
+          fail($sformatf("entry read %0d accepted %0d cycles after the one ahead, wait %0d", k,
+                         issued[k] - issued[k-1], wait_cycles));
+        end
+      end
+      drain_cmd_checks();
+    end
+    arready_wait = -1;
+    $display("tb_dma: entry queue done");
+  endtask
+
   // load cycles of a full table copy counted from the start at the port (S + 1), and a job
   // discarded in the middle of its copy
   task automatic phase_table_copy();
@@ -3149,8 +3199,8 @@ module tb_dma;
     end
     foreach (load_offset[s]) begin
       if (load_offset[s] != 5 + s) begin
-        fail($sformatf("table entry %0d loaded %0d cycles after the start at the port, expected %0d",
-                       s, load_offset[s], 5 + s));
+        fail($sformatf("table entry %0d loaded %0d cycles after the start, expected %0d", s,
+                       load_offset[s], 5 + s));
       end
     end
     $display("MEASURE dma_table_last_load=%0d", load_offset[RD_STREAMS-1]);
@@ -3177,7 +3227,7 @@ module tb_dma;
     discard_job(14);
     repeat (10) @(negedge clk);
     if (dut.copy_q[2] || dut.run_q[2]) fail("cluster 2 still copying after the discard");
-    if (!job_idle[14] || !job_writes_done[14]) fail("job discarded in the middle of its copy is not idle");
+    if (!job_idle[14] || !job_writes_done[14]) fail("job discarded in its copy is not idle");
     $display("tb_dma: table copy done");
   endtask
 
@@ -3224,6 +3274,7 @@ module tb_dma;
     phase_short_fills();
     phase_held_beat_discard();
     phase_table_copy();
+    phase_entry_queue();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
