@@ -194,6 +194,10 @@ by the command processor:
        cycle after the start. The DMA counts the job busy from the cycle
        its boundary register takes the start, so the job's writes done is
        low there from C + 3
+   * - Start issued in C, writes done of a job without write streams
+     - The last table entry loads at the end of C + 20, the DMA's writes
+       done rises in C + 22 and reaches the command processor in C + 23,
+       the earliest end of any job
    * - Crossbar or AXI activity in t, seen by the watchdog
      - t + 2
 
@@ -1780,11 +1784,12 @@ stream of the next job:
   stream is not active and in the cycle of its load, and its next burst is
   computed and picked only while the stream is active. The discard clears
   the stream's active bit in E + 3.
-* A job started on the cluster in S = E + 1, the earliest, loads its streams
-  in S + 5 = E + 6. A stream takes its first count in S + 6 from the input
-  register, which then holds the writer's count of S + 5. That count is
-  zero or the new job's own, so the input register has held no count of
-  the ended job for two cycles when the stream first reads it.
+* A job started on the cluster in S = E + 1, the earliest, loads write
+  stream s at the end of S + 6 + s = E + 7 + s (see `Stream tables`_). The
+  stream takes its first count in E + 8 + s from the input register, which
+  then holds the writer's count of E + 7 + s. That count is zero or the new
+  job's own, so the input register has held no count of the ended job for
+  at least three cycles when the stream first reads it.
 
 The reported count lags the element's take by the word's time in the
 writer's FIFO and port register, so each burst, the level's last burst
@@ -1996,7 +2001,7 @@ The budget below is the path from the write data handshake of UQ_TAIL to
 Three rules keep the path free of other traffic. The fetcher does not wait
 for the loader, so a doorbell that arrives while an earlier urgent job is
 loading or waiting for clusters is read at once. Four tags, one for each
-fetcher slot, are kept for urgent ring-entry reads, so step 4 finds a tag
+fetcher slot, are kept for urgent ring-entry reads, so step 5 finds a tag
 even when every other tag is held (see `Tag classes`_). Urgent command reads
 go ahead of all other reads at step 5, and ring-entry reads have a port and
 a slice apart from descriptor bursts at steps 2 to 4. Other traffic can add
@@ -2012,6 +2017,21 @@ the slice, and takes the next from the slice in the cycle after the held
 read is issued on AR, so the entries of one doorbell are read every second
 cycle, and up to two more wait in the slice. Only the first entry counts
 against the budget.
+
+A doorbell's first entry read can queue behind up to three urgent entry
+reads of earlier doorbells. The DMA takes an entry read into AR only when
+the AR register is empty or its address is accepted in that cycle, and the
+next entry read arrives from the slice two cycles after the one ahead was
+taken. An address that waits w cycles for ``ARREADY`` therefore delays the
+next entry read by w - 1 cycles, and in the cycle between two entry reads
+the AR register can take a read of another kind, whose whole wait then
+counts. With the first doorbell moving TAIL by three and the second two
+cycles later (handshake in B), a wait of one cycle on every address is
+hidden and the second doorbell's first entry reaches AR in B + 9, but a
+wait of three cycles on each gives B + 15, beyond 10 cycles plus one
+presented address. The interface bound therefore adds the waits of the
+queued entry reads and of one address after each. A second entry register
+would remove the idle cycle but not the waits, so the RTL is unchanged.
 
 Fiber DMA
 =========
@@ -2173,8 +2193,11 @@ The DMA keeps the stream tables of every running job in the state of its
 read request, gather and write pick units, one entry for each of the 64
 read streams and 32 write streams. A read stream entry holds the next burst's
 address, its length, the beats behind it and the destination. A gather
-stream adds its row length, and a write stream entry holds the address, the
-source region and the writer array. These entries are loaded once, at job
+stream adds its row length, and a write stream entry holds its enable bit,
+the address, the source tile and region, and the writer and array it names.
+The element size is not part of the entry. It comes with the writer's array
+count (*Finback-SpTA interface*, "Array counts"), from which the write pick
+derives the words and the strobes of the last beat. These entries are loaded once, at job
 start, from the active configuration of each cluster of the job. The gather
 source and stride stay with the cluster's gather front end.
 
@@ -2223,14 +2246,17 @@ boundaries`_) the steps are:
      - Write stream s is on the port (s below 8)
    * - ``wr``
      - 58
-     - Write stream s as configured
+     - Write stream s as configured: enable (1), source tile and region
+       (5), writer (2), array (2) and address (48)
 
 A stream takes part in the job from the cycle after its entry is loaded, and
 the job runs while the rest of its tables are copied. A gather row for a
 read stream not yet loaded waits in the DMA's gather input until the stream
-loads, at most 16 cycles after the start. The DMA counts the job busy and
+loads, at the end of C + 20 at the latest. The DMA counts the job busy and
 its writes not done from the start until the last entry of every cluster of
-the job is loaded, so the job cannot end before its write streams are known.
+the job is loaded or the job is discarded, so the job cannot end before its
+write streams are known, and a job aborted in the middle of its copy
+completes as soon as its discarded reads and sent bursts are answered.
 
 An end or abort in the middle of a copy flushes the cluster in the same
 cycle as the DMA discards the job. The flush stops the copy and clears the
@@ -2502,7 +2528,7 @@ A write or clear in cycle W starts step 0 in cycle W + 1, and step k runs
 in cycle W + 1 + k. Step 40 chooses the finding of the lowest group with a
 record and registers it, so the finding is visible in cycle W + 42, the
 time that the interface gives. Until then the cluster reports none. The
-choice is made for codes 2 to 13 and for codes 15 to 19 side by side,
+choice is made for codes 2 to 13 and for codes 15 to 20 side by side,
 because the ring checks' finding (code 14) ranks between them and comes
 from outside the walk. The case number of code 17 holds the lowest write
 stream that names the same array.

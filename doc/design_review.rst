@@ -1262,3 +1262,108 @@ are below.
      - low
      - Both sections now give the bitvector case.
      - none, arithmetic in the architecture
+
+Stream tables and write placement
+=================================
+
+The registered readies, the register slices at the DMA's command read
+inputs, the stream tables copied into the DMA at job start, checks 16 to 19
+and the rule for streams without stops were reviewed after their RTL was
+merged. Each case below was worked through the RTL, and the cycle counts
+were measured in the DMA unit test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R14-1
+     - A value unit with BF16 a and INT32 b reports SERR_TYPE at once, and
+       the job ends in S + 6 with most table entries not loaded. The
+       architecture kept the job busy until the last entry of every cluster
+       was loaded, so by the text the job never completes.
+     - high
+     - The RTL ends the copy on the discard. The architecture now counts
+       the job busy until the last entry is loaded or the job is discarded.
+     - DMA unit test (table copy, a discard after six entries)
+   * - R14-2
+     - A job without sinks was said to end in S + 6, but its writes are not
+       done before its tables are copied.
+     - medium
+     - The job ends in S + 24 at the earliest, given in the job life cycle
+       and the round trips of the unit boundaries.
+     - DMA unit test (``dma_writes_done_after_start``, 22 cycles from the
+       DMA's port)
+   * - R14-3
+     - The count path gave a load in E + 6 and a first count in E + 7 for
+       a job started in E + 1, from before the table copy.
+     - medium
+     - Write stream s loads at the end of E + 7 + s and takes its first
+       count in E + 8 + s, which leaves three cycles of margin or more.
+     - DMA unit test (table copy, entry s loaded five cycles after the
+       start at the port)
+   * - R14-4
+     - The write stream entry of the table port was described with 57
+       bits against a 58-bit field.
+     - medium
+     - The missing bit is the stream's enable. The element size is not in
+       the table, because it comes with the writer's array count, and the
+       architecture says so.
+     - none, a field list
+   * - R14-5
+     - A doorbell that moves UQ_TAIL by three while the loader is busy and
+       a second one two cycles later. Each queued entry read is taken into
+       AR only when the address ahead is accepted, so waits of three cycles
+       on every address put the second doorbell's read in B + 15, beyond
+       the bound of B + 10 and one presented address. With waits of one
+       cycle it is B + 9.
+     - medium
+     - The interface bound adds the waits of up to three urgent entry reads
+       queued ahead and of one address after each. The RTL is unchanged,
+       since a deeper entry register would not remove the waits.
+     - DMA unit test (``dma_entry_queue_wait0`` to ``wait3``, accepted
+       addresses two, two, three and four cycles apart)
+   * - R14-6
+     - A write stream that names an array its writer does not write, or a
+       stream of a disabled writer, passed checks 16 to 19 and ended OK or
+       at the watchdog.
+     - medium
+     - Check 16 also requires the named writer to be enabled and its mode
+       to write the array, decoded from CTRL at the step that fetches the
+       array's location. The reference model's check 16 does the same.
+     - cluster unit test (configuration check)
+   * - R14-7
+     - The urgent budget said step 4 finds a tag, which is now step 5.
+     - low
+     - Step 5.
+     - none, text
+   * - R14-8
+     - The walk's side-by-side choice named codes 15 to 19 and left out
+       the bitvector check.
+     - low
+     - Codes 15 to 20.
+     - none, text
+   * - R14-9
+     - ``RREADY`` and ``BREADY`` were said to be high from reset, but they
+       are registers that rise after the third edge from the rise of
+       ``rst_ni``.
+     - low
+     - The interface and the test plan give the third edge.
+     - top-level ``regs``
+   * - R14-10
+     - A gather row was said to wait at most 16 cycles after the start for
+       its stream's entry, but stream 15 loads at the end of C + 20.
+     - low
+     - The architecture gives C + 20.
+     - DMA unit test (``dma_table_last_load``)
+   * - R14-11
+     - A stream ``c D`` into a coordinate writer without ``mask`` stores
+       crd [c] with seg [0] only and ends OK, while a mask writer reports
+       SERR_STOP. The interface did not give the first outcome.
+     - low
+     - The interface states it. The writer is unchanged.
+     - scanner unit test (``writer_scalar_crd``, ``writer_scalar_crd_val``)

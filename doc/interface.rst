@@ -248,7 +248,8 @@ at most 52. Four tags are kept for urgent ring-entry reads: no other read
 takes a tag unless, after it, four tags are free or held by urgent ring-entry
 reads. Which tag numbers serve which class is not fixed. A data stream holds
 at most 16 tags at a time. The cap does not apply to ring-entry reads and
-descriptor bursts. ``RREADY`` is high in every cycle after reset, because each
+descriptor bursts. ``RREADY`` is high in every cycle after the third rising
+edge of ``clk_i`` from the rise of ``rst_ni`` (see `Clock and reset`_), because each
 tag has room reserved in the reorder buffer. Responses may arrive in any order
 across IDs.
 
@@ -265,7 +266,8 @@ W beats follow the order of the addresses. A burst's first W beat may be sent be
 address. An error response to a data burst is reported to the command
 processor in the first cycle after it in which the DMA reports no read
 error, whatever the pending-completion buffers of either class hold.
-``BREADY`` is high after reset, except in a cycle in which such a report
+``BREADY`` is high after the third rising edge of ``clk_i`` from the rise
+of ``rst_ni``, except in a cycle in which such a report
 waits behind a read error, and a read error is reported once per read
 burst, so ``BREADY`` is low for at most as many cycles in a row as read
 bursts report an error.
@@ -989,10 +991,11 @@ of the class on other clusters can start before it.
    the next job from the cycle after the end, and its start reaches them
    after the flush. This is the same for every end, normal or not. The end
    conditions and the stream errors of the clusters are evaluated from
-   S + 6 for a start taken in S, and the DMA counts the job busy with its
-   writes not done from S + 2. A cluster
-   with no enabled sink counts as done, so a job without sinks (a descriptor
-   with no entries, for example) ends at that point.
+   S + 6 for a start taken in S. The DMA counts the job busy with its
+   writes not done from S + 2 until the stream tables of all its clusters
+   are copied, which the command processor sees in S + 24. A cluster with
+   no enabled sink counts as done, so a job without sinks (a descriptor
+   with no entries, for example) ends in S + 24.
 #. **Completion.** When the job's discarded reads have all returned and
    its sent write bursts have their responses, the summary is written and its responses awaited, then the record is written
    and its response awaited, and then CQ_TAIL advances and INT_STATUS is set.
@@ -1006,15 +1009,23 @@ Urgent latency
 --------------
 
 The read of the ring entry named by an urgent doorbell is presented on AR at
-most 10 cycles after the doorbell's write data handshake, plus the cycles in
-which one read address of either class that was already presented waits for
-``ARREADY``, whatever the normal class is doing. This holds while fewer than
-four urgent entries are read and not yet taken for loading. It therefore holds
-for back-to-back doorbells, and while an earlier urgent job loads, waits for
-clusters or runs with its fills holding every tag they may take. A doorbell
-that moves TAIL by several entries gets this bound for the first of them, and
-its further entries are read every second cycle after it. The stages are listed
-in *Finback-SpTA architecture*.
+most 10 cycles after the doorbell's write data handshake, whatever the normal
+class is doing, plus the cycles in which these addresses wait for
+``ARREADY``:
+
+* one read address of either class that was already presented
+* the urgent ring-entry reads of earlier doorbells that are queued ahead of
+  it, at most three
+* one read address of either class presented in the cycle after each of
+  those entry reads is taken for AR
+
+This holds while fewer than four urgent entries are read and not yet taken
+for loading. It therefore holds for back-to-back doorbells, and while an
+earlier urgent job loads, waits for clusters or runs with its fills holding
+every tag they may take. A doorbell that moves TAIL by several entries gets
+this bound for the first of them, and its further entries are read every
+second cycle after it, each also after the ``ARREADY`` wait of the entry read
+ahead of it. The stages are listed in *Finback-SpTA architecture*.
 
 Checks
 ------
@@ -1825,7 +1836,11 @@ partner stream's structure disagrees first. At a DMA gather input the read
 streams unit reports it, and the rows of the references before the done may
 already have been read. A reducer whose output would be
 such a stream (two fibers and no stop above S0, ``a S0 b S0 D``) reports
-SERR_STOP in place of its done.
+SERR_STOP in place of its done. A coordinate writer without ``mask`` takes
+a single coordinate (``c D``) as an element with no fiber around it. It
+stores crd [c] (and its value in WRITE_CRD_VAL) after the segment entry 0,
+adds no second segment entry, and the job ends with STATUS_OK. A writer
+with ``mask`` set reports SERR_STOP for the same stream.
 
 A value token carries BF16 and INT16 values in data [15:0] with data [31:16]
 zero. FP32 and INT32 values use all 32 bits.
@@ -1947,9 +1962,10 @@ Where requests meet
        next job starts on the cluster in E + 1 with a write stream on the
        same writer array
      - Never reaches the new stream. The writer's count and final flag are
-       zero from E + 4 and the DMA's input register from E + 5. The stream
-       loads in E + 6, holds its array size and final flag at zero until
-       then, and takes its first count in E + 7
+       zero from E + 4 and the DMA's input register from E + 5. Write
+       stream s loads at the end of E + 7 + s, holds its array size and
+       final flag at zero until then, and takes its first count in
+       E + 8 + s
    * - A pop at the head of a tile's drain queue while its output region is
        empty
      - Does not arise while the placement rules of "Unit registers" hold,

@@ -1262,7 +1262,8 @@ cannot reach them:
   more levels higher (S0 then S2, S0 then S3, S1 then S3). Every enclosing
   fiber ends with its own stop, so no unit emits a stop that skips a level
 * ``rob_holds_r`` (an R beat held off at the reorder buffer). ``RREADY`` is
-  high in every cycle after reset, because each read tag has room reserved
+  high in every cycle after the third edge from the rise of ``rst_ni``,
+  because each read tag has room reserved
   in the reorder buffer (*Finback-SpTA interface*, "Reads"), and the buffer
   holds eight beats, a whole 256-byte burst, for each of the 64 tags
   (*Finback-SpTA architecture*, "Fiber DMA"). Every top-level test fails if
