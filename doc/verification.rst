@@ -489,8 +489,10 @@ Corner cases
        wait of another address on AR. DMA unit test (tag caps, four kept
        tags for two and four entry reads, urgent first on each freed tag,
        normal share of the reorder buffer, an entry read during a long
-       descriptor load). Command processor unit test (second doorbell
-       during a load)
+       descriptor load, four queued entry reads accepted two, two, three
+       and four cycles apart under ARREADY waits of zero to three cycles,
+       ``dma_entry_queue_wait0`` to ``wait3``). Command processor unit test
+       (second doorbell during a load)
    * - Normal descriptor bursts and normal fills waiting for freed tags
        (R4-9)
      - DMA unit test: no two normal command reads in a row while a fill
@@ -674,7 +676,11 @@ Corner cases
        cycle after a flush in mid-job, and the copied tables match the
        loaded configuration. DMA unit test: the clusters' table ports
        are driven by the cluster's own copy logic, a job discarded with its
-       start or one cycle later loads no stream and reads nothing, and a
+       start or one cycle later loads no stream and reads nothing, a job
+       discarded after six entries stops copying and is idle, entry s loads
+       five cycles after the start at the port (``dma_table_last_load``),
+       the writes of a job without write streams are done 22 cycles after it
+       (``dma_writes_done_after_start``), and a
        job started one cycle after an end is not done before its writer's
        count is final. Assertions in the DMA hold that an entry loads only
        while its cluster copies, into a stream that is not active
