@@ -993,7 +993,8 @@ of the class on other clusters can start before it.
    conditions and the stream errors of the clusters are evaluated from
    S + 6 for a start taken in S. The DMA counts the job busy with its
    writes not done from S + 2 until the stream tables of all its clusters
-   are copied, which the command processor sees in S + 24. A cluster with
+   are copied or the job is discarded. The end of the copy reaches the
+   command processor in S + 24. A cluster with
    no enabled sink counts as done, so a job without sinks (a descriptor
    with no entries, for example) ends in S + 24.
 #. **Completion.** When the job's discarded reads have all returned and
