@@ -197,7 +197,7 @@ by the command processor:
    * - Start issued in C, writes done of a job without write streams
      - The last table entry loads at the end of C + 20, the DMA's writes
        done rises in C + 22 and reaches the command processor in C + 23,
-       the earliest end of any job
+       the earliest end of a job that ends without an error
    * - Crossbar or AXI activity in t, seen by the watchdog
      - t + 2
 
@@ -2196,10 +2196,11 @@ address, its length, the beats behind it and the destination. A gather
 stream adds its row length, and a write stream entry holds its enable bit,
 the address, the source tile and region, and the writer and array it names.
 The element size is not part of the entry. It comes with the writer's array
-count (*Finback-SpTA interface*, "Array counts"), from which the write pick
-derives the words and the strobes of the last beat. These entries are loaded once, at job
-start, from the active configuration of each cluster of the job. The gather
-source and stride stay with the cluster's gather front end.
+count (see `Write drain`_), together with the element count and final flag,
+and the write pick turns these into words and the strobes of the last beat.
+These entries are loaded once, at job start, from the active configuration
+of each cluster of the job. The gather source and stride stay with the
+cluster's gather front end.
 
 Each cluster has a table port to the DMA that leaves its table register and
 meets the DMA's input register. One entry is copied a cycle in index order,
