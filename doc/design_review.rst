@@ -1352,8 +1352,10 @@ were measured in the DMA unit test.
        are registers that rise after the third edge from the rise of
        ``rst_ni``.
      - low
-     - The interface and the test plan give the third edge.
-     - top-level ``regs``
+     - The interface and the test plan give the third edge. The top-level
+       testbench checked the readies one edge early and now checks them
+       from the fourth edge.
+     - top-level ``regs``, and the reset check of every top-level test
    * - R14-10
      - A gather row was said to wait at most 16 cycles after the start for
        its stream's entry, but stream 15 loads at the end of C + 20.

@@ -1273,7 +1273,8 @@ cannot reach them:
   in the reorder buffer (*Finback-SpTA interface*, "Reads"), and the buffer
   holds eight beats, a whole 256-byte burst, for each of the 64 tags
   (*Finback-SpTA architecture*, "Fiber DMA"). Every top-level test fails if
-  ``RREADY`` falls from the third cycle after release
+  ``RREADY`` is low at any edge from the fourth after the rise of
+  ``rst_ni``
 * the stop pairs that begin with S3. S3 closes the outermost fiber of a
   four-level stream and comes once, just before done: the fourth-level
   scanner's input has a single top fiber, because an input that ends its

@@ -187,7 +187,8 @@ module tb_top;
     end
   end
 
-  // RREADY and BREADY stay high from the third cycle after release
+  // RREADY and BREADY are registers that rise at the third edge after release, so the fourth edge
+  // is the first to sample them high
   int unsigned since_release;
 
   always @(posedge clk) begin
@@ -195,7 +196,7 @@ module tb_top;
       since_release <= 0;
     end else begin
       if (since_release < 1000) since_release <= since_release + 1;
-      if (since_release >= 2 && (rready !== 1'b1 || bready !== 1'b1)) begin
+      if (since_release >= 3 && (rready !== 1'b1 || bready !== 1'b1)) begin
         reset_violations++;
         if (reset_violations <= 5) $error("tb_top: rready %b bready %b after reset", rready, bready);
       end
