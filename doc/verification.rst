@@ -489,8 +489,10 @@ Corner cases
        wait of another address on AR. DMA unit test (tag caps, four kept
        tags for two and four entry reads, urgent first on each freed tag,
        normal share of the reorder buffer, an entry read during a long
-       descriptor load). Command processor unit test (second doorbell
-       during a load)
+       descriptor load, four queued entry reads accepted two, two, three
+       and four cycles apart under ARREADY waits of zero to three cycles,
+       ``dma_entry_queue_wait0`` to ``wait3``). Command processor unit test
+       (second doorbell during a load)
    * - Normal descriptor bursts and normal fills waiting for freed tags
        (R4-9)
      - DMA unit test: no two normal command reads in a row while a fill
@@ -674,7 +676,11 @@ Corner cases
        cycle after a flush in mid-job, and the copied tables match the
        loaded configuration. DMA unit test: the clusters' table ports
        are driven by the cluster's own copy logic, a job discarded with its
-       start or one cycle later loads no stream and reads nothing, and a
+       start or one cycle later loads no stream and reads nothing, a job
+       discarded after six entries stops copying and is idle, entry s loads
+       five cycles after the start at the port (``dma_table_last_load``),
+       the writes of a job without write streams are done 22 cycles after it
+       (``dma_writes_done_after_start``), and a
        job started one cycle after an end is not done before its writer's
        count is final. Assertions in the DMA hold that an entry loads only
        while its cluster copies, into a stream that is not active
@@ -691,8 +697,10 @@ Corner cases
        (R12-2, checks 16 to 19)
      - Cluster unit test, on the inner-product mapping: streams from another
        array's OUTPUT region, one and two at once (16), and from an INPUT
-       region (9 ahead of 16), streams of a disabled writer from its
-       arrays' regions (pass) and from another region (16), a second and a
+       region (9 ahead of 16), streams on arrays that a WRITE_CRD or
+       WRITE_DENSE writer does not write, or of a disabled writer, each at
+       the array's location (16), the disabled writer's streams off (pass),
+       a second and a
        third stream on one array (17, with the lowest stream that names
        it), two used arrays in one region, of one writer and of both (18,
        lowest tile first), an unused array of a WRITE_DENSE writer in a used
@@ -1260,11 +1268,13 @@ cannot reach them:
   more levels higher (S0 then S2, S0 then S3, S1 then S3). Every enclosing
   fiber ends with its own stop, so no unit emits a stop that skips a level
 * ``rob_holds_r`` (an R beat held off at the reorder buffer). ``RREADY`` is
-  high in every cycle after reset, because each read tag has room reserved
+  high in every cycle after the third edge from the rise of ``rst_ni``,
+  because each read tag has room reserved
   in the reorder buffer (*Finback-SpTA interface*, "Reads"), and the buffer
   holds eight beats, a whole 256-byte burst, for each of the 64 tags
   (*Finback-SpTA architecture*, "Fiber DMA"). Every top-level test fails if
-  ``RREADY`` falls from the third cycle after release
+  ``RREADY`` is low at any edge from the fourth after the rise of
+  ``rst_ni``
 * the stop pairs that begin with S3. S3 closes the outermost fiber of a
   four-level stream and comes once, just before done: the fourth-level
   scanner's input has a single top fiber, because an input that ends its
