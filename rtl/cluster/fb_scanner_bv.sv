@@ -42,7 +42,7 @@ module fb_scanner_bv
       last_word_q <= '0;
       tail_q <= '0;
     end else begin
-      last_word_q <= FIBER_WORD_W'((dim_i - 1'b1) >> BIT_INDEX_W);
+      last_word_q <= dim_i[BIT_INDEX_W+:FIBER_WORD_W] - FIBER_WORD_W'(dim_i[BIT_INDEX_W-1:0] == '0);
       tail_q <= (dim_i[BIT_INDEX_W-1:0] == '0) ? '1
           : ~({WORD_BITS{1'b1}} << dim_i[BIT_INDEX_W-1:0]);
     end

@@ -200,15 +200,20 @@ module fb_scanner_task
   // the multiply. A task reaches the multiply two cycles after a start at the
   // earliest, when the copy has settled.
   localparam int unsigned BIT_INDEX_W = $clog2(BV_WORD_BITS);
+  localparam int unsigned FIBER_WORD_W = $clog2(BV_DIM_MAX / BV_WORD_BITS) + 1;
 
   logic [DATA_W-1:0] dim_words;
   logic [DATA_W-1:0] dim_last_word;
   logic [DATA_W-1:0] stride_q;
   logic [DATA_W-1:0] span_q;
 
-  // a bitvector fiber takes W = ceil(DIM / 64) words
-  assign dim_words = DATA_W'(dim_i[DATA_W-1:BIT_INDEX_W]) + (|dim_i[BIT_INDEX_W-1:0]);
-  assign dim_last_word = DATA_W'((dim_i - 1'b1) >> BIT_INDEX_W);
+  // A bitvector fiber takes W = ceil(DIM / 64) words. Only 11 bits of W are
+  // formed, to keep the path from the configuration short, because a DIM
+  // above 65,536 fails the configuration check.
+  assign dim_words = DATA_W'(dim_i[BIT_INDEX_W+:FIBER_WORD_W]
+      + FIBER_WORD_W'(|dim_i[BIT_INDEX_W-1:0]));
+  assign dim_last_word = DATA_W'(dim_i[BIT_INDEX_W+:FIBER_WORD_W]
+      - FIBER_WORD_W'(dim_i[BIT_INDEX_W-1:0] == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
