@@ -978,9 +978,17 @@ written.
        followed by a job that must be exact
 
 The scanner's unit test runs BITVECTOR and BV_VALUE at DIM 1, 63, 64, 65,
-512, 4,096 and 65,536, against its model, with references in and out of
-order, EMPTY references and stops, a root scanner, a mask that ends at the
-region's last word, and each error above. Its writer writes masks of the
+200, 512, 4,096 and 65,536, against its model, with references in and out of
+order, EMPTY references and stops, root modes ONCE and PER_TOKEN, and a mask
+that ends at the region's last word. Its model computes the expected
+streams from the testbench's mask and segment arrays. Directed cases cover
+an empty fiber, fibers whose only set bit is bit 63 of their last word,
+all-ones fibers, a reference repeated where a fiber is one word, segment
+pairs below the mask's set bits, and fibers whose words run past the
+region or the tile while their set bits lie inside. The errors are a
+segment pair above the mask's set bits, a set bit at or above DIM, a
+needed word past the region and a fiber base past the tile, each
+SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan. Its writer writes masks of the
 same shapes with ``mask`` set, with fibers that skip words, empty fibers and
 fibers that end in their last word, and checks the words appended and the
 reported count after each grant.
@@ -1290,16 +1298,20 @@ Measured targets
      - 0.9 coordinates, 0.45 words a cycle
      - Scanner unit test, with a second reader streaming from the mask tile
        and the segments in another tile. ``scanner_bv_rate_512`` and
-       ``scanner_bv_rate_4096``: fibers of 16 to 64 set bits, two or more
-       in every word, at DIM 512 and 4,096, which require 0.9 coordinates a
-       cycle. ``scanner_bv_sparse_rate``: fibers of 64 words with one set
-       bit or none, which requires 0.45 words a cycle. Both from the first
-       token to the last S0
+       ``scanner_bv_rate_4096``: fibers of two set bits in every word (16
+       at DIM 512, 128 at DIM 4,096), which require 0.9 coordinates a
+       cycle. ``scanner_bv_value_rate_512`` and
+       ``scanner_bv_value_rate_4096`` run the same fibers in BV_VALUE mode
+       with the values in a third tile. ``scanner_bv_sparse_rate``: fibers
+       of 64 words with one set bit or none and one in the last word, which
+       requires 0.45 words a cycle. Each is counted from the start of the
+       scan to the last fiber's S0
    * - Bitvector scanner alone
      - 1 coordinate a cycle
-     - Scanner unit test (``scanner_bv_ones_rate``): all-ones fibers at DIM
-       4,096 without a second reader. The test requires no idle output
-       cycle apart from the S0 of each fiber
+     - Scanner unit test (``scanner_bv_ones_rate``): an all-ones fiber at
+       DIM 4,096 without a second reader. The test requires its 4,096
+       coordinates and S0 within 4,097 cycles from the start of the scan,
+       with 1 % for the first reads
    * - Bitvector writer rate
      - 1 coordinate, 1 word, 0.5 word a cycle
      - Scanner unit test, writer with ``mask`` set. ``writer_bv_crd_rate``:
@@ -1594,6 +1606,13 @@ number of cycles after reset and says nothing beyond them.
      - Two marked tokens keep value and order, nothing appears that was not
        sent, at most six tokens are held, a held token is offered within
        two cycles
+     - Full
+   * - ``fb_scanner_bv``
+     - Scanner mask emitter, words of 8 bits, DIM from 1 to 32 and fixed
+       for the run, any mask words, fibers of 1 to 7 set bits taken at
+       random
+     - Within a fiber the coordinates strictly increase, and none is at or
+       above DIM
      - Full
    * - ``fb_merge_node``
      - Merge tree node, depth 6, coordinates of 3 bits, values of 4 bits
