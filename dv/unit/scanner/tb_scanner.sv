@@ -1712,8 +1712,11 @@ module tb_scanner;
           refs.push_front(tok(CTL_S0));
           refs.push_front(tok(CTL_DATA, fibers - 1));
           refs.push_front(tok(CTL_EMPTY));
-          case_bv($sformatf("%s_dim%0d", m ? "bv_value" : "bitvector", dims[d]), mode, dims[d],
-                  refs);
+          if (m) begin
+            case_bv($sformatf("bv_value_dim%0d", dims[d]), mode, dims[d], refs);
+          end else begin
+            case_bv($sformatf("bitvector_dim%0d", dims[d]), mode, dims[d], refs);
+          end
           do_flush();
         end
       end
@@ -2012,7 +2015,11 @@ module tb_scanner;
       foreach (dims[d]) begin
         for (int m = 0; m < 2; m++) begin
           string name;
-          name = $sformatf("bv%s_rate_%0d", m ? "_value" : "", dims[d]);
+          if (m) begin
+            name = $sformatf("bv_value_rate_%0d", dims[d]);
+          end else begin
+            name = $sformatf("bv_rate_%0d", dims[d]);
+          end
           measure_bv(name, m ? SCAN_BV_VALUE : SCAN_BITVECTOR, dims[d], 32768 / dims[d], 1,
                      1'b1, crd_rate, word_rate, cycles);
           do_flush();
