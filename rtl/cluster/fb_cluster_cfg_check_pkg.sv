@@ -73,6 +73,11 @@ package fb_cluster_cfg_check_pkg;
     endcase
   endfunction
 
+  // the bitvector group records scanner u as item SCANNER_STEP + u, writer w as item w
+  function automatic logic scanner_item(logic [STEP_W-1:0] item);
+    return item >= STEP_W'(NUM_WRITERS);
+  endfunction
+
   // region pair k of a tile, in the order (0, 1), (0, 2) .. (6, 7)
   function automatic logic [2*REGION_W-1:0] pair_of(logic [STEP_W-1:0] step);
     logic [2*REGION_W-1:0] pair;
