@@ -786,7 +786,9 @@ module tb_scanner;
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
@@ -842,7 +844,9 @@ module tb_scanner;
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: crd_cap,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && cycle - start < 2000) begin
@@ -857,6 +861,237 @@ module tb_scanner;
       errors++;
     end
     $display("case %s: stream error %0d", name, wr_err.code);
+  endtask
+
+  // bitvector writer: expected arrays from the coordinate stream, a mask word is entries 2w, 2w + 1
+  function automatic void mask_model(input int unsigned dim, input fb_token_t crd_stream[$],
+                                     output int unsigned seg[$], output int unsigned mask[$],
+                                     output int unsigned val[$]);
+    int unsigned words;
+    logic [WORD_W-1:0] fiber[];
+    int unsigned count;
+    words = (dim + BV_WORD_BITS - 1) / BV_WORD_BITS;
+    fiber = new[words];
+    foreach (fiber[w]) fiber[w] = '0;
+    seg = {0};
+    mask = {};
+    val = {};
+    count = 0;
+    foreach (crd_stream[k]) begin
+      if (crd_stream[k].ctl == CTL_DATA) begin
+        fiber[crd_stream[k].data/BV_WORD_BITS][crd_stream[k].data%BV_WORD_BITS] = 1'b1;
+        val.push_back(mask_value(crd_stream[k].data));
+        count++;
+      end else if (crd_stream[k].ctl == CTL_S0) begin
+        foreach (fiber[w]) begin
+          mask.push_back(fiber[w][31:0]);
+          mask.push_back(fiber[w][63:32]);
+          fiber[w] = '0;
+        end
+        seg.push_back(count);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned mask_value(int unsigned c);
+    return (c * 7 + 3) & 32'hFFFF;
+  endfunction
+
+  // the value stream follows the coordinates token for token
+  function automatic void mask_values(input fb_token_t crd_stream[$], output fb_token_t vals[$]);
+    vals = {};
+    foreach (crd_stream[k]) begin
+      vals.push_back(crd_stream[k].ctl == CTL_DATA
+                     ? tok(CTL_DATA, mask_value(crd_stream[k].data)) : crd_stream[k]);
+    end
+  endfunction
+
+  // fibers of random coordinates below dim, closed by S0, in groups closed by S1
+  function automatic void mask_fibers(input int unsigned dim, input int unsigned fibers,
+                                      input int unsigned max_step, output fb_token_t stream[$]);
+    stream = {};
+    for (int f = 0; f < fibers; f++) begin
+      longint unsigned c;
+      c = $urandom_range(max_step, 0);
+      while (c < dim && $urandom_range(7, 0) != 0) begin
+        stream.push_back(tok(CTL_DATA, 32'(c)));
+        c = c + 1 + $urandom_range(max_step, 0);
+      end
+      stream.push_back(tok(CTL_S0));
+      if (f % 3 == 2) stream.push_back(tok(CTL_S1));
+    end
+    stream.push_back(tok(CTL_DONE));
+  endfunction
+
+  function automatic fb_writer_cfg_t mask_config(input fb_write_mode_e mode, input int unsigned dim,
+                                                 input int unsigned crd_cap);
+    fb_writer_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.mode = mode;
+    cfg.mask = 1'b1;
+    cfg.seg = at(0, 1);
+    cfg.crd = at(1, 2);
+    cfg.val = at(2, 3);
+    cfg.seg_cap = 100000;
+    cfg.crd_cap = crd_cap;
+    cfg.val_cap = 100000;
+    cfg.dim = dim;
+    return cfg;
+  endfunction
+
+  task automatic place_mask_regions(input int unsigned lines);
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(lines)
+      };
+      drain_region[a] = a + 1;
+    end
+  endtask
+
+  task automatic case_writer_mask(input string name, input fb_write_mode_e mode,
+                                  input int unsigned dim, input fb_token_t crd_stream[$]);
+    int unsigned seg[$];
+    int unsigned mask[$];
+    int unsigned val[$];
+    fb_token_t val_stream[$];
+    longint unsigned start;
+    int unsigned grants;
+    mask_model(dim, crd_stream, seg, mask, val);
+    mask_values(crd_stream, val_stream);
+    place_mask_regions(16);
+    drain_left[0] = (seg.size() + 1) / 2;
+    drain_left[1] = mask.size() / 2;
+    drain_left[2] = mode == WRITE_CRD ? 0 : (val.size() + 3) / 4;
+    drain_gap_max = 1;
+    wr_in_q[0] = crd_stream;
+    if (mode == WRITE_CRD_VAL) begin
+      wr_in_q[1] = val_stream;
+    end
+    @(posedge clk);
+    wr_cfg <= mask_config(mode, dim, 1000000);
+    start = cycle;
+    grants = 0;
+    // the count of the cycle after a grant covers the granted word
+    while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
+           && cycle - start < CASE_CYCLES && !wr_err.valid) begin
+      @(posedge clk);
+      if (wr_count[ARRAY_CRD].elements != 2 * grants) begin
+        $error("%s: mask count %0d after %0d words appended", name, wr_count[ARRAY_CRD].elements,
+               grants);
+        errors++;
+      end
+      if (wr_gnt[1]) grants++;
+    end
+    repeat (8) @(posedge clk);
+    if (!wr_done || wr_err.valid) begin
+      $error("%s: done %0b, error %0b code %0d", name, wr_done, wr_err.valid, wr_err.code);
+      errors++;
+    end
+    check_array({name, " seg"}, 0, 32, seg, wr_count[ARRAY_SEG].elements);
+    check_array({name, " mask"}, 1, 32, mask, wr_count[ARRAY_CRD].elements);
+    if (mode == WRITE_CRD_VAL) begin
+      check_array({name, " val"}, 2, 16, val, wr_count[ARRAY_VAL].elements);
+    end
+    $display("case %s: DIM %0d, %0d coordinates, %0d fibers, %0d mask entries, %0d cycles", name,
+             dim, val.size(), seg.size() - 1, mask.size(), cycle - start);
+  endtask
+
+  task automatic case_writer_mask_err(input string name, input int unsigned dim,
+                                      input fb_token_t crd_stream[$], input int unsigned crd_cap,
+                                      input fb_stream_err_e code);
+    longint unsigned start;
+    place_mask_regions(16);
+    wr_in_q[0] = crd_stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, dim, crd_cap);
+    start = cycle;
+    while (!wr_err.valid && !wr_done && cycle - start < 5000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (!wr_err.valid || wr_err.code != code) begin
+      $error("%s: error %0d (valid %0b), expected %0d", name, wr_err.code, wr_err.valid, code);
+      errors++;
+    end
+    if (wr_done) begin
+      $error("%s: done after an error", name);
+      errors++;
+    end
+    $display("case %s: stream error %0d", name, wr_err.code);
+  endtask
+
+  // rates with no other client on the mask tile: coordinates in one word, then zero words of a
+  // fiber of DIM 65,536 whose only coordinate is its last, before and while the region drains
+  task automatic measure_writer_mask(output real crd_rate, output real burst_rate,
+                                     output real drain_rate);
+    fb_token_t stream[$];
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned pops;
+    int unsigned words;
+    longint unsigned word_cycle[$];
+    in_gap_pct = 0;
+    stream = {};
+    for (int c = 0; c < 4096; c++) stream.push_back(tok(CTL_DATA, c));
+    stream.push_back(tok(CTL_S0));
+    stream.push_back(tok(CTL_DONE));
+    place_mask_regions(64);
+    drain_left[0] = 1;
+    drain_left[1] = 64;
+    drain_gap_max = 0;
+    wr_in_q[0] = stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, 4096, 1000000);
+    pops = 0;
+    first = 0;
+    last = 0;
+    while (!wr_done && !wr_err.valid) begin
+      @(posedge clk);
+      if (u_writer.head_pop[0] && u_writer.head[0].ctl == CTL_DATA) begin
+        if (pops == 0) first = cycle;
+        last = cycle;
+        pops++;
+      end
+    end
+    crd_rate = real'(pops) / real'(last - first + 1);
+    do_flush();
+
+    stream = {tok(CTL_DATA, BV_DIM_MAX - 1), tok(CTL_S0), tok(CTL_DONE)};
+    place_mask_regions(16);
+    drain_left[0] = 1;
+    drain_left[1] = 0;
+    drain_gap_max = 0;
+    wr_in_q[0] = stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, BV_DIM_MAX, 1000000);
+    word_cycle = {};
+    while (!wr_done && !wr_err.valid && cycle < WATCHDOG_CYCLES - 1000) begin
+      @(posedge clk);
+      if (u_writer.append[ARRAY_CRD]) word_cycle.push_back(cycle);
+      // the write stream drains once it counts a burst of 32 words
+      if (word_cycle.size() == 32 && drain_left[1] == 0) begin
+        drain_left[1] = BV_DIM_MAX / BV_WORD_BITS;
+      end
+    end
+    while (drain_left[1] != 0 && cycle < WATCHDOG_CYCLES - 1000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    words = word_cycle.size();
+    if (words != BV_DIM_MAX / BV_WORD_BITS || drain_words[1].size() != words
+        || drain_words[1][words-1] != {1'b1, 63'b0} || wr_err.valid) begin
+      $error("writer_mask_rate: %0d words appended, %0d drained, error %0b", words,
+             drain_words[1].size(), wr_err.valid);
+      errors++;
+      burst_rate = 0.0;
+      drain_rate = 0.0;
+    end else begin
+      burst_rate = 31.0 / real'(word_cycle[31] - word_cycle[0]);
+      drain_rate = 256.0 / real'(word_cycle[767] - word_cycle[511]);
+    end
+    in_gap_pct = 30;
+    do_flush();
   endtask
 
   // a scanner input without stops: one reference scans, two are SERR_STOP with no done out
@@ -937,7 +1172,9 @@ module tb_scanner;
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && !wr_done && cycle - start < 2000) begin
@@ -986,7 +1223,9 @@ module tb_scanner;
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && cycle - start < 200) begin
@@ -1647,6 +1886,81 @@ module tb_scanner;
     case_writer_bad_mode();
     do_flush();
 
+    // bitvector writer
+    case_writer_mask("writer_mask_dim1", WRITE_CRD, 1, {
+                     tok(CTL_DATA, 0), tok(CTL_S0), tok(CTL_S0), tok(CTL_DATA, 0), tok(CTL_S0),
+                     tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim64", WRITE_CRD, 64, {
+                     tok(CTL_DATA, 0), tok(CTL_DATA, 5), tok(CTL_DATA, 63), tok(CTL_S0),
+                     tok(CTL_DATA, 63), tok(CTL_S0), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim65", WRITE_CRD, 65, {
+                     tok(CTL_DATA, 64), tok(CTL_S0), tok(CTL_DATA, 0), tok(CTL_DATA, 64),
+                     tok(CTL_S0), tok(CTL_S0), tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim70", WRITE_CRD, 70, {
+                     tok(CTL_DATA, 3), tok(CTL_DATA, 64), tok(CTL_DATA, 69), tok(CTL_S0),
+                     tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim65536", WRITE_CRD, BV_DIM_MAX, {
+                     tok(CTL_DATA, 0), tok(CTL_DATA, 4095), tok(CTL_DATA, 65535), tok(CTL_S0),
+                     tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_empty", WRITE_CRD, 300, {tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_last_bit", WRITE_CRD, 640, {
+                     tok(CTL_DATA, 639), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_skipped_words", WRITE_CRD, 1024, {
+                     tok(CTL_DATA, 3), tok(CTL_DATA, 200), tok(CTL_DATA, 900), tok(CTL_S0),
+                     tok(CTL_DATA, 64), tok(CTL_DATA, 65), tok(CTL_DATA, 1023), tok(CTL_S0),
+                     tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_no_fibers", WRITE_CRD, 64, {tok(CTL_DONE)});
+    do_flush();
+    begin
+      fb_token_t stream[$];
+      mask_fibers(300, 12, 40, stream);
+      case_writer_mask("writer_mask_crd_val", WRITE_CRD_VAL, 300, stream);
+      do_flush();
+      mask_fibers(2000, 9, 300, stream);
+      case_writer_mask("writer_mask_crd_val_sparse", WRITE_CRD_VAL, 2000, stream);
+      do_flush();
+      mask_fibers(129, 10, 3, stream);
+      case_writer_mask("writer_mask_crd_dense_fibers", WRITE_CRD, 129, stream);
+      do_flush();
+    end
+    case_writer_mask_err("writer_mask_region", 100, {
+                         tok(CTL_DATA, 5), tok(CTL_DATA, 100), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_REGION);
+    do_flush();
+    case_writer_mask_err("writer_mask_region_max", 65536, {
+                         tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_REGION);
+    do_flush();
+    case_writer_mask_err("writer_mask_order", 100, {
+                         tok(CTL_DATA, 70), tok(CTL_DATA, 70), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_ORDER);
+    do_flush();
+    case_writer_mask_err("writer_mask_order_word", 100, {
+                         tok(CTL_DATA, 70), tok(CTL_DATA, 3), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_ORDER);
+    do_flush();
+    case_writer_mask_err("writer_mask_overflow", 128, {
+                         tok(CTL_DATA, 1), tok(CTL_DATA, 70), tok(CTL_S0), tok(CTL_DATA, 5),
+                         tok(CTL_S0), tok(CTL_DONE)}, 5, SERR_OVERFLOW);
+    do_flush();
+    case_writer_mask_err("writer_mask_overflow_odd_cap", 128, {
+                         tok(CTL_DATA, 1), tok(CTL_S0), tok(CTL_DONE)}, 3, SERR_OVERFLOW);
+    do_flush();
+    case_writer_mask_err("writer_mask_done_in_fiber", 64, {tok(CTL_DATA, 4), tok(CTL_DONE)}, 1000,
+                         SERR_STOP);
+    do_flush();
+    case_writer_mask_err("writer_mask_s1_in_fiber", 64, {
+                         tok(CTL_DATA, 4), tok(CTL_S1), tok(CTL_DONE)}, 1000, SERR_STOP);
+    do_flush();
+
     // levels without stops
     case_scan_scalar();
     case_writer_scalar("writer_scalar_crd", WRITE_CRD, {tok(CTL_DATA, 7), tok(CTL_DONE)}, {
@@ -1819,6 +2133,22 @@ module tb_scanner;
           $error("%s: below 0.9 values a cycle beside a second reader", name);
           errors++;
         end
+      end
+    end
+
+    // bitvector writer rates
+    begin
+      real crd_rate;
+      real burst_rate;
+      real drain_rate;
+      measure_writer_mask(crd_rate, burst_rate, drain_rate);
+      $display("MEASURE writer_bv_crd_rate=%0.3f", crd_rate);
+      $display("MEASURE writer_bv_zero_rate=%0.3f", burst_rate);
+      $display("MEASURE writer_bv_drain_rate=%0.3f", drain_rate);
+      if (crd_rate < 0.95 || burst_rate < 0.95 || drain_rate < 0.475) begin
+        $error("writer mask rates %0.3f %0.3f %0.3f below 0.95 of 1, 1 and 0.5", crd_rate,
+               burst_rate, drain_rate);
+        errors++;
       end
     end
 
