@@ -698,6 +698,16 @@ Corner cases
        rejected with STATUS_DESCRIPTOR and the model's code, unit and
        ``err_info``, and a clean job behind it on the same cluster must
        pass
+   * - Bitvector units out of range (check 20)
+     - Cluster unit test: a BITVECTOR and a BV_VALUE scanner and a writer
+       with ``mask`` set pass at DIM 1, 64, 70, 4,096 or 65,536 and fail at
+       DIM 0 and 65,537 (case 0), and a ``mask`` writer in WRITE_DENSE fails with
+       case 1, or case 0 when its DIM is also 0. Disabled units pass. Check
+       15 wins for a mask or value array outside an INPUT region, check 12
+       for a mask array outside an OUTPUT region and check 11 for a reserved
+       root mode. A scanner is reported ahead of a writer although the walk
+       takes the writers first. A write to writer register 7 is accepted,
+       and one to register 8 gives check 1
    * - Configuration checks of descriptors loaded back to back, and a
        reset or an abort during a check
      - Top-level ``closure_cfg_pairs``: four descriptors, rung with one
