@@ -187,8 +187,8 @@ module fb_writer
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .flush_i  (flush_i),
-      .element_i(step && head[lead_input].ctl inside {CTL_DATA, CTL_EMPTY}),
-      .stop_i   (step && fb_is_stop(head[lead_input].ctl)),
+      .element_i(pop && head[lead_input].ctl inside {CTL_DATA, CTL_EMPTY}),
+      .stop_i   (pop && fb_is_stop(head[lead_input].ctl)),
       .done_i   (head_valid[lead_input] && head[lead_input].ctl == CTL_DONE),
       .error_o  (scalar_error)
   );
