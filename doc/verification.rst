@@ -1656,6 +1656,8 @@ to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
    * - Corners
      - WC (SS, 0.63 V, 100 C) for repair, WC and BC (FF, 0.77 V, 25 C)
        reported
+   * - Repair margin
+     - 0 ps, with 25 ps of hold for the write engine and the DMA whole
    * - Core utilization
      - 45% at the floorplan (30% for the level-buffer tile, 35% for the
        units with register files), placement density 0.60
@@ -1847,9 +1849,40 @@ utilization so that the columns fit. The read requests, the gather rows and
 the staging take every stream-table entry as a port (about 13,100 pins for
 the first two and 5,000 for the staging) and place pins on every track of
 M4 to M7, and the gather rows use 10% core utilization so that the die's
-edge takes all its pins. The write engine's own logic (``fb_dma_wr``, about
-95,000 cells with its units) and the DMA's top (``fb_dma``) are not laid out
-alone, so the logic between the units below is not in any layout.
+edge takes all its pins. The write engine (``fb_dma_wr``) and the DMA whole
+(``fb_dma``) are laid out as well, which puts the logic between the units
+into a layout. The write engine is laid out at full size.
+
+The DMA whole is laid out with one cluster, because at four clusters it
+takes 16,503 pins and about 185,000 cells before layout. The define
+``FB_LAYOUT_CLUSTERS`` sets ``NUM_CLUSTERS`` in ``fb_pkg``, and the Makefile
+gives it as ``VERILOG_DEFINES`` only to the synthesis and the equivalence
+reference of the units in ``REDUCED_UNITS`` (``fb_dma``), with the value of
+``LAYOUT_CLUSTERS`` (1). No other build defines it, so the block always has
+four clusters. The DMA's RTL takes the cluster count from ``NUM_CLUSTERS``
+throughout, with no table or loop bound written for four, and one cluster
+still contains every DMA unit: the gather rows, the read requests with 16
+read streams, the tags, the reorder buffer, four tile fill queues, and the
+write engine with 8 write streams, the write pick, the staging, four drain
+engines and the write responses. The reorder buffer, the staging and the
+write responses do not depend on the cluster count, so all 25 register files
+are placed. Only the cluster-indexed state and ports shrink, to 5,496 pins.
+The write engine at full size has 4,766 pins. Both place pins on M4 to M7
+and use the register files' 35% core utilization.
+
+In their first runs both routed with no DRC violation but missed hold at BC
+by 2.1 ps (write engine) and 3.2 ps (DMA). The failing path runs from a
+staging register to the write data of a staging register file, whose library
+hold time is 50 ps at both corners. Repair meets hold at both corners on the
+wires of global route, and detailed route then took 11 to 22 ps from that
+path, so a hold margin of 10 ps still left it 0.4 ps and 4.8 ps short.
+These two units therefore repair with a hold margin of 25 ps
+(``HOLD_SLACK_MARGIN``), and their worst hold slack at BC, 3 ps and 9 ps, is
+again into a staging register file. Hold repair after clock tree synthesis
+stops at its buffer limit in both (about 23,000 buffers), and the repair
+after global route adds 24,210 more to the write engine and 20,373 to the
+DMA. Most of the cells that layout adds to those of synthesis (97,352 for the
+write engine, 89,493 for the DMA) are therefore hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -1945,12 +1978,42 @@ alone, so the logic between the units below is not in any layout.
      - 626 / 16
      - 0
      - equivalent
+   * - ``fb_dma_wr``
+     - 163,047
+     - 9
+     - 22,527
+     - 46%
+     - 101 / 63
+     - 704 / 3
+     - 0
+     - equivalent
+   * - ``fb_dma`` (one cluster)
+     - 157,402
+     - 25
+     - 26,293
+     - 44%
+     - 81 / 61
+     - 679 / 9
+     - 0
+     - equivalent
 
 The write responses were laid out again with ``NUM_CORES=2`` after the
 watchdog stopped counting a write response as progress, which took one
-output off the unit. Every DMA unit above routed with no unrouted net. The read request state
-and the write pick, each past 40,000 cells, were laid out whole rather than
-at a reduced size.
+output off the unit. Every DMA unit above routed with no unrouted net. The read request state,
+the write pick and the write engine, each past 40,000 cells, were laid out
+whole rather than at a reduced size.
+
+The write engine and the DMA whole were laid out with ``NUM_CORES=3`` on
+commit 6f102cd by ``make pnr UNIT=fb_dma_wr`` and ``make pnr UNIT=fb_dma``,
+and checked with ``make equiv`` for each. Their DMA RTL is that of the
+release, and the only change to the RTL is the define in ``fb_pkg`` and the
+urgent clusters' reset value written in ``NUM_CLUSTERS``, which the DMA
+does not contain. Each run took 9 to 15 minutes of wall time on the shared
+machine, synthesis included, and at most 2.5 GB. The DMA is not laid out at
+four clusters. What it has only for more than one cluster (the other
+clusters' stream tables, fill queues and drain engines, and the choice among
+them) is in a layout only in the units laid out alone and in the write
+engine.
 
 
 Continuous integration
