@@ -2137,21 +2137,21 @@ write engine, 89,493 for the DMA) are therefore hold buffers.
      - 0
      - equivalent
    * - ``fb_dma_wr``
-     - 163,047
+     - 155,250
      - 9
-     - 22,527
-     - 46%
-     - 101 / 63
-     - 704 / 3
+     - 21,654
+     - 45%
+     - 255 / 57
+     - 804 / 13
      - 0
      - equivalent
    * - ``fb_dma`` (one cluster)
-     - 157,402
+     - 141,592
      - 25
-     - 26,293
-     - 44%
-     - 81 / 61
-     - 679 / 9
+     - 24,175
+     - 42%
+     - 356 / 50
+     - 944 / 11
      - 0
      - equivalent
 
@@ -2161,13 +2161,17 @@ output off the unit. Every DMA unit above routed with no unrouted net. The read 
 the write pick and the write engine, each past 40,000 cells, were laid out
 whole rather than at a reduced size.
 
-The write engine and the DMA whole were laid out with ``NUM_CORES=3`` on
-commit 6f102cd by ``make pnr UNIT=fb_dma_wr`` and ``make pnr UNIT=fb_dma``,
-and checked with ``make equiv`` for each. Their DMA RTL is that of the
-release, and the only change to the RTL is the define in ``fb_pkg`` and the
-urgent clusters' reset value written in ``NUM_CLUSTERS``, which the DMA
-does not contain. Each run took 9 to 15 minutes of wall time on the shared
-machine, synthesis included, and at most 2.5 GB. The DMA is not laid out at
+The write engine and the DMA whole were laid out with ``NUM_CORES=3`` by
+``make pnr UNIT=fb_dma_wr`` and ``make pnr UNIT=fb_dma``, and checked with
+``make equiv`` for each, on commit 31ebb2e. Its DMA RTL is that of this tree,
+with the registered readies, the reorder buffer's and write pick's cuts, the
+command read slices and the stream tables copied at job start. The tree
+differs from that commit only in package fields of the scanner and writer
+and in the ID value, which the DMA does not read. On the release's DMA RTL
+(commit 6f102cd) the two units also routed clean and were proved equal, with
+163,047 and 157,402 cells and a BC hold slack of 3 and 9 ps. Each run took
+9 to 15 minutes of wall time on the shared machine, synthesis included, and
+at most 2.5 GB. The DMA is not laid out at
 four clusters. What it has only for more than one cluster (the other
 clusters' stream tables, fill queues and drain engines, and the choice among
 them) is in a layout only in the units laid out alone and in the write
