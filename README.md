@@ -141,8 +141,9 @@ Open:
   offset), and release 1.0 missed by 84 ps.
 - The DMA's gather-ready and drain port registers reach the clusters through a register and an
   inverter at -33 ps against the share of the cycle that the estimate gives a module's pin.
-- Copying the stream tables at job start saved 4,399 registers, not the 16,000 expected, because
-  the array counts still cross every cycle and the arbiters read every table entry every cycle.
+- Copying the stream tables at job start saved about 6,700 registers (315,880 against 322,543 in
+  a synthesis of that change alone), not the 16,000 expected, because the array counts still
+  cross every cycle and the arbiters read every loaded entry every cycle, so no RAM holds them.
 - The DMA whole is laid out at one cluster only, and the write engine's BC hold slack is 13 ps
   with a 25 ps hold margin in its repair (*Finback-SpTA test plan*, "Layout").
 - The gate-level runs (`make gl-reset`, `make gl-smoke`) have not been repeated on this tree's
