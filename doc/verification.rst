@@ -1785,8 +1785,8 @@ their blocks. Both name the statements they were drawn on again (the value
 unit's flush and the clear of the write error when it is taken). M31 names
 the read error register's reset again, which the command read slices moved.
 M42 (an append to a full OUTPUT region taken as eligible) survived the
-scanner unit test in the run of ``.ci/run`` on this tree, whose slow-drain
-writer case no longer reaches an append to a full region, and is run against
+scanner unit test in the run of ``.ci/run`` on this tree (its slow-drain
+writer case passes with the fault, and the cause was not traced), and is run against
 the cluster unit test, where the tile's ``used_bounded`` assertion and the
 testbench's checks fail on it.
 
