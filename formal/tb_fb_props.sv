@@ -302,6 +302,7 @@ module tb_fb_props;
   fb_class_e                                 rq_start_cls;
   logic        [NUM_CLUSTERS-1:0]            rq_start_clusters;
   logic                                      rq_discard;
+  logic        [NUM_CLUSTERS-1:0]            rq_table_valid;
   logic        [       JOB_W-1:0]            rq_discard_job;
   fb_rd_kind_e [DATA_STREAMS-1:0]            rq_kind;
   logic        [DATA_STREAMS-1:0][TILE_SEL_W-1:0] rq_tile;
@@ -337,6 +338,7 @@ module tb_fb_props;
       .start_clusters_i(rq_start_clusters),
       .discard_i       (rq_discard),
       .discard_job_i   (rq_discard_job),
+      .table_valid_i   (rq_table_valid),
       .stream_kind_i   (rq_kind),
       .stream_tile_i   (rq_tile),
       .stream_addr_i   (rq_addr),
@@ -391,6 +393,10 @@ module tb_fb_props;
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       ending[c] = u_rq.run_q[c] && rq_discard && u_rq.cluster_job_q[c] == rq_discard_job;
+    end
+    // a cluster's table port offers an entry on most cycles of its copy
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      rq_table_valid[c] = ($urandom_range(7) != 0);
     end
     rq_start_valid = 1'b0;
     rq_start_clusters = '0;
