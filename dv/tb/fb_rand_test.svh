@@ -153,7 +153,10 @@ function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch 
   if (e.inject.kind == INJECT_GATHER_ROW && !(tensor.kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM})) begin
     e.inject.kind = INJECT_FILL;
   end
-  e.stall_cycles = epoch.wdog_limit + 4000;
+  // A victim's stalled reads keep their tags after its watchdog end. In an abort chain the next job
+  // runs on the same cluster and class with a short limit, so there the stall ends half a limit
+  // after the watchdog's, before that job has waited a whole limit for tags.
+  e.stall_cycles = epoch.wdog_limit + ((epoch.abort_chain && !epoch.wide_chain) ? epoch.wdog_limit / 2 : 4000);
 
   if (e.inject.kind == INJECT_HANG) begin
     j = hang_job($sformatf("rand%0d", slot), slot, e.tensor.data);
