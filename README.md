@@ -114,9 +114,9 @@ last run of `.ci/run`.
 | SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (estimate 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.812 / 0.795 / 0.804 | `make test`, top-level `spmm_measure` |
 | the same with C gathered, 400-cycle latency | | 0.877 / 0.885 / 0.890 | `make test`, top-level `spmm_measure_gather` |
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
-| lines / branches of `rtl/` covered | at least 90% | 99.2% / 98.9% (5,237 of 5,281 lines, 1,477 of 1,494 branches) | `make coverage` |
+| lines / branches of `rtl/` covered | at least 90% | 99.3% / 99.0% | `make coverage` |
 | cover points hit, of those not excluded | all | 383 of 384 (1 known miss) | `make coverage` |
-| planted faults killed | all, at most two waived | 143 killed, 3 proved equivalent, 2 waived, of 148 | `make mutants` |
+| planted faults killed | all, at most two waived | 155 killed, 3 proved equivalent, 2 waived, of 160 | `make mutants` |
 | proofs passed | all | 25 of 25 tasks | `make formal` |
 | whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -323 ps (the write pick's written counts) / +57.5 ps | `make synth` |
 | registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 318,144 / 1,520,173 | `make synth` |
