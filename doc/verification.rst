@@ -1519,9 +1519,14 @@ fails the target.
 Coverage results
 ----------------
 
-The figures below were printed by ``make coverage`` in the last run of
-``.ci/run``, which merged the data of all 123 Verilator runs (the 12 unit
-tests and the 111 top-level tests).
+The figures below were printed by ``make coverage`` in the run of
+``.ci/run`` on this tree, which merged the data of 127 of its 129 Verilator
+runs (the 13 unit tests and 116 top-level tests). ``fb_props`` and
+``rand_seed6`` failed there. After their fixes (the props harness's table
+ports, and an abort chain's stall ended half a watchdog limit after the
+victim's end) both were run again with every test of the random regression
+in both simulators, and the report was run again on the merged data with
+those runs in place of the old ones. The table gives that second report.
 
 .. list-table::
    :header-rows: 1
@@ -1531,26 +1536,27 @@ tests and the 111 top-level tests).
      - Lines
      - Branches
    * - ``rtl/cluster``
-     - 2,839 of 2,875 (98.7 %)
-     - 751 of 759 (98.9 %)
+     - 2,962 of 2,993 (99.0 %)
+     - 779 of 785 (99.2 %)
    * - ``rtl/cmd``
-     - 775 of 778 (99.6 %)
-     - 195 of 197 (99.0 %)
+     - 799 of 802 (99.6 %)
+     - 205 of 207 (99.0 %)
    * - ``rtl/common``
-     - 310 of 310 (100 %)
-     - 121 of 122 (99.2 %)
+     - 330 of 330 (100 %)
+     - 125 of 126 (99.2 %)
    * - ``rtl/dma``
-     - 1,255 of 1,260 (99.6 %)
-     - 382 of 388 (98.5 %)
+     - 1,297 of 1,302 (99.6 %)
+     - 400 of 406 (98.5 %)
    * - ``rtl/models``
      - 31 of 31 (100 %)
      - 24 of 24 (100 %)
    * - ``rtl/top``
      - 27 of 27 (100 %)
      - 4 of 4 (100 %)
-   * - All
-     - 5,237 of 5,281 (99.2 %)
-     - 1,477 of 1,494 (98.9 %)
+
+380 of the 384 cover points that are not excluded were hit, and the other
+four are listed in ``dv/cov/known_misses.txt`` with their reasons. The
+figures of the release's last run follow.
 
 Every file reached 90 % of its lines and of its branches, with the branch
 exclusions of ``dv/cov/waivers.txt``, each with its reason. 383 of the 384

@@ -115,7 +115,7 @@ last run of `.ci/run`.
 | the same with C gathered, 400-cycle latency | | 0.877 / 0.885 / 0.890 | `make test`, top-level `spmm_measure_gather` |
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
 | lines / branches of `rtl/` covered | at least 90% | 99.3% / 99.0% | `make coverage` |
-| cover points hit, of those not excluded | all | 383 of 384 (1 known miss) | `make coverage` |
+| cover points hit, of those not excluded | all | 380 of 384 (4 known misses) | `make coverage` |
 | planted faults killed | all, at most two waived | 155 killed, 3 proved equivalent, 2 waived, of 160 | `make mutants` |
 | proofs passed | all | 25 of 25 tasks | `make formal` |
 | whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -323 ps (the write pick's written counts) / +57.5 ps | `make synth` |
@@ -151,6 +151,11 @@ Open:
 - The table copy is tested against an abort in mid-copy in the DMA unit test only, and the
   earliest end of a job without sinks (S + 24) and the urgent read bound with ARREADY waits are
   measured there only.
+- Four cover points are known misses (`dv/cov/known_misses.txt`): a doorbell in the cycle the
+  ring's head moves, whose timing the registered readies moved, and three bins that only the
+  random regression draws and its runs on this tree did not.
+- Planted fault M42 survives the scanner unit test on this tree, for a reason not traced, and is
+  run against the cluster unit test, which kills it.
 - Planted fault M174 is killed by an RTL assertion alone: the command processor's unit test does
   not see the ready it breaks.
 - The proofs are bounded (read requests and tags 8 cycles, cluster ownership 11, merge node 15 and
