@@ -1521,7 +1521,7 @@ Coverage results
 
 The figures below were printed by ``make coverage`` in the run of
 ``.ci/run`` on this tree, which merged the data of 127 of its 129 Verilator
-runs (the 13 unit tests and 116 top-level tests). ``fb_props`` and
+runs (the 12 unit tests and 117 top-level tests). ``fb_props`` and
 ``rand_seed6`` failed there. After their fixes (the props harness's table
 ports, and an abort chain's stall ended half a watchdog limit after the
 victim's end) both were run again with every test of the random regression
