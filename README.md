@@ -137,7 +137,8 @@ Not built yet:
 Open:
 
 - Whole-block synthesis misses 533 MHz by 323 ps by its estimate, on the write pick's
-  written-count increment. Of the two attempts the first was best (-114 ps, on a tile's fill-queue
+  written-count increment (`make synth` on commit a0985f4, whose RTL differs from this tree's in
+  check 16 of the configuration check and in the held-out bitvector fields). Of the two attempts the first was best (-114 ps, on a tile's fill-queue
   offset), and release 1.0 missed by 84 ps.
 - The DMA's gather-ready and drain port registers reach the clusters through a register and an
   inverter at -33 ps against the share of the cycle that the estimate gives a module's pin.
