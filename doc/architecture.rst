@@ -326,6 +326,12 @@ stream and its outputs are coordinates (output 0) and references or values
      - For each i from 0 to DIM - 1, coordinate i and value i of the next
        row of its GATHER region (the VAL array), then S0. The row is then
        freed
+   * - BITVECTOR
+     - For each of the first seg[r + 1] - seg[r] set bits of fiber r's mask,
+       lowest first, its coordinate and its position, then S0 (see
+       `Bitvector levels`_)
+   * - BV_VALUE
+     - As BITVECTOR, with the value at the position on output 1
 
 All modes treat the other input tokens alike. An input EMPTY gives an
 empty fiber (a bare S0), except in LOOKUP mode, where it gives a DATA token of
@@ -423,6 +429,9 @@ elements. Input 0 is a coordinate stream and input 1 a value stream.
        structure must match input 0 token for token (else SERR_STOP)
    * - WRITE_DENSE
      - Values only, from input 1. Stops write nothing. Input 0 is not used
+
+With ``mask`` set, WRITE_CRD and WRITE_CRD_VAL store the coordinate array
+as a bitvector mask (see `Bitvector levels`_).
 
 Done ends the level. The writer then writes the last, partly filled word,
 marks its counts final and reports done. An EMPTY value token is written as
@@ -1793,7 +1802,10 @@ Watchdog limit
 WDOG_LIMIT must exceed the longest interval in which a running job can
 legally move no token and no AXI beat. While a fork branch stalls, even for
 thousands of cycles, the other branch drains and moves tokens, so the
-counter restarts. What remains is a job that waits only on memory. The worst
+counter restarts. A bitvector scanner that walks the 1,023 empty words of a
+sparse fiber at DIM 65,536, or a writer that appends its zero words, moves
+no token for about 3,100 cycles among three clients of a tile, far below
+the limit. What remains is a job that waits only on memory. The worst
 case is a normal job under sustained urgent load, and its bound is built from
 the terms below. They assume at most 400 cycles of read latency, as in the
 testbench, and leave out any time in which the memory holds ``ARREADY`` low
@@ -2517,7 +2529,7 @@ A write or clear in cycle W starts step 0 in cycle W + 1, and step k runs
 in cycle W + 1 + k. Step 40 chooses the finding of the lowest group with a
 record and registers it, so the finding is visible in cycle W + 42, the
 time that the interface gives. Until then the cluster reports none. The
-choice is made for codes 2 to 13 and for codes 15 to 19 side by side,
+choice is made for codes 2 to 13 and for codes 15 to 20 side by side,
 because the ring checks' finding (code 14) ranks between them and comes
 from outside the walk. The case number of code 17 holds the lowest write
 stream that names the same array.
@@ -2568,11 +2580,11 @@ stream that names the same array.
      -
    * - Writer w, reducer u, merge-accumulator
      - w, u, 0
-     - 11, 13
+     - 11, 13, 20
      -
    * - Scanner u and its three arrays (regions fetched a step ahead)
      - 17 + u
-     - 10, 11, 15
+     - 10, 11, 15, 20
      -
 
 The gather checks that pair two classes of items compare the copy
@@ -2865,6 +2877,165 @@ cluster's own checks they are final 42 cycles after its last write or
 clear, and three cycles after a write to a neighbour's lanes (see
 `Configuration`_).
 
+Bitvector levels
+================
+
+A bitvector level stores each fiber as a mask of W = ceil(DIM / 64) words
+with one bit per coordinate, beside the segment array of a compressed level
+(*Finback-SpTA interface*, "Bitvector level"). Two scanner modes read it and
+the ``mask`` bit of a writer stores it. Their streams are ordinary
+coordinate, reference and value streams, so the crossbar, the ring and the
+other primitives are unchanged. The mask array takes the coordinate array's
+place in the tile, in memory and in the DMA streams, and because it is
+counted in 32-bit entries, two a word, the DMA's byte counts, strobes and the
+region-size check of the configuration apply to it unchanged. The
+configuration check accepts the new modes with their arrays placed as codes
+12 and 15 require and DIM from 1 to 65,536, and rejects any other DIM with
+code 20.
+
+Scanning a mask
+---------------
+
+In BITVECTOR and BV_VALUE modes the scanner treats input tokens, root modes
+and the end of a job as in COMPRESSED mode. For a DATA
+reference r it takes the segment pair, whose difference n is the fiber's
+number of set bits, and emits the fiber in these stages:
+
+#. **Segment pair.** The pair is fetched while the previous fiber streams,
+   as in COMPRESSED mode. A fiber with n of 0, or whose pair does not
+   increase, is a bare S0 and reads no mask word.
+#. **Fiber base.** r x W is formed in the two pipeline stages of the dense
+   modes' product, from a W taken from DIM at the start of the job.
+#. **Word reads.** The mask words are read from r x W upward into the word
+   buffer of the CRD array. Reads run ahead of the emit stage up to the
+   line's room, as in COMPRESSED mode, but never past the fiber's last word
+   r x W + W - 1 and never past the end of the region. Once the read of a
+   fiber's last word is issued, the read stage moves on to the next
+   fiber's base, whose r x W comes from the pair fetched ahead, so a fiber
+   boundary costs no emit cycle beyond its S0.
+#. **Emit.** A 64-bit find-first-set over the head word, with the bits
+   already emitted cleared, gives bit i. The scanner emits coordinate 64w +
+   i, for word w of the fiber, and on output 1 the reference seg[r] + k,
+   where k counts the bits emitted so far in the fiber (BITVECTOR), or the
+   value at that position read from the VAL array as in CMP_VALUE mode
+   (BV_VALUE). One set bit leaves a cycle, and a word without a set bit
+   left is popped. A word without set bits takes one cycle.
+#. **Fiber end.** When k reaches n the scanner emits S0 and drops the words
+   of the fiber still buffered or in flight.
+
+Set bits past the n-th are never examined. A mask that holds more set bits
+than its segment pair gives is therefore not an error: the fiber carries its
+n lowest coordinates, and the job can end with STATUS_OK. The scanner
+reports SERR_REGION in place of the next token when the emit stage has
+consumed word W - 1 of the fiber and fewer than n bits have been emitted,
+or when it reaches a set bit at or above DIM before k reaches n. The count
+is taken after the bits of word W - 1 have left, so a fiber whose n-th bit
+lies in word W - 1 is not an error. It also reports SERR_REGION when a word that the
+emit stage still needs lies at or past the end of its region or of the
+tile, but not for a word beyond the fiber's last set bit that a read ahead
+could not fetch.
+
+Writing a mask
+--------------
+
+With ``mask`` set, a writer in WRITE_CRD or WRITE_CRD_VAL mode takes W from
+its DIM register and holds the mask word of the current fiber in a register,
+with its index w in the fiber. A coordinate c at or above DIM is
+SERR_REGION, and one not above its predecessor in the fiber is SERR_ORDER,
+as in the other modes. A valid coordinate is placed as follows:
+
+* While c falls in word w (c / 64 equals w), its bit is set, one coordinate
+  a cycle.
+* When c lies in a later word, word w is appended, a zero word is appended
+  for each word skipped, one a cycle, and the bit of c is set in its word.
+* At S0, word w is appended and zero words follow up to the fiber's word
+  W - 1, so every fiber takes exactly W words and a fiber without
+  coordinates takes W zero words. The index returns to 0.
+
+Stops above S0 and done append no mask word. In a well-formed stream they
+follow an S0, so no partly filled mask word remains at done. A stop above S0
+or a done that follows a coordinate of a fiber not yet closed by S0 is
+SERR_STOP, because that fiber would have no segment entry. The segment array gets the running coordinate count after
+every S0, and the value array one value per coordinate, as in the
+compressed modes. A mask word whose two entries would take the array's
+element count above CRD_CAP is SERR_OVERFLOW. The reported count of the mask
+array grows by two with each word appended, by the rule of the other
+arrays, so the summary holds 2 x W entries for every fiber written.
+
+Rates
+-----
+
+The scanner's targets are measured in the scanner's unit test with the fill
+of every tile finished, a second reader streaming on the tile of the mask
+array, the segment array in another tile, and for BV_VALUE the value array in
+a third tile. No writer or drain uses those tiles. The writer's targets are
+measured in the same unit test with no other client on the writer's tile,
+and words are counted as mask words read or appended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Case
+     - Target
+     - Bound
+   * - Scanner, fibers of 16 or more set bits with two or more in every
+       word, DIM 512 and 4,096
+     - 0.9 coordinates a cycle
+     - Port, n / (n + 1)
+   * - Scanner, fibers whose words hold one set bit or none, with the last
+       set bit in the fiber's last word
+     - 0.45 words read a cycle
+     - Port, 0.5
+   * - Scanner alone, an all-ones fiber of DIM 4,096
+     - 1 token a cycle (4,096 coordinates and the S0 in 4,097 cycles)
+     - Emit stage
+   * - Writer, coordinates in the current word
+     - 1 coordinate a cycle
+     - Input
+   * - Writer, zero words, the first 32 words of a level before the drain
+       takes a burst
+     - 1 word a cycle
+     - Tile port
+   * - Writer, zero words, region draining
+     - 1 mask word every two cycles
+     - Tile port, writer and drain
+
+The tile port grants each of two busy clients at least every second cycle.
+A fiber of n set bits with two or more in each of its W words needs at most
+n / 2 words, which the port delivers within n cycles, while the fiber's
+tokens take n + 1 cycles with its S0. The port therefore keeps up, and n /
+(n + 1) is 0.94 for n = 16, which leaves the target a margin for the start
+of each fiber. A word with one set bit or none takes one cycle to emit, so
+such fibers are bound by the port's share at 0.5 words a cycle. Words past
+a fiber's last set bit cost grants too when a read ahead has fetched them,
+which is why that row takes fibers whose last set bit lies in their last
+word. The segment array is kept in another tile because a segment word read
+through the same port costs half a grant for every four words, which gives
+4 words in 9 cycles (0.44). For the same reason a BV_VALUE scanner with
+16-bit values in its mask tile gets 8 mask words and 4 value words in 24
+cycles for a fiber of 16, about 0.67 coordinates a cycle. The reads that run
+ahead within the fiber keep words in flight through the tile's three-cycle
+read latency, which a scanner that read only up to the word of its last set
+bit would wait out for every word.
+
+A writer appends a mask word in one tile access, and the drain of its
+region reads each word once more through the same single-port tile. The
+drain starts once a burst of 32 words is counted, so only the first 32 words
+of a level are appended at one a cycle. From then on each word costs two
+accesses, and a fiber costs about 2 x W of them: a fiber of DIM 65,536 with
+one coordinate takes about 2,048 cycles. This is the rate of any other
+output array of a writer. A third client on the tile, such as a scanner,
+lowers it to one word every three cycles.
+
+Kernels use bitvector levels for their inner levels from memory to memory:
+element-wise multiply with one operand's inner level in bitvector and the
+other compressed, element-wise add written out as bitvector, inner-product
+SpMSpM with the inner level of B in bitvector, and SDDMM with its mask in
+bitvector. Each maps as in `Kernel mappings`_, with the scanner's mode or the
+writer's ``mask`` bit, and the DIM register of that unit (K, J or the number
+of columns), as the only change.
+
 Largest job shapes
 ==================
 
@@ -2886,7 +3057,8 @@ Largest job shapes
      - 4096 per descriptor
 
 An input array must fit one region, so at most 32 KB: 8192 coordinates or
-segment entries, 16384 BF16 values, or 8192 FP32 values. Output regions are
+segment entries, 16384 BF16 values, or 8192 FP32 values. An input mask array
+of a bitvector level holds at most 4,096 / W fibers, so 4 at DIM 65,536. Output regions are
 drained during the job, so an output array is limited by its capacity
 register, not by the tile. For SpMM with C in the level buffer, K x N BF16
 values must fit one region: K up to 256 for N = 64, 128 for N = 128 and 32
@@ -2995,6 +3167,6 @@ only for an error response. The largest users of flops are:
 Features not yet built
 ======================
 
-* Later formats and functions: a bitvector level format, multi-element and
-  three-input intersection, the outer-product dataflow with spill to memory,
-  FP8 values, and SECDED on the level buffers.
+* Later formats and functions: multi-element and three-input
+  intersection, the outer-product dataflow with spill to memory, FP8
+  values, and SECDED on the level buffers.

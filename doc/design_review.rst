@@ -1092,6 +1092,177 @@ size against 400 cycles of latency, the dense-mode merge buffer, the ring hop
 arithmetic, and the absence of any reconvergent fork in the mappings whose
 buffering grows with the data.
 
+Bitvector levels
+================
+
+The specification of bitvector levels was reviewed from the requirements and
+the plan of the feature alone, before their RTL was written, by working the
+cases below through the scanner, the writer and the DMA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BV1
+     - Element-wise add written as bitvector, DIM 256, 8 rows. The writer
+       reports 32 mask words, and the unchanged DMA sizes the array at 4
+       bytes an entry, so it writes 128 of 256 bytes and ends with
+       STATUS_OK. A larger output never fills a burst and times out, and
+       the region-size check passes a CRD_CAP twice too large.
+     - high
+     - The mask array is counted in 32-bit entries, two a word, in
+       CRD_CAP, in the reported count and in the summary, so the DMA and
+       the check are unchanged.
+     - scanner unit test (writer counts), top-level ``bv_ewise_add``
+   * - BV2
+     - DIM 512, 16 set bits two a word. A scanner that reads only up to
+       the word of the last set bit serializes its reads on the tile's
+       three-cycle latency, word k granted at c + 4k, about 0.53
+       coordinates a cycle against 0.9.
+     - high
+     - Reads run ahead within the fiber's own words up to the line's room,
+       never past its last word. Words past the last set bit are dropped.
+     - scanner unit test (``scanner_bv_rate_512``,
+       ``scanner_bv_rate_4096``)
+   * - BV3
+     - DIM 65,536, one nonzero. Each of the 1,024 mask words needs an
+       append and a drain read on one single-port tile, 2,048 accesses, so
+       one word a cycle is out of reach.
+     - medium
+     - The writer's rate is one mask word every two cycles while its
+       region drains, as for other output arrays.
+     - scanner unit test (``writer_bv_drain_rate``), top-level
+       ``bv_ewise_add``
+   * - BV4
+     - Segments and mask in one tile, a second reader streaming, one set
+       bit a word. 4.5 grants for every 4 words give 0.44 words a cycle
+       against a target of 0.5, the port's share.
+     - medium
+     - The target placement has the segments in another tile, and the
+       target is 0.45 words a cycle.
+     - scanner unit test (``scanner_bv_sparse_rate``)
+   * - BV5
+     - A mask with fewer set bits than its segment pair. Codes 1 to 7 of
+       ``err_info`` are taken, so the case has no code of its own without a
+       new field.
+     - low
+     - Reported as SERR_REGION, which the interface names for this case.
+     - scanner unit test (errors), top-level ``bv_errors``
+
+The written specification was then reviewed from the requirements and the
+changed interface and architecture alone. Its findings and their answers
+are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BV6
+     - Writer rates measured with a second reader on the mask tile. Zero
+       words at DIM 65,536 get one grant in two, 0.5 against 1, and once the
+       drain takes a burst the writer, drain and reader get one grant in
+       three, 0.33 against 0.5.
+     - high
+     - The writer's rates are measured with no other client on its tile.
+       One word a cycle is stated for the first 32 words of a level only,
+       and the draining rate for the writer and drain alone.
+     - scanner unit test (``writer_bv_zero_rate``,
+       ``writer_bv_drain_rate``)
+   * - BV7
+     - DIM 128, one set bit in word 0 of each fiber. Word 1 is read ahead
+       and dropped, so a fiber costs two grants for one useful word, 0.25
+       emitted words a cycle.
+     - medium
+     - Words are counted as words read, and the row takes fibers whose last
+       set bit lies in their last word.
+     - scanner unit test (``scanner_bv_sparse_rate``)
+   * - BV8
+     - An all-ones fiber at DIM 1 gives one coordinate and an S0 in two
+       cycles, 0.5 against 1.
+     - medium
+     - The row names DIM 4,096 and counts tokens, 4,097 in 4,097 cycles.
+     - scanner unit test (``scanner_bv_ones_rate``)
+   * - BV9
+     - BV_VALUE with 16-bit values in the mask tile, n = 16: 12 grants in
+       24 cycles give 0.67 coordinates a cycle, and a fill still running on
+       the tile gives the same.
+     - medium
+     - The conditions of the scanner's rate (fills finished, no writer or
+       drain on the tiles, VAL in a third tile for BV_VALUE) are stated
+       with the rates.
+     - scanner unit test (rate cases)
+   * - BV10
+     - A scanner that starts the next fiber's word reads only at the S0
+       pays the product, a grant and the read latency, about 5 cycles a
+       fiber, 16/22 = 0.73.
+     - medium
+     - Once the read of a fiber's last word is issued, the read stage moves
+       to the next fiber's base from the pair fetched ahead.
+     - scanner unit test (``scanner_bv_rate_512``)
+   * - BV11
+     - A mask writer with WRITE_DENSE was both a reserved value (check 11)
+       and case 1 of the bitvector check, so two designs report different
+       codes.
+     - medium
+     - The writer's CTRL row names check 20 only.
+     - cluster unit test (configuration check)
+   * - BV12
+     - A mask writer fed ``c D`` or ``c S1 D``: the bit stays in the word
+       register, no segment entry closes the fiber, and the job ends OK with
+       an unpredictable summary.
+     - medium
+     - A stop above S0 or done after a coordinate of an open mask fiber is
+       SERR_STOP.
+     - scanner unit test (writer errors)
+   * - BV13
+     - The configuration walk had no step for the bitvector check, so its
+       order against other codes was open.
+     - low
+     - Check 20 is taken at the scanner steps 17 + u and the writer steps w.
+     - cluster unit test (configuration check)
+   * - BV14
+     - A fiber whose unneeded trailing words lie past its region: one
+       sentence made it SERR_REGION, another STATUS_OK.
+     - low
+     - Only a word still needed is SERR_REGION, in the interface's error
+       table.
+     - scanner unit test (region edge)
+   * - BV15
+     - DIM 64, fiber {5}: a count sampled before the last word's bit is
+       emitted flags a good fiber.
+     - low
+     - The count is taken after the bits of word W - 1 have left.
+     - scanner unit test (bit 63 of the last word)
+   * - BV16
+     - The kernel mappings named the mode as the only change, and an idle
+       DIM of 0 fails check 20.
+     - low
+     - The mappings set DIM as well.
+     - top-level ``bv_ewise_mul``
+   * - BV17
+     - Writer CTRL bit 4 was ignored in release 1.0, so a stray bit now
+       changes a job.
+     - low
+     - Software must write unlisted bits as 0, stated with the register
+       rules.
+     - none, a rule for software
+   * - BV18
+     - The largest job shapes and the watchdog limit did not cover mask
+       arrays and long runs of empty words.
+     - low
+     - Both sections now give the bitvector case.
+     - none, arithmetic in the architecture
+
 Stream tables and write placement
 =================================
 
@@ -1170,6 +1341,12 @@ were measured in the DMA unit test.
      - low
      - Step 5.
      - none, text
+   * - R14-8
+     - The walk's side-by-side choice named codes 15 to 19 and left out
+       the bitvector check.
+     - low
+     - Codes 15 to 20.
+     - none, text
    * - R14-9
      - ``RREADY`` and ``BREADY`` were said to be high from reset, but they
        are registers that rise after the third edge from the rise of
@@ -1186,9 +1363,9 @@ were measured in the DMA unit test.
      - The architecture gives C + 20.
      - DMA unit test (``dma_table_last_load``)
    * - R14-11
-     - A stream ``c D`` into a coordinate writer stores crd [c] with
-       seg [0] only and ends OK. The interface did not give that outcome.
+     - A stream ``c D`` into a coordinate writer without ``mask`` stores
+       crd [c] with seg [0] only and ends OK, while a mask writer reports
+       SERR_STOP. The interface did not give the first outcome.
      - low
      - The interface states it. The writer is unchanged.
      - scanner unit test (``writer_scalar_crd``, ``writer_scalar_crd_val``)
-

@@ -350,7 +350,7 @@ listed read as 0 and ignore writes.
    * - 0x000
      - ID
      - RO
-     - 0xFB5A0100
+     - 0xFB5A0101
      - Block identifier and release
    * - 0x004
      - CAPABILITY
@@ -477,8 +477,8 @@ Register fields
      - Field
    * - ID
      - [7:0]
-     - Minor release number (0). A minor release only adds to what
-       software sees
+     - Minor release number (1). A minor release only adds to what
+       software sees. Release 1.1 adds bitvector levels
    * -
      - [15:8]
      - Major release number (1). A new major release changes what
@@ -728,6 +728,31 @@ whose words were appended to the level buffer by E - 2. Words appended from
 E - 1 until the flush in E + 3 are not counted, so such a count can be a few
 words short of what the level buffer and memory hold.
 
+Bitvector level
+---------------
+
+A bitvector level of dimension DIM, from 1 to 65,536, stores each fiber as a
+mask of W = ceil(DIM / 64) words of 64 bits. Fiber r occupies words r x W to
+r x W + W - 1 of the mask array, and bit i of its word w is set when
+coordinate 64w + i is present. Bits at or above DIM in a fiber's last word
+are zero. The level keeps the segment array of a compressed level, so
+seg[r + 1] - seg[r] is the number of set bits of fiber r. The element with
+the k-th set bit of fiber r, counted from 0 in increasing coordinate order,
+has position seg[r] + k, which is its reference and its index in a value
+array stored as for a compressed level.
+
+The mask array takes the place of the coordinate array. It is placed with
+the CRD register, filled and drained by the same read and write streams,
+and counted in 32-bit entries, two for each mask word, in CRD_CAP, in the
+writer's reported count and in the summary. Word w of the mask array is
+entries 2w (bits [31:0]) and 2w + 1 (bits [63:32]), so the array occupies
+8 x W bytes a fiber in memory.
+
+For example, a level of DIM 70 (W = 2) with fibers {3, 64, 69} and {} has
+segment array ``[0, 3, 3]`` and mask words ``0x0000000000000008``,
+``0x0000000000000021``, ``0x0000000000000000`` and
+``0x0000000000000000``. A writer reports 8 entries for its mask array.
+
 Completion record
 -----------------
 
@@ -866,7 +891,8 @@ Stream error codes
        structure differs from its partner's (a value unit's operands, a
        writer's values against its coordinates, a reference against its
        coordinate), or a higher stop or done inside an open fiber where the
-       unit needs its S0 first (dropper inner input, reducer). At the
+       unit needs its S0 first (dropper inner input, reducer, writer with
+       ``mask`` set). At the
        merge-accumulator, an S1 inside an open fiber, or S2, S3 or done
        inside an open group. At every input, and at a reducer's output, a
        stream without stops that holds more than one DATA or EMPTY token
@@ -877,7 +903,13 @@ Stream error codes
        coordinate at or above ``columns`` in dense mode, or a gather
        reference whose row does not lie inside its dense array (reference
        times stride plus row length above the stream's length). The read
-       streams unit (21) reports the last
+       streams unit (21) reports the last. In bitvector modes, a scanner
+       fiber of which fewer set bits than its segment pair gives have been
+       emitted once its last word is consumed, a set bit at or above DIM
+       that a scanner reaches before the pair's count, a mask word that the
+       scanner still needs past its region or tile, and a coordinate at or
+       above DIM at a writer with ``mask`` set. Mask words past a fiber's
+       last needed set bit are never needed, so they may lie past the region
    * - 4
      - SERR_ORDER
      - A coordinate not above its predecessor in the same fiber, at an
@@ -1066,7 +1098,9 @@ shadow copy, loaded by a job, and an active copy, used by the running job. The
 idle image, to which a load first resets the shadow copy, has all registers at
 0, except the crossbar selects, which are 0x3F (unrouted). A write to an
 address that is not in the tables below, or to one of their reserved
-registers, is a descriptor error. Unlisted bits of a register are ignored.
+registers, is a descriptor error. Unlisted bits of a register are ignored,
+but software must write them as 0: release 1.1 gave writer CTRL bit 4 a
+meaning that release 1.0 ignored.
 
 Units
 -----
@@ -1083,7 +1117,7 @@ Units
      - 0 CTRL, 1 SEG, 2 CRD, 3 VAL, 4 DIM
    * - 4, 5
      - Writer 0, 1
-     - 0 CTRL, 1 SEG, 2 CRD, 3 VAL, 4 SEG_CAP, 5 CRD_CAP, 6 VAL_CAP
+     - 0 CTRL, 1 SEG, 2 CRD, 3 VAL, 4 SEG_CAP, 5 CRD_CAP, 6 VAL_CAP, 7 DIM
    * - 6, 7
      - Intersect 0, 1
      - 0 CTRL
@@ -1140,7 +1174,7 @@ region.
    * -
      - [3:1]
      - ``mode``: COMPRESSED 0, DENSE 1, CMP_VALUE 2, DENSE_VAL 3, LOOKUP 4,
-       GATHER 5, 6 and 7 a descriptor error if enabled
+       GATHER 5, BITVECTOR 6, BV_VALUE 7
    * -
      - [5:4]
      - ``root``: OFF 0, ONCE 1, PER_TOKEN 2, 3 a descriptor error if enabled
@@ -1156,10 +1190,12 @@ region.
      - ``val_wide``: value entries are 32 bits, else 16 bits
    * - Scanner SEG, CRD, VAL
      - [4:0]
-     - Array location
+     - Array location. CRD locates the mask array in BITVECTOR and
+       BV_VALUE modes
    * - Scanner DIM
      - [31:0]
-     - Dimension of a dense level
+     - Dimension of a dense or bitvector level, or the row length of a
+       GATHER scanner in values
    * - Writer CTRL
      - [0]
      - ``enable``
@@ -1170,12 +1206,21 @@ region.
    * -
      - [3]
      - ``val_wide``: value entries are 32 bits, else 16 bits
+   * -
+     - [4]
+     - ``mask``: the coordinate array is a bitvector mask (see `Bitvector
+       level`_). With mode WRITE_DENSE it is check 20
    * - Writer SEG, CRD, VAL
      - [4:0]
      - Array location
    * - Writer SEG_CAP, CRD_CAP, VAL_CAP
      - [31:0]
-     - Capacity of the array in memory, in elements
+     - Capacity of the array in memory, in elements. A mask array counts
+       two elements a word
+   * - Writer DIM
+     - [31:0]
+     - Dimension of the bitvector level that the writer stores with
+       ``mask`` set, 1 to 65,536
    * - Intersect CTRL
      - [0]
      - ``enable``
@@ -1573,9 +1618,9 @@ the copy.
        source 24 + l of a lane that is not EJECT
    * - 15
      - An array of an enabled scanner that its mode reads, placed in a region
-       that is not an INPUT region. COMPRESSED reads SEG and CRD, CMP_VALUE
-       reads SEG, CRD and VAL, DENSE_VAL and LOOKUP read VAL, and DENSE reads
-       no array
+       that is not an INPUT region. COMPRESSED and BITVECTOR read SEG and
+       CRD, CMP_VALUE and BV_VALUE read SEG, CRD and VAL, DENSE_VAL and
+       LOOKUP read VAL, and DENSE reads no array
    * - 16
      - An enabled write stream whose source tile and region differ from the
        location of the array that its ``writer`` and ``array`` fields name,
@@ -1591,6 +1636,11 @@ the copy.
    * - 19
      - An array that an enabled writer uses and that can outgrow its region,
        with no enabled write stream that names it (see `Unit registers`_)
+   * - 20
+     - A bitvector unit out of range: an enabled scanner in BITVECTOR or
+       BV_VALUE mode, or an enabled writer with ``mask`` set, whose DIM is 0
+       or above 65,536, and an enabled writer with ``mask`` set in mode
+       WRITE_DENSE
 
 Check findings
 --------------
@@ -1737,6 +1787,11 @@ position of the input or output among those of its unit, as numbered in
      - Array: 0 SEG, 1 CRD, 2 VAL
      - 0
      - w, then array
+   * - 20
+     - Scanner u, then writer w
+     - Case: 0 DIM, 1 WRITE_DENSE
+     - 0
+     - Unit, then case
 
 Tokens
 ======
@@ -1785,10 +1840,11 @@ such a stream (two fibers and no stop above S0, ``a S0 b S0 D``) reports
 SERR_STOP in place of its done. A union of two streams without stops whose
 coordinates differ (``a D`` and ``b D``) gives such a stream, ``a b D`` with
 EMPTY on the side that lacks each coordinate, and the unit that takes it
-reports the error. A coordinate writer takes a single coordinate (``c D``)
-as an element with no fiber around it. It stores crd [c] (and its value in
-WRITE_CRD_VAL) after the segment entry 0, adds no second segment entry, and
-the job ends with STATUS_OK.
+reports the error. A coordinate writer without ``mask`` takes
+a single coordinate (``c D``) as an element with no fiber around it. It
+stores crd [c] (and its value in WRITE_CRD_VAL) after the segment entry 0,
+adds no second segment entry, and the job ends with STATUS_OK. A writer
+with ``mask`` set reports SERR_STOP for the same stream.
 
 A value token carries BF16 and INT16 values in data [15:0] with data [31:16]
 zero. FP32 and INT32 values use all 32 bits.

@@ -717,6 +717,16 @@ Corner cases
        rejected with STATUS_DESCRIPTOR and the model's code, unit and
        ``err_info``, and a clean job behind it on the same cluster must
        pass
+   * - Bitvector units out of range (check 20)
+     - Cluster unit test: a BITVECTOR and a BV_VALUE scanner and a writer
+       with ``mask`` set pass at DIM 1, 64, 70, 4,096 or 65,536 and fail at
+       DIM 0 and 65,537 (case 0), and a ``mask`` writer in WRITE_DENSE fails with
+       case 1, or case 0 when its DIM is also 0. Disabled units pass. Check
+       15 wins for a mask or value array outside an INPUT region, check 12
+       for a mask array outside an OUTPUT region and check 11 for a reserved
+       root mode. A scanner is reported ahead of a writer although the walk
+       takes the writers first. A write to writer register 7 is accepted,
+       and one to register 8 gives check 1
    * - Configuration checks of descriptors loaded back to back, and a
        reset or an abort during a check
      - Top-level ``closure_cfg_pairs``: four descriptors, rung with one
@@ -1016,6 +1026,66 @@ magnitudes of the products m x a_k x b_k.
      - The model alone against SciPy on the inputs of ``gather_spmm_512``
        and ``gather_sddmm_64``
 
+Bitvector levels
+================
+
+The bitvector tests run their kernels from memory to memory and compare the
+mask, segment and value arrays, the summary and the record with the model,
+which builds masks by the layout of *Finback-SpTA interface*, "Bitvector
+level". Unless a test sets it, an input mask array ends at the last word of
+its region. The summary count of a mask array must be 2 x W for each fiber
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``bv_ewise_mul``
+     - Element-wise multiply of A, inner level in bitvector (BV_VALUE), by B
+       compressed, BF16 and INT16, at DIM 1, 64, 65, 4,096 and 65,536, with
+       empty fibers, fibers whose only set bit is bit 63 of their last word,
+       and all-ones fibers
+   * - ``bv_ewise_add``
+     - Element-wise add of two compressed operands written as bitvector
+       (``mask`` with WRITE_CRD_VAL): DIM 256 with 8 rows, 1,000 rows at
+       DIM 4,096 so that the mask array outgrows its region, and one row at
+       DIM 65,536 with one nonzero. Memory past each array must be
+       untouched
+   * - ``bv_spmspm``
+     - Inner-product SpMSpM with the inner level of B in bitvector
+       (BITVECTOR), at 1 % and 30 % density
+   * - ``bv_sddmm``
+     - SDDMM with its mask in bitvector, mask rows with no set bits
+       included
+   * - ``bv_errors``
+     - A segment pair above the mask's set bits and a set bit at or above
+       DIM (STATUS_STREAM, the scanner, SERR_REGION). A segment pair below
+       the mask's set bits, which must end exact with the lowest bits only.
+       A coordinate at or above DIM into a writer with ``mask`` set
+       (STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one word
+       short (STATUS_OVERFLOW). Check 16 for a scanner and a writer at DIM 0
+       and 65,537 and for ``mask`` with WRITE_DENSE, and check 15 for a
+       BITVECTOR scanner whose mask array is in an OUTPUT region. Each is
+       followed by a job that must be exact
+
+The scanner's unit test runs BITVECTOR and BV_VALUE at DIM 1, 63, 64, 65,
+200, 512, 4,096 and 65,536, against its model, with references in and out of
+order, EMPTY references and stops, root modes ONCE and PER_TOKEN, and a mask
+that ends at the region's last word. Its model computes the expected
+streams from the testbench's mask and segment arrays. Directed cases cover
+an empty fiber, fibers whose only set bit is bit 63 of their last word,
+all-ones fibers, a reference repeated where a fiber is one word, segment
+pairs below the mask's set bits, and fibers whose words run past the
+region or the tile while their set bits lie inside. The errors are a
+segment pair above the mask's set bits, a set bit at or above DIM, a
+needed word past the region and a fiber base past the tile, each
+SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan. Its writer writes masks of the
+same shapes with ``mask`` set, with fibers that skip words, empty fibers and
+fibers that end in their last word, and checks the words appended and the
+reported count after each grant.
+
 Registers and interrupts
 ========================
 
@@ -1157,6 +1227,14 @@ its first hit, to keep simulation fast.
      - FP32 results that are signed zeros, subnormal, the largest subnormal,
        the smallest normal, normal, infinite or NaN
      - ``u_cov.cg_fp32_result``
+   * - Bitvector levels
+     - Mask words with 0, 1, 2 to 63 and 64 set bits, each in a scanned
+       and in a written level. DIM of 1, 2 to 64, 65 to 4,096 and 4,097 to
+       65,536. Each bitvector error: fewer set bits than the segment pair,
+       a set bit at or above DIM, more set bits than the segment pair, a
+       writer coordinate at or above DIM, a mask past CRD_CAP, and each
+       case of check 20
+     - ``u_cov.cg_bv_word``, ``u_cov.cg_bv_dim``, ``u_cov.cg_bv_error``
 
 Cover points inside the block are bound to the units' ports by
 ``dv/tb/fb_cov_bind.sv``. They count any instance of the unit.
@@ -1311,6 +1389,32 @@ Measured targets
        with the S0 of each row. Beside a second reader streaming from the
        tile (``scanner_gather_rate_narrow_reader``,
        ``scanner_gather_rate_wide_reader``) it requires 0.9
+   * - Bitvector scanner rate
+     - 0.9 coordinates, 0.45 words a cycle
+     - Scanner unit test, with a second reader streaming from the mask tile
+       and the segments in another tile. ``scanner_bv_rate_512`` and
+       ``scanner_bv_rate_4096``: fibers of two set bits in every word (16
+       at DIM 512, 128 at DIM 4,096), which require 0.9 coordinates a
+       cycle. ``scanner_bv_value_rate_512`` and
+       ``scanner_bv_value_rate_4096`` run the same fibers in BV_VALUE mode
+       with the values in a third tile. ``scanner_bv_sparse_rate``: fibers
+       of 64 words with one set bit or none and one in the last word, which
+       requires 0.45 words a cycle. Each is counted from the start of the
+       scan to the last fiber's S0
+   * - Bitvector scanner alone
+     - 1 coordinate a cycle
+     - Scanner unit test (``scanner_bv_ones_rate``): an all-ones fiber at
+       DIM 4,096 without a second reader. The test requires its 4,096
+       coordinates and S0 within 4,097 cycles from the start of the scan,
+       with 1 % for the first reads
+   * - Bitvector writer rate
+     - 1 coordinate, 1 word, 0.5 word a cycle
+     - Scanner unit test, writer with ``mask`` set. ``writer_bv_crd_rate``:
+       64 coordinates a word, one a cycle. ``writer_bv_zero_rate``: fibers
+       of one coordinate at DIM 65,536 into a region with room, one word a
+       cycle. ``writer_bv_drain_rate``: the same fibers while the region
+       drains, one mask word every two cycles. Each requires 0.95 of its
+       target
    * - Merge output rate
      - 1 coordinate a cycle
      - Merge-accumulator unit test (``merge_crd_rate``): groups of eight
@@ -1639,6 +1743,13 @@ number of cycles after reset and says nothing beyond them.
      - Two marked tokens keep value and order, nothing appears that was not
        sent, at most six tokens are held, a held token is offered within
        two cycles
+     - Full
+   * - ``fb_scanner_bv``
+     - Scanner mask emitter, words of 8 bits, DIM from 1 to 32 and fixed
+       for the run, any mask words, fibers of 1 to 7 set bits taken at
+       random
+     - Within a fiber the coordinates strictly increase, and none is at or
+       above DIM
      - Full
    * - ``fb_merge_node``
      - Merge tree node, depth 6, coordinates of 3 bits, values of 4 bits

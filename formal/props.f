@@ -17,6 +17,7 @@ rtl/cluster/fb_ring_link.sv
 rtl/cluster/fb_ring_stop.sv
 rtl/cmd/fb_cmd_wdog.sv
 rtl/cmd/fb_cmd_jobs.sv
+rtl/cluster/fb_scanner_bv.sv
 formal/fb_fifo_props.sv
 formal/fb_rr_arb_props.sv
 formal/fb_lb_arb_props.sv
@@ -26,4 +27,5 @@ formal/fb_xbar_props.sv
 formal/fb_ring_props.sv
 formal/fb_dma_rd_req_props.sv
 formal/fb_cmd_jobs_props.sv
+formal/fb_scanner_bv_props.sv
 formal/tb_fb_props.sv

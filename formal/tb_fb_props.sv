@@ -648,6 +648,34 @@ module tb_fb_props;
   // stimulus, written at the falling edge
   logic [2:0] route_hold;
 
+  // bitvector emitter harness, at one dimension for the whole run
+  logic              bv_flush;
+  logic [DATA_W-1:0] bv_dim;
+  logic              bv_word_valid;
+  logic [       7:0] bv_word;
+  logic              bv_start;
+  logic [       2:0] bv_count;
+  logic              bv_take_en;
+  int unsigned       bv_takes;
+
+  fb_scanner_bv_props u_bv (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (bv_flush),
+      .dim_i       (bv_dim),
+      .word_valid_i(bv_word_valid),
+      .word_data_i (bv_word),
+      .start_i     (bv_start),
+      .count_i     (bv_count),
+      .take_en_i   (bv_take_en)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && u_bv.take) begin
+      bv_takes <= bv_takes + 1;
+    end
+  end
+
   task automatic drive();
     for (int i = 0; i < FIFO_SIZES; i++) begin
       fifo_flush[i]       = ($urandom_range(63) == 0);
@@ -793,6 +821,9 @@ module tb_fb_props;
     if (cj_starts < CYCLES / 100 || cj_ends < CYCLES / 100) begin
       $error("job controller harness: only %0d starts and %0d ends", cj_starts, cj_ends);
     end
+    if (bv_takes < CYCLES / 20) begin
+      $error("bitvector emitter took only %0d coordinates", bv_takes);
+    end
     if (lb_grants < CYCLES / 2) begin
       $error("tile arbiter granted only %0d accesses", lb_grants);
     end
@@ -801,6 +832,23 @@ module tb_fb_props;
     end
     $display("PASS tb_fb_props");
     $finish;
+  end
+
+  // The emitter draws its stimulus in a process of its own, so that the
+  // other harnesses keep the random sequence they were tuned with. A fiber
+  // that runs out of bits is flushed, as the scanner's error would end it.
+  initial begin
+    bv_dim   = DATA_W'($urandom_range(32, 1));
+    bv_takes = 0;
+    forever begin
+      bv_flush = (rst_n && u_bv.err) || ($urandom_range(499) == 0);
+      bv_word_valid = ($urandom_range(2) != 0);
+      bv_word = 8'($urandom()) & 8'($urandom());
+      bv_start = ($urandom_range(1) == 0);
+      bv_count = 3'($urandom());
+      bv_take_en = ($urandom_range(3) != 0);
+      @(negedge clk);
+    end
   end
 
 endmodule

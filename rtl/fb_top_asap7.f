@@ -17,9 +17,11 @@ rtl/cluster/fb_scanner_fetch.sv
 rtl/cluster/fb_scanner_mem.sv
 rtl/cluster/fb_scanner_out.sv
 rtl/cluster/fb_scanner_task.sv
+rtl/cluster/fb_scanner_bv.sv
 rtl/cluster/fb_scanner.sv
 rtl/cluster/fb_writer_pack.sv
 rtl/cluster/fb_writer_port.sv
+rtl/cluster/fb_writer_mask.sv
 rtl/cluster/fb_writer.sv
 rtl/cluster/fb_isect.sv
 rtl/cluster/fb_repeat.sv

@@ -33,7 +33,7 @@
 #define FB_REG_CLUSTER_STATUS(c) (0x0C0u + 4u * (uint32_t)(c))
 
 /* reset values */
-#define FB_ID_VALUE               0xFB5A0100u
+#define FB_ID_VALUE               0xFB5A0101u
 #define FB_URGENT_CLUSTERS_RESET  0x8u
 #define FB_WDOG_LIMIT_RESET       1000000u
 
@@ -209,6 +209,7 @@ typedef struct {
 #define FB_CHECK_WRITE_SHARED     17u
 #define FB_CHECK_ARRAY_SHARED     18u
 #define FB_CHECK_WRITE_DRAIN      19u
+#define FB_CHECK_BITVECTOR        20u
 
 /* classes */
 #define FB_CLASS_NORMAL 0u
@@ -278,6 +279,8 @@ typedef struct {
 #define FB_SCAN_DENSE_VAL  3u
 #define FB_SCAN_LOOKUP     4u
 #define FB_SCAN_GATHER     5u
+#define FB_SCAN_BITVECTOR  6u
+#define FB_SCAN_BV_VALUE   7u
 
 #define FB_ROOT_OFF       0u
 #define FB_ROOT_ONCE      1u
@@ -291,15 +294,23 @@ typedef struct {
 #define FB_WRITER_REG_SEG_CAP 4u
 #define FB_WRITER_REG_CRD_CAP 5u
 #define FB_WRITER_REG_VAL_CAP 6u
+#define FB_WRITER_REG_DIM     7u
 
 #define FB_WRITER_ENABLE     0x1u
 #define FB_WRITER_MODE_SHIFT 1
 #define FB_WRITER_MODE_MASK  0x6u
 #define FB_WRITER_VAL_WIDE   0x8u
+#define FB_WRITER_MASK       0x10u
 
 #define FB_WRITE_CRD     0u
 #define FB_WRITE_CRD_VAL 1u
 #define FB_WRITE_DENSE   2u
+
+/* bitvector levels */
+#define FB_BV_WORD_BITS        64u
+#define FB_BV_DIM_MAX          65536u
+#define FB_BV_ENTRIES_PER_WORD 2u
+#define FB_BV_WORDS(dim)       (((uint32_t)(dim) + 63u) / 64u)
 
 /* intersect/union */
 #define FB_ISECT_ENABLE  0x1u

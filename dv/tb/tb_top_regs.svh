@@ -43,7 +43,7 @@
   localparam logic [15:0] SPEC_RING_HEAD = 16'h00C;
   localparam logic [15:0] SPEC_RING_TAIL = 16'h010;
   localparam logic [15:0] SPEC_CLUSTER_STATUS = 16'h0C0;
-  localparam logic [31:0] SPEC_ID_VALUE = 32'hFB5A_0100;
+  localparam logic [31:0] SPEC_ID_VALUE = 32'hFB5A_0101;
   localparam logic [31:0] SPEC_CAPABILITY_VALUE = 32'h0000_4044;
   localparam logic [31:0] SPEC_WDOG_RESET = 32'h000F_4240;
   localparam logic [31:0] SPEC_URGENT_RESET = 32'h0000_0008;

@@ -31,7 +31,7 @@ module fb_cluster_cfg
 );
 
   localparam int unsigned SCAN_REGS = 5;
-  localparam int unsigned WRITER_REGS = 7;
+  localparam int unsigned WRITER_REGS = 8;
   localparam int unsigned MERGE_REGS = 2;
   localparam int unsigned TILE_REGS = NUM_REGIONS * TILE_REG_PER_REGION;
   localparam int unsigned RD_FIELD_W = $clog2(RDSTREAM_REG_PER_STREAM);
@@ -118,13 +118,15 @@ module fb_cluster_cfg
               shadow_d.writer[u].enable = data[0];
               shadow_d.writer[u].mode = fb_write_mode_e'(data[2:1]);
               shadow_d.writer[u].val_wide = data[3];
+              shadow_d.writer[u].mask = data[4];
             end
             CFG_REG_W'(WRITER_REG_SEG): shadow_d.writer[u].seg = location(data[4:0]);
             CFG_REG_W'(WRITER_REG_CRD): shadow_d.writer[u].crd = location(data[4:0]);
             CFG_REG_W'(WRITER_REG_VAL): shadow_d.writer[u].val = location(data[4:0]);
             CFG_REG_W'(WRITER_REG_SEG_CAP): shadow_d.writer[u].seg_cap = data;
             CFG_REG_W'(WRITER_REG_CRD_CAP): shadow_d.writer[u].crd_cap = data;
-            default: shadow_d.writer[u].val_cap = data;
+            CFG_REG_W'(WRITER_REG_VAL_CAP): shadow_d.writer[u].val_cap = data;
+            default: shadow_d.writer[u].dim = data;
           endcase
         end
       end

@@ -64,6 +64,8 @@ module fb_cluster_cfg_check
   localparam int unsigned CASE_SCANNER_SHARED = 3;
   localparam int unsigned CASE_SCANNER_SOURCE = 4;
   localparam int unsigned GATHER_SCANNER_CASES = 5;
+  localparam int unsigned CASE_BITVECTOR_DIM = 0;
+  localparam int unsigned CASE_BITVECTOR_DENSE = 1;
 
   function automatic logic [CASE_W-1:0] lowest(logic [7:0] cases);
     logic [CASE_W-1:0] first;
@@ -72,6 +74,10 @@ module fb_cluster_cfg_check
       if (cases[c]) first = CASE_W'(c);
     end
     return first;
+  endfunction
+
+  function automatic logic dim_bad(logic [DATA_W-1:0] dim);
+    return dim == '0 || dim > DATA_W'(BV_DIM_MAX);
   endfunction
 
   // walk step, restarted by every write and clear
@@ -484,6 +490,12 @@ module fb_cluster_cfg_check
       group_fault[G_WRITE_DRAIN] = array_step && used && writer_i[w].enable && outgrows && !drained;
       group_fault[G_ENC_WRITER] = unit_step && writer_i[step_q[0]].enable
           && writer_i[step_q[0]].mode > WRITE_DENSE;
+      if (unit_step && writer_i[step_q[0]].enable && writer_i[step_q[0]].mask) begin
+        group_fault[G_BITVECTOR] = dim_bad(writer_i[step_q[0]].dim) ||
+            writer_i[step_q[0]].mode == WRITE_DENSE;
+        group_case[G_BITVECTOR] = dim_bad(writer_i[step_q[0]].dim) ? CASE_W'(CASE_BITVECTOR_DIM) :
+            CASE_W'(CASE_BITVECTOR_DENSE);
+      end
       group_fault[G_ENC_REDUCER] = unit_step && reducer_i[step_q[0]].enable
           && reducer_i[step_q[0]].op == OP_MUL;
       group_fault[G_MERGE] = step_q == '0 && merge_i.enable
@@ -505,12 +517,16 @@ module fb_cluster_cfg_check
           && item_q[STEP_W-1:2] == (STEP_W - 2)'(SCANNER_STEP / NUM_SCANNERS);
       automatic logic [GATHER_SCANNER_CASES-1:0] cases;
       automatic logic shared = 1'b0;
-      automatic logic reads_seg = scanner_i[u].mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE};
       automatic
-      logic [SCANNER_ARRAYS-1:0]
-      array_read = {
-        scanner_i[u].mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_LOOKUP}, reads_seg, reads_seg
-      };
+      logic
+      reads_seg = scanner_i[u].mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE, SCAN_BITVECTOR,
+                                            SCAN_BV_VALUE};
+      automatic
+      logic
+      reads_val = scanner_i[u].mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_LOOKUP,
+                                            SCAN_BV_VALUE};
+      automatic logic [SCANNER_ARRAYS-1:0] array_read = {reads_val, reads_seg, reads_seg};
+      automatic logic bitvector = scanner_i[u].mode inside {SCAN_BITVECTOR, SCAN_BV_VALUE};
       automatic logic [SCANNER_ARRAYS-1:0] array_bad;
 
       for (int v = 0; v < NUM_SCANNERS; v++) begin
@@ -529,25 +545,39 @@ module fb_cluster_cfg_check
       group_fault[G_GATHER_SCANNER] = scanner_step && scanner_gather[u] && cases != '0;
       group_case[G_GATHER_SCANNER] = lowest(8'(cases));
       group_fault[G_ENC_SCANNER] = scanner_step && scanner_i[u].enable
-          && (scanner_i[u].mode > SCAN_GATHER || scanner_i[u].root > ROOT_PER_TOKEN
+          && (scanner_i[u].root > ROOT_PER_TOKEN
               || (scanner_i[u].mode == SCAN_LOOKUP && scanner_i[u].out0_en));
       group_fault[G_SCANNER_ARRAY] = scanner_step && array_bad != '0;
       group_case[G_SCANNER_ARRAY] = lowest(8'(array_bad));
       group_item[G_GATHER_SCANNER] = item_q;
       group_item[G_ENC_SCANNER] = item_q;
+      if (scanner_step && scanner_i[u].enable && bitvector && dim_bad(scanner_i[u].dim)) begin
+        group_fault[G_BITVECTOR] = 1'b1;
+        group_case[G_BITVECTOR]  = CASE_W'(CASE_BITVECTOR_DIM);
+        group_item[G_BITVECTOR]  = item_q;
+      end
       group_item[G_SCANNER_ARRAY] = item_q;
     end
   end
 
-  // first failing item of each group; region pairs keep the lowest tile
+  // first failing item of each group
+  // Region pairs keep the lowest tile. The bitvector group reports scanners ahead of writers,
+  // although the walk takes the writers first, so a scanner item replaces a writer's.
   record_t [GROUPS-1:0] record_d;
   record_t [GROUPS-1:0] record_q;
+
+  logic scanner_found;
+  logic scanner_held;
+
+  assign scanner_found = scanner_item(group_item[G_BITVECTOR]);
+  assign scanner_held  = scanner_item(record_q[G_BITVECTOR].item);
 
   always_comb begin
     record_d = record_q;
     for (int g = 0; g < GROUPS; g++) begin
-      if (group_fault[g] && (!record_q[g].valid
-                             || (g == int'(G_OVERLAP) && group_case[g] < record_q[g].detail))) begin
+      automatic logic lower_tile = g == int'(G_OVERLAP) && group_case[g] < record_q[g].detail;
+      automatic logic scanner_first = g == int'(G_BITVECTOR) && scanner_found && !scanner_held;
+      if (group_fault[g] && (!record_q[g].valid || lower_tile || scanner_first)) begin
         record_d[g].valid  = 1'b1;
         record_d[g].item   = group_item[g];
         record_d[g].detail = group_case[g];

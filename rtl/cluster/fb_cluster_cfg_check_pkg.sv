@@ -37,6 +37,7 @@ package fb_cluster_cfg_check_pkg;
     G_WRITE_SHARED,
     G_ARRAY_SHARED,
     G_WRITE_DRAIN,
+    G_BITVECTOR,
     G_COUNT
   } group_e;
 
@@ -67,8 +68,14 @@ package fb_cluster_cfg_check_pkg;
       G_WRITE_SOURCE: return 8'd16;
       G_WRITE_SHARED: return 8'd17;
       G_ARRAY_SHARED: return 8'd18;
-      default: return 8'd19;
+      G_WRITE_DRAIN: return 8'd19;
+      default: return 8'd20;
     endcase
+  endfunction
+
+  // the bitvector group records scanner u as item SCANNER_STEP + u, writer w as item w
+  function automatic logic scanner_item(logic [STEP_W-1:0] item);
+    return item >= STEP_W'(NUM_WRITERS);
   endfunction
 
   // region pair k of a tile, in the order (0, 1), (0, 2) .. (6, 7)

@@ -108,6 +108,11 @@ module fb_cluster_cfg_report
         unit   = UNIT_WRITER + CFG_UNIT_W'(step[2]);
         second = 8'(step[1:0]);
       end
+      G_BITVECTOR: begin
+        unit = scanner_item(step) ? UNIT_SCANNER + CFG_UNIT_W'(step[1:0]) :
+            UNIT_WRITER + CFG_UNIT_W'(step[0]);
+        second = 8'(record.detail);
+      end
       default: begin
         unit  = UNIT_MERGE;
         first = INDEX_W'(spill);

@@ -46,6 +46,7 @@ module fb_scanner
   logic mode_dense;
   logic mode_lookup;
   logic mode_gather;
+  logic mode_bv;
   logic mode_bad;
   logic val_fiber;
   logic run;
@@ -55,9 +56,11 @@ module fb_scanner
   assign mode_dense = cfg_i.mode inside {SCAN_DENSE, SCAN_DENSE_VAL};
   assign mode_lookup = cfg_i.mode == SCAN_LOOKUP;
   assign mode_gather = cfg_i.mode == SCAN_GATHER;
-  assign mode_bad = !(mode_seg || mode_dense || mode_lookup || mode_gather);
-  assign val_fiber = cfg_i.mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_GATHER};
-  assign data_kind = mode_seg ? TASK_SCAN : ((mode_dense || mode_gather) ? TASK_RANGE : TASK_VALUE);
+  assign mode_bv = cfg_i.mode inside {SCAN_BITVECTOR, SCAN_BV_VALUE};
+  assign mode_bad = !(mode_seg || mode_dense || mode_lookup || mode_gather || mode_bv);
+  assign val_fiber = cfg_i.mode inside {SCAN_CMP_VALUE, SCAN_DENSE_VAL, SCAN_GATHER, SCAN_BV_VALUE};
+  assign data_kind = (mode_seg || mode_bv) ? TASK_SCAN
+      : ((mode_dense || mode_gather) ? TASK_RANGE : TASK_VALUE);
 
   fb_unit_err_t err_q;
   fb_unit_err_t err_d;
@@ -70,7 +73,15 @@ module fb_scanner
   logic [ARRAYS-1:0] cmd_ready;
   logic [ARRAYS-1:0] word_valid;
   logic [ARRAYS-1:0][WORD_W-1:0] word_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mask fetcher defers its errors
+  logic [ARRAYS-1:0] word_err;
+  logic [ARRAYS-1:0] stuck;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ARRAYS-1:0] word_pop;
+  logic [ARRAYS-1:0] defer;
+  logic [ARRAYS-1:0] close;
+  logic [ARRAYS-1:0] cut;
+  logic [ARRAYS-1:0][WORD_INDEX_W-1:0] cut_left;
   fb_array_loc_t [ARRAYS-1:0] loc;
   logic [ARRAYS-1:0] pop;
   logic mem_err;
@@ -83,6 +94,15 @@ module fb_scanner
   assign pop[ARRAY_SEG] = 1'b0;
   assign pop[ARRAY_CRD] = 1'b0;
   assign pop[ARRAY_VAL] = mode_gather;
+
+  // mask words are judged when the emitter needs them, and a fiber can end before its last word
+  assign defer = {1'b0, mode_bv, 1'b0};
+  assign close[ARRAY_SEG] = 1'b0;
+  assign close[ARRAY_VAL] = 1'b0;
+  assign cut[ARRAY_SEG] = 1'b0;
+  assign cut[ARRAY_VAL] = 1'b0;
+  assign cut_left[ARRAY_SEG] = '0;
+  assign cut_left[ARRAY_VAL] = '0;
 
   // input, decode, dense multiply and task queue
   logic           task_valid;
@@ -104,6 +124,7 @@ module fb_scanner
       .mode_bad_i     (mode_bad),
       .mode_lookup_i  (mode_lookup),
       .mode_gather_i  (mode_gather),
+      .mode_bv_i      (mode_bv),
       .data_kind_i    (data_kind),
       .in_valid_i     (in_valid_i[0]),
       .in_token_i     (in_token_i[0]),
@@ -140,6 +161,8 @@ module fb_scanner
   logic fiber_outside_q;
   logic [DATA_W-1:0] fiber_start_q;
   logic [INDEX_W-1:0] fiber_end_q;
+  logic [WORD_INDEX_W-1:0] fiber_base_q;
+  logic [WORD_INDEX_W-1:0] fiber_last_word_q;
   logic fiber_accept;
   logic push_fire;
   logic seg_step;
@@ -193,6 +216,8 @@ module fb_scanner
       fiber_outside_q <= 1'b0;
       fiber_start_q <= '0;
       fiber_end_q <= '0;
+      fiber_base_q <= '0;
+      fiber_last_word_q <= '0;
     end else if (flush_i) begin
       seg_held_valid_q <= 1'b0;
       seg_held_addr_q <= '0;
@@ -210,11 +235,15 @@ module fb_scanner
         fiber_kind_q <= task_head.kind;
         fiber_level_q <= task_head.level;
         fiber_outside_q <= task_head.outside && (cfg_i.mode == SCAN_DENSE_VAL);
+        fiber_base_q <= task_queued.base;
+        fiber_last_word_q <= task_queued.range_end[WORD_INDEX_W-1:0];
         unique case (task_head.kind)
           TASK_SCAN: begin
-            fiber_kind_q  <= TASK_RANGE;
+            fiber_kind_q <= TASK_RANGE;
             fiber_start_q <= seg_start;
-            fiber_end_q   <= {1'b0, seg_end};
+            fiber_end_q <= {1'b0, seg_end};
+            // the mask base overflows past every tile, which only a fiber with bits reads
+            fiber_outside_q <= task_head.outside && mode_bv && (seg_end > seg_start);
           end
           TASK_RANGE: begin
             fiber_start_q <= task_head.index;
@@ -255,7 +284,7 @@ module fb_scanner
   assign fiber_nonempty = fiber_end_q > {1'b0, fiber_start_q};
   assign fiber_count = DATA_W'(fiber_end_q - {1'b0, fiber_start_q});
   assign fiber_last = fiber_end_q - 1'b1;
-  assign need_crd = fiber_kind_q == TASK_RANGE && fiber_nonempty && mode_seg;
+  assign need_crd = fiber_kind_q == TASK_RANGE && fiber_nonempty && (mode_seg || mode_bv);
   assign need_val = (fiber_kind_q == TASK_RANGE && fiber_nonempty && val_fiber)
       || fiber_kind_q == TASK_VALUE;
   assign outside_err = fiber_valid_q && fiber_outside_q && run;
@@ -270,8 +299,8 @@ module fb_scanner
   end
 
   assign cmd_valid[ARRAY_CRD] = push_fire && need_crd;
-  assign cmd_first[ARRAY_CRD] = {1'b0, fiber_start_q[DATA_W-1:1]};
-  assign cmd_last[ARRAY_CRD] = fiber_last[INDEX_W-1:1];
+  assign cmd_first[ARRAY_CRD] = mode_bv ? fiber_base_q : {1'b0, fiber_start_q[DATA_W-1:1]};
+  assign cmd_last[ARRAY_CRD] = mode_bv ? fiber_last_word_q : fiber_last[INDEX_W-1:1];
   assign cmd_valid[ARRAY_VAL] = push_fire && need_val;
   assign cmd_first[ARRAY_VAL] = cfg_i.val_wide ? {1'b0, fiber_start_q[DATA_W-1:1]}
       : {2'b00, fiber_start_q[DATA_W-1:2]};
@@ -312,13 +341,19 @@ module fb_scanner
       .flush_i     (flush_i),
       .loc_i       (loc),
       .pop_i       (pop),
+      .defer_i     (defer),
+      .close_i     (close),
+      .cut_i       (cut),
+      .cut_left_i  (cut_left),
       .cmd_valid_i (cmd_valid),
       .cmd_first_i (cmd_first),
       .cmd_last_i  (cmd_last),
       .cmd_ready_o (cmd_ready),
       .word_valid_o(word_valid),
       .word_data_o (word_data),
+      .word_err_o  (word_err),
       .word_pop_i  (word_pop),
+      .stuck_o     (stuck),
       .err_o       (mem_err),
       .tile_req_o  (tile_req_o),
       .tile_gnt_i  (tile_gnt_i),
@@ -355,6 +390,12 @@ module fb_scanner
   logic val_hit;
   logic crd_ok;
   logic val_ok;
+  logic bv_need;
+  logic bv_ok;
+  logic bv_bit_valid;
+  logic bv_pop;
+  logic bv_err;
+  logic [DATA_W-1:0] bv_crd;
   logic fire;
   logic finish;
   logic cur_load;
@@ -377,13 +418,15 @@ module fb_scanner
   assign val_hit = val_held_valid_q && (val_held_addr_q == val_word);
   assign crd_ok = !crd_need || crd_hit || word_valid[ARRAY_CRD];
   assign val_ok = !val_need || val_hit || word_valid[ARRAY_VAL];
+  assign bv_need = cur_valid_q && data_phase && mode_bv;
+  assign bv_ok = !bv_need || bv_bit_valid;
 
-  assign fire = cur_valid_q && run && out_room && crd_ok && val_ok;
+  assign fire = cur_valid_q && run && out_room && crd_ok && val_ok && bv_ok;
   assign finish = fire && !data_phase;
   assign cur_load = run && (!cur_valid_q || finish);
   assign emit_pop = cur_load && emit_valid;
 
-  assign word_pop[ARRAY_CRD] = fire && crd_need && !crd_hit;
+  assign word_pop[ARRAY_CRD] = (fire && crd_need && !crd_hit) || bv_pop;
   assign word_pop[ARRAY_VAL] = fire && val_need && !val_hit;
 
   assign crd_line = crd_hit ? crd_held_data_q : word_data[ARRAY_CRD];
@@ -407,7 +450,7 @@ module fb_scanner
   // tokens of the current descriptor
   always_comb begin
     emit_token[0].ctl = CTL_DATA;
-    emit_token[0].data = mode_seg ? crd_value : idx_q;
+    emit_token[0].data = mode_seg ? crd_value : (mode_bv ? bv_crd : idx_q);
     emit_token[1].ctl = CTL_DATA;
     emit_token[1].data = val_fiber ? val_value : pos_q;
     skid_push = {N_OUT{fire}} & out_en;
@@ -489,6 +532,31 @@ module fb_scanner
     end
   end
 
+  // mask words
+  fb_scanner_bv #(
+      .WORD_INDEX_W(WORD_INDEX_W)
+  ) u_bv (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .enable_i    (run && mode_bv),
+      .dim_i       (cfg_i.dim),
+      .word_valid_i(word_valid[ARRAY_CRD]),
+      .word_data_i (word_data[ARRAY_CRD]),
+      .word_err_i  (word_err[ARRAY_CRD]),
+      .word_pop_o  (bv_pop),
+      .stuck_i     (stuck[ARRAY_CRD]),
+      .need_i      (bv_need && run),
+      .last_i      (left_q == DATA_W'(1)),
+      .take_i      (fire && bv_need),
+      .bit_valid_o (bv_bit_valid),
+      .crd_o       (bv_crd),
+      .close_o     (close[ARRAY_CRD]),
+      .cut_o       (cut[ARRAY_CRD]),
+      .cut_left_o  (cut_left[ARRAY_CRD]),
+      .err_o       (bv_err)
+  );
+
   // output registers
   fb_scanner_out #(
       .N_OUT(N_OUT)
@@ -513,7 +581,7 @@ module fb_scanner
         err_d = '{valid: 1'b1, code: SERR_TYPE};
       end else if (decode_err != SERR_NONE) begin
         err_d = '{valid: 1'b1, code: decode_err};
-      end else if (mem_err || outside_err) begin
+      end else if (mem_err || outside_err || bv_err) begin
         err_d = '{valid: 1'b1, code: SERR_REGION};
       end
     end
@@ -535,5 +603,27 @@ module fb_scanner
   // assertions
   `FB_ASSERT(emit_after_done, !(cur_valid_q && emit_done_q))
   `FB_ASSERT(gather_load_no_pop, cur_load && mode_gather |-> !word_pop[ARRAY_VAL])
+  `FB_ASSERT(bv_no_crd_hold, mode_bv |-> !crd_need)
+
+`ifdef FB_ASSERTIONS_ON
+  // a bitvector fiber that reaches its S0 carried exactly its pair's count
+  logic [DATA_W-1:0] bv_count_q;
+  logic [DATA_W-1:0] bv_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bv_count_q <= '0;
+      bv_taken_q <= '0;
+    end else if (cur_load) begin
+      bv_count_q <= emit_head.count;
+      bv_taken_q <= '0;
+    end else if (fire && bv_need) begin
+      bv_taken_q <= bv_taken_q + 1'b1;
+    end
+  end
+
+  `FB_ASSERT(bv_count_exact,
+             finish && mode_bv && cur_kind_q == TASK_RANGE |-> bv_taken_q == bv_count_q)
+`endif
 
 endmodule

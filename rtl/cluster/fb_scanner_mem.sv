@@ -14,13 +14,19 @@ module fb_scanner_mem
     input  logic                                            flush_i,
     input  fb_array_loc_t [   ARRAYS-1:0]                   loc_i,
     input  logic          [   ARRAYS-1:0]                   pop_i,
+    input  logic          [   ARRAYS-1:0]                   defer_i,
+    input  logic          [   ARRAYS-1:0]                   close_i,
+    input  logic          [   ARRAYS-1:0]                   cut_i,
+    input  logic          [   ARRAYS-1:0][WORD_INDEX_W-1:0] cut_left_i,
     input  logic          [   ARRAYS-1:0]                   cmd_valid_i,
     input  logic          [   ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_first_i,
     input  logic          [   ARRAYS-1:0][WORD_INDEX_W-1:0] cmd_last_i,
     output logic          [   ARRAYS-1:0]                   cmd_ready_o,
     output logic          [   ARRAYS-1:0]                   word_valid_o,
     output logic          [   ARRAYS-1:0][      WORD_W-1:0] word_data_o,
+    output logic          [   ARRAYS-1:0]                   word_err_o,
     input  logic          [   ARRAYS-1:0]                   word_pop_i,
+    output logic          [   ARRAYS-1:0]                   stuck_o,
     output logic                                            err_o,
     output fb_tile_req_t  [NUM_TILES-1:0]                   tile_req_o,
     input  logic          [NUM_TILES-1:0]                   tile_gnt_i,
@@ -33,11 +39,12 @@ module fb_scanner_mem
   logic [ARRAYS-1:0] fetch_take;
   logic [ARRAYS-1:0] fetch_rsp_valid;
   logic [ARRAYS-1:0][WORD_W-1:0] fetch_rsp_data;
+  logic [ARRAYS-1:0] fetch_rsp_err;
+  logic [ARRAYS-1:0] rsp_err;
   logic [ARRAYS-1:0] range_err;
   logic [NUM_TILES-1:0][ARRAYS-1:0] port_want;
   logic [NUM_TILES-1:0][ARRAYS-1:0] port_take;
   logic [NUM_TILES-1:0][ARRAYS-1:0] port_rsp_valid;
-  logic [NUM_TILES-1:0] port_rsp_err;
   logic [ARRAYS-1:0][REGION_W-1:0] array_region;
 
   // one fetcher per array
@@ -53,6 +60,10 @@ module fb_scanner_mem
         .rst_ni      (rst_ni),
         .flush_i     (flush_i),
         .pop_i       (pop_i[a]),
+        .defer_i     (defer_i[a]),
+        .close_i     (close_i[a]),
+        .cut_i       (cut_i[a]),
+        .cut_left_i  (cut_left_i[a]),
         .cmd_valid_i (cmd_valid_i[a]),
         .cmd_first_i (cmd_first_i[a]),
         .cmd_last_i  (cmd_last_i[a]),
@@ -63,16 +74,23 @@ module fb_scanner_mem
         .req_take_i  (fetch_take[a]),
         .rsp_valid_i (fetch_rsp_valid[a]),
         .rsp_data_i  (fetch_rsp_data[a]),
+        .rsp_err_i   (fetch_rsp_err[a]),
         .word_valid_o(word_valid_o[a]),
         .word_data_o (word_data_o[a]),
+        .word_err_o  (word_err_o[a]),
         .word_pop_i  (word_pop_i[a]),
-        .range_err_o (range_err[a])
+        .range_err_o (range_err[a]),
+        .stuck_o     (stuck_o[a])
     );
 
     assign array_region[a] = loc_i[a].region;
     assign fetch_take[a] = port_take[loc_i[a].tile][a];
     assign fetch_rsp_valid[a] = port_rsp_valid[loc_i[a].tile][a];
     assign fetch_rsp_data[a] = tile_rsp_i[loc_i[a].tile].rdata;
+    assign fetch_rsp_err[a] = tile_rsp_i[loc_i[a].tile].err;
+
+    // a deferring fetcher keeps the error with its word, for the consumer to judge
+    assign rsp_err[a] = fetch_rsp_valid[a] && fetch_rsp_err[a] && !defer_i[a];
   end
 
   // one request port per tile
@@ -95,12 +113,11 @@ module fb_scanner_mem
         .tile_req_o (tile_req_o[t]),
         .tile_gnt_i (tile_gnt_i[t]),
         .tile_rsp_i (tile_rsp_i[t]),
-        .rsp_valid_o(port_rsp_valid[t]),
-        .rsp_err_o  (port_rsp_err[t])
+        .rsp_valid_o(port_rsp_valid[t])
     );
   end
 
-  assign err_o = (|port_rsp_err) || (|range_err);
+  assign err_o = (|rsp_err) || (|range_err);
 
   `FB_ASSERT(take_only_wanted, (fetch_take & ~fetch_req_valid) == '0)
 

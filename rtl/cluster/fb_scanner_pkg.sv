@@ -21,8 +21,11 @@ package fb_scanner_pkg;
     logic [DATA_W-1:0] index;
   } task_t;
 
+  // base is the product of the index and the level's stride, range_end the
+  // base plus DIM (dense) or plus W - 1 (bitvector)
   typedef struct packed {
     task_t              work;
+    logic [DATA_W-1:0]  base;
     logic [INDEX_W-1:0] range_end;
   } queued_task_t;
 

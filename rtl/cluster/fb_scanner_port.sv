@@ -21,8 +21,7 @@ module fb_scanner_port
     /* verilator lint_off UNUSEDSIGNAL */  // read data goes straight to the fetchers
     input  fb_tile_rsp_t                               tile_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [ARRAYS-1:0]                  rsp_valid_o,
-    output logic                                       rsp_err_o
+    output logic         [ARRAYS-1:0]                  rsp_valid_o
 );
 
   localparam int unsigned ARRAY_W = $clog2(ARRAYS);
@@ -103,8 +102,6 @@ module fb_scanner_port
     rsp_valid_o = '0;
     rsp_valid_o[tag_head] = tile_rsp_i.valid;
   end
-
-  assign rsp_err_o = tile_rsp_i.valid && tile_rsp_i.err;
 
   `FB_ASSERT(rsp_expected, tile_rsp_i.valid |-> tag_valid)
   `FB_ASSERT(gnt_requested, tile_gnt_i |-> req_q.valid)

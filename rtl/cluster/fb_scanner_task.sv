@@ -18,6 +18,7 @@ module fb_scanner_task
     input  logic                              mode_bad_i,
     input  logic                              mode_lookup_i,
     input  logic                              mode_gather_i,
+    input  logic                              mode_bv_i,
     input  task_kind_e                        data_kind_i,
     input  logic                              in_valid_i,
     input  fb_token_t                         in_token_i,
@@ -164,6 +165,7 @@ module fb_scanner_task
   logic [HALF_W-1:0] mul2_cross_q;
   logic mul3_valid_q;
   task_t mul3_task_q;
+  logic [DATA_W-1:0] mul3_product_q;
   logic task_in_ready;
 
   assign mul_advance = run_i && (!mul3_valid_q || task_in_ready);
@@ -214,17 +216,33 @@ module fb_scanner_task
   // A local copy of the dimension keeps the far configuration register off
   // the multiply. A task reaches the multiply two cycles after a start at the
   // earliest, when the copy has settled.
-  logic [DATA_W-1:0] dim_q;
+  localparam int unsigned BIT_INDEX_W = $clog2(BV_WORD_BITS);
+  localparam int unsigned FIBER_WORD_W = $clog2(BV_DIM_MAX / BV_WORD_BITS) + 1;
+
+  logic [DATA_W-1:0] dim_words;
+  logic [DATA_W-1:0] dim_last_word;
+  logic [DATA_W-1:0] stride_q;
+  logic [DATA_W-1:0] span_q;
+
+  // A bitvector fiber takes W = ceil(DIM / 64) words. Only 11 bits of W are
+  // formed, to keep the path from the configuration short, because a DIM
+  // above 65,536 fails the configuration check.
+  assign dim_words = DATA_W'(dim_i[BIT_INDEX_W+:FIBER_WORD_W]
+      + FIBER_WORD_W'(|dim_i[BIT_INDEX_W-1:0]));
+  assign dim_last_word = DATA_W'(dim_i[BIT_INDEX_W+:FIBER_WORD_W]
+      - FIBER_WORD_W'(dim_i[BIT_INDEX_W-1:0] == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dim_q <= '0;
+      stride_q <= '0;
+      span_q   <= '0;
     end else begin
-      dim_q <= dim_i;
+      stride_q <= mode_bv_i ? dim_words : dim_i;
+      span_q   <= mode_bv_i ? dim_last_word : dim_i;
     end
   end
 
-  `FB_ASSERT(dim_settled, mul0_valid_q |-> dim_q == dim_i)
+  `FB_ASSERT(stride_settled, mul0_valid_q |-> span_q == (mode_bv_i ? dim_last_word : dim_i))
 
   // The ref times dim product keeps its low 32 bits. A dense value index
   // beyond a tile is flagged here, since the high product bits are dropped.
@@ -236,14 +254,14 @@ module fb_scanner_task
       // The partial products are at most 16 x 8, because a whole 16 x 16
       // multiply does not fit one cycle at the slow corner.
       mul1_task_q <= mul0_task_q;
-      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[QUARTER_W-1:0];
-      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W-1:QUARTER_W];
-      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * dim_q[HALF_W+QUARTER_W-1:HALF_W]);
+      mul1_low_a_q <= mul0_task_q.index[HALF_W-1:0] * stride_q[QUARTER_W-1:0];
+      mul1_low_b_q <= mul0_task_q.index[HALF_W-1:0] * stride_q[HALF_W-1:QUARTER_W];
+      mul1_cross_a_q <= HALF_W'(mul0_task_q.index[HALF_W-1:0] * stride_q[HALF_W+QUARTER_W-1:HALF_W]);
       mul1_cross_b_q <= QUARTER_W'(mul0_task_q.index[QUARTER_W-1:0]
-          * dim_q[DATA_W-1:HALF_W+QUARTER_W]);
-      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * dim_q[QUARTER_W-1:0]);
+          * stride_q[DATA_W-1:HALF_W+QUARTER_W]);
+      mul1_cross_c_q <= HALF_W'(mul0_task_q.index[DATA_W-1:HALF_W] * stride_q[QUARTER_W-1:0]);
       mul1_cross_d_q <= QUARTER_W'(mul0_task_q.index[HALF_W+QUARTER_W-1:HALF_W]
-          * dim_q[HALF_W-1:QUARTER_W]);
+          * stride_q[HALF_W-1:QUARTER_W]);
 
       // partial sums
       mul2_task_q <= mul1_task_q;
@@ -253,6 +271,7 @@ module fb_scanner_task
 
       // product
       mul3_task_q <= mul2_task_q;
+      mul3_product_q <= mul2_low_q + {mul2_cross_q, HALF_W'(0)};
       if (mul2_task_q.kind == TASK_RANGE) begin
         mul3_task_q.index <= mul2_low_q + {mul2_cross_q, HALF_W'(0)};
       end
@@ -260,12 +279,13 @@ module fb_scanner_task
   end
 
   // task queue
-  // The end of a dense range is added on the way in, so that no adder sits
-  // between the queue head and the fiber register.
+  // The end of a range is added on the way in, so that no adder sits between
+  // the queue head and the fiber register.
   queued_task_t task_push;
 
   assign task_push.work = mul3_task_q;
-  assign task_push.range_end = {1'b0, mul3_task_q.index} + {1'b0, dim_q};
+  assign task_push.base = mul3_product_q;
+  assign task_push.range_end = {1'b0, mul3_product_q} + {1'b0, span_q};
 
   fb_fifo #(
       .WIDTH($bits(queued_task_t)),

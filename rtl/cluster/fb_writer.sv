@@ -45,11 +45,13 @@ module fb_writer
   logic mode_bad;
   logic use_crd;
   logic use_val;
+  logic use_mask;
 
   assign mode_bad = !(cfg_i.mode inside {WRITE_CRD, WRITE_CRD_VAL, WRITE_DENSE});
   assign use_crd = cfg_i.mode inside {WRITE_CRD, WRITE_CRD_VAL};
   assign use_val = cfg_i.mode inside {WRITE_CRD_VAL, WRITE_DENSE};
   assign run = cfg_i.enable && !err_q.valid && !mode_bad;
+  assign use_mask = cfg_i.mask && use_crd;
 
   // inputs
   logic [N_IN-1:0] head_valid;
@@ -77,10 +79,22 @@ module fb_writer
   end
 
   // packers, index fb_array_e
+  logic mask_crd;
+  logic mask_stop;
+  logic mask_append;
+  logic mask_finish;
+  logic mask_advance;
+  logic [WORD_W-1:0] mask_word;
+  logic [DATA_W-1:0] mask_count_q;
   logic [ARRAYS-1:0] entry_valid;
   logic [ARRAYS-1:0][DATA_W-1:0] entry_data;
   logic [ARRAYS-1:0] entry_ready;
   logic [ARRAYS-1:0] at_cap;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the coordinate array takes whole words
+  logic [ARRAYS-1:0] pair_at_cap;
+  logic [ARRAYS-1:0] whole_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ARRAYS-1:0] whole_valid;
   logic [ARRAYS-1:0] drained;
   logic [ARRAYS-1:0][DATA_W-1:0] count;
   logic [ARRAYS-1:0] word_valid;
@@ -116,6 +130,10 @@ module fb_writer
         .entry_data_i (entry_data[a]),
         .entry_ready_o(entry_ready[a]),
         .at_cap_o     (at_cap[a]),
+        .pair_at_cap_o(pair_at_cap[a]),
+        .whole_valid_i(whole_valid[a]),
+        .whole_data_i (mask_word),
+        .whole_ready_o(whole_ready[a]),
         .close_i      (close),
         .drained_o    (drained[a]),
         .count_o      (count[a]),
@@ -127,6 +145,24 @@ module fb_writer
     );
   end
 
+  // bitvector mask, appended as whole words of the coordinate array
+  assign mask_crd  = use_mask && head[IN_CRD].ctl == CTL_DATA;
+  assign mask_stop = use_mask && head[IN_CRD].ctl == CTL_S0;
+
+  fb_writer_mask u_mask (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .dim_i    (cfg_i.dim),
+      .crd_i    (mask_crd),
+      .stop_i   (mask_stop),
+      .data_i   (head[IN_CRD].data),
+      .advance_i(mask_advance),
+      .append_o (mask_append),
+      .finish_o (mask_finish),
+      .word_o   (mask_word)
+  );
+
   // token pairing
   logic in_fiber_q;
   logic in_fiber_d;
@@ -134,6 +170,7 @@ module fb_writer
   logic [DATA_W-1:0] last_crd_d;
   logic step_ready;
   logic step;
+  logic pop;
   logic got_done;
   fb_stream_err_e step_err;
   logic [ARRAYS-1:0] want;
@@ -150,8 +187,8 @@ module fb_writer
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .flush_i  (flush_i),
-      .element_i(step && head[lead_input].ctl inside {CTL_DATA, CTL_EMPTY}),
-      .stop_i   (step && fb_is_stop(head[lead_input].ctl)),
+      .element_i(pop && head[lead_input].ctl inside {CTL_DATA, CTL_EMPTY}),
+      .stop_i   (pop && fb_is_stop(head[lead_input].ctl)),
       .done_i   (head_valid[lead_input] && head[lead_input].ctl == CTL_DONE),
       .error_o  (scalar_error)
   );
@@ -164,7 +201,7 @@ module fb_writer
     val = head[IN_VAL];
     heads_ready = (!use_crd || head_valid[IN_CRD]) && (!use_val || head_valid[IN_VAL]);
     want = '0;
-    entry_data[ARRAY_SEG] = count[ARRAY_CRD];
+    entry_data[ARRAY_SEG] = use_mask ? mask_count_q : count[ARRAY_CRD];
     entry_data[ARRAY_CRD] = crd.data;
     entry_data[ARRAY_VAL] = (val.ctl == CTL_EMPTY) ? '0 : val.data;
     step_err = SERR_NONE;
@@ -190,10 +227,13 @@ module fb_writer
       end else begin
         unique case (crd.ctl)
           CTL_DATA: begin
-            want[ARRAY_CRD] = 1'b1;
+            want[ARRAY_CRD] = !use_mask;
             want[ARRAY_VAL] = use_val;
             if (in_fiber_q && crd.data <= last_crd_q) begin
               step_err = SERR_ORDER;
+            end
+            if (use_mask && crd.data >= cfg_i.dim) begin
+              step_err = SERR_REGION;
             end
             in_fiber_d = 1'b1;
             last_crd_d = crd.data;
@@ -202,13 +242,28 @@ module fb_writer
             want[ARRAY_SEG] = 1'b1;
             in_fiber_d = 1'b0;
           end
-          CTL_DONE: got_done = 1'b1;
-          default:  in_fiber_d = 1'b0;
+          CTL_DONE: begin
+            got_done = 1'b1;
+            if (use_mask && in_fiber_q) begin
+              step_err = SERR_STOP;
+            end
+          end
+          default: begin
+            in_fiber_d = 1'b0;
+            if (use_mask && in_fiber_q) begin
+              step_err = SERR_STOP;
+            end
+          end
         endcase
       end
     end
     if (got_done && scalar_error) begin
       step_err = SERR_STOP;
+    end
+
+    // a token that waits for mask words writes its entries with the last of them
+    if (use_mask && !mask_finish) begin
+      want = '0;
     end
 
     if (!heads_ready || state_q != STATE_RUN || !run) begin
@@ -217,17 +272,25 @@ module fb_writer
       got_done = 1'b0;
       in_fiber_d = in_fiber_q;
       last_crd_d = last_crd_q;
-    end else if ((want & at_cap) != '0 && step_err == SERR_NONE) begin
+    end else if (((want & at_cap) != '0 || (mask_append && pair_at_cap[ARRAY_CRD]))
+                 && step_err == SERR_NONE) begin
       step_err = SERR_OVERFLOW;
     end
   end
 
   // the first segment entry (0) is placed before any token
-  assign step_ready = ((want & ~entry_ready) == '0);
+  assign step_ready = ((want & ~entry_ready) == '0) && (!mask_append || whole_ready[ARRAY_CRD]);
   assign step = run && state_q == STATE_RUN && step_err == SERR_NONE
       && (!use_crd || head_valid[IN_CRD]) && (!use_val || head_valid[IN_VAL]) && step_ready;
-  assign head_pop[IN_CRD] = step && use_crd;
-  assign head_pop[IN_VAL] = step && use_val;
+  assign pop = step && (!use_mask || mask_finish);
+  assign head_pop[IN_CRD] = pop && use_crd;
+  assign head_pop[IN_VAL] = pop && use_val;
+  assign mask_advance = step && use_mask;
+
+  always_comb begin
+    whole_valid = '0;
+    whole_valid[ARRAY_CRD] = mask_advance && mask_append;
+  end
 
   always_comb begin
     entry_valid = '0;
@@ -235,6 +298,17 @@ module fb_writer
       entry_valid[ARRAY_SEG] = !at_cap[ARRAY_SEG];
     end else if (step) begin
       entry_valid = want;
+    end
+  end
+
+  // coordinates of the mask level, for its segment entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_count_q <= '0;
+    end else if (flush_i) begin
+      mask_count_q <= '0;
+    end else if (pop && mask_crd) begin
+      mask_count_q <= mask_count_q + 1'b1;
     end
   end
 
@@ -258,7 +332,7 @@ module fb_writer
         end
       end
       STATE_RUN: begin
-        if (step && got_done) begin
+        if (pop && got_done) begin
           state_d = STATE_CLOSE;
         end
       end
@@ -302,7 +376,7 @@ module fb_writer
       if (flush_i) begin
         in_fiber_q <= 1'b0;
         last_crd_q <= '0;
-      end else if (step) begin
+      end else if (pop) begin
         in_fiber_q <= in_fiber_d;
         last_crd_q <= last_crd_d;
       end

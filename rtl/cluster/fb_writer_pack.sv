@@ -16,6 +16,10 @@ module fb_writer_pack
     input  logic [DATA_W-1:0] entry_data_i,
     output logic              entry_ready_o,
     output logic              at_cap_o,
+    output logic              pair_at_cap_o,
+    input  logic              whole_valid_i,
+    input  logic [WORD_W-1:0] whole_data_i,
+    output logic              whole_ready_o,
     input  logic              close_i,
     output logic              drained_o,
     output logic [DATA_W-1:0] count_o,
@@ -46,6 +50,11 @@ module fb_writer_pack
   assign accept = entry_valid_i && entry_ready_o;
   assign partial_push = close_i && (slot_q != '0) && queue_ready;
   assign at_cap_o = count_q == cap_i;
+  assign whole_ready_o = queue_ready;
+
+  // Whole words keep the count even, so a pair of entries fits unless the count's halves reach
+  // the capacity's. This takes an equality in place of an adder.
+  assign pair_at_cap_o = count_q[DATA_W-1:1] == cap_i[DATA_W-1:1];
 
   // place the entry, push the word once it is full
   always_comb begin
@@ -70,6 +79,11 @@ module fb_writer_pack
       slot_d = '0;
     end
     queue_data = word_d;
+    if (whole_valid_i) begin
+      queue_push = 1'b1;
+      queue_data = whole_data_i;
+      count_d = count_q + DATA_W'(2);
+    end
     if (queue_push) begin
       word_d = '0;
     end
@@ -136,6 +150,7 @@ module fb_writer_pack
   assign appended_o = appended_q;
 
   `FB_ASSERT(push_has_room, queue_push |-> queue_ready)
+  `FB_ASSERT(whole_alone, whole_valid_i |-> !entry_valid_i && slot_q == '0 && !close_i)
   `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
   `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
   `FB_ASSERT(appended_within_count, appended_q <= count_q)

@@ -163,7 +163,9 @@ package fb_pkg;
     SCAN_CMP_VALUE  = 3'd2,
     SCAN_DENSE_VAL  = 3'd3,
     SCAN_LOOKUP     = 3'd4,
-    SCAN_GATHER     = 3'd5
+    SCAN_GATHER     = 3'd5,
+    SCAN_BITVECTOR  = 3'd6,
+    SCAN_BV_VALUE   = 3'd7
   } fb_scan_mode_e;
 
   typedef enum logic [1:0] {
@@ -195,13 +197,20 @@ package fb_pkg;
     logic           enable;
     fb_write_mode_e mode;
     logic           val_wide;
+    logic           mask;
     fb_array_loc_t  seg;
     fb_array_loc_t  crd;
     fb_array_loc_t  val;
     logic [31:0]    seg_cap;
     logic [31:0]    crd_cap;
     logic [31:0]    val_cap;
+    logic [31:0]    dim;
   } fb_writer_cfg_t;
+
+  // bitvector levels
+  localparam int unsigned BV_WORD_BITS = 64;
+  localparam int unsigned BV_DIM_MAX = 65536;
+  localparam int unsigned BV_ENTRIES_PER_WORD = 2;
 
   typedef struct packed {
     logic enable;
@@ -528,6 +537,7 @@ package fb_pkg;
   localparam int unsigned WRITER_REG_SEG_CAP = 4;
   localparam int unsigned WRITER_REG_CRD_CAP = 5;
   localparam int unsigned WRITER_REG_VAL_CAP = 6;
+  localparam int unsigned WRITER_REG_DIM = 7;
 
   localparam int unsigned TILE_REG_PER_REGION = 2;
   localparam int unsigned RDSTREAM_REG_PER_STREAM = 8;
@@ -668,7 +678,7 @@ package fb_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CQ_TAIL         = 16'h0090;
   localparam logic [REG_ADDR_W-1:0] REG_CLUSTER_STATUS  = 16'h00C0;
 
-  localparam logic [31:0] ID_VALUE = 32'hFB5A_0100;
+  localparam logic [31:0] ID_VALUE = 32'hFB5A_0101;
 
   localparam int unsigned INT_NORMAL_DONE = 0;
   localparam int unsigned INT_URGENT_DONE = 1;

@@ -30,6 +30,7 @@ module tb_cluster;
   localparam int unsigned CHECK_WRITE_SHARED = 17;
   localparam int unsigned CHECK_ARRAY_SHARED = 18;
   localparam int unsigned CHECK_WRITE_DRAIN = 19;
+  localparam int unsigned CHECK_BITVECTOR = 20;
 
   // input arrays: tile, region
   typedef enum int unsigned {
@@ -1441,6 +1442,97 @@ module tb_cluster;
     route(DST_SCANNER + 1, 35);
     expect_shadow("route from past the sources", 1'b1, UNIT_XBAR, CHECK_ROUTE, 35, DST_SCANNER + 1);
     pulse(cfg_clear);
+
+    // bitvector scanners and mask writers
+    region(1, 0, 32, 8, REGION_INPUT);
+    region(1, 1, 40, 8, REGION_INPUT);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_BITVECTOR << 1) | (ROOT_ONCE << 4));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_SEG, loc_word(1, 0));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, loc_word(1, 1));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, 70);
+    expect_shadow("bitvector scanner", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, BV_DIM_MAX);
+    expect_shadow("bitvector scanner of the largest DIM", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, BV_DIM_MAX + 1);
+    expect_shadow("bitvector scanner past the largest DIM", 1'b1, UNIT_SCANNER + 3, CHECK_BITVECTOR,
+                  0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, 0);
+    expect_shadow("bitvector scanner of DIM 0", 1'b1, UNIT_SCANNER + 3, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, loc_word(1, 2));
+    expect_shadow("mask array outside an input region", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_SCANNER_REGION, 1, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CRD, loc_word(1, 1));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_BV_VALUE << 1) | (ROOT_ONCE << 4));
+    expect_shadow("bitvector values outside an input region", 1'b1, UNIT_SCANNER + 3,
+                  CHECK_SCANNER_REGION, 2, 0);
+    region(1, 2, 48, 8, REGION_INPUT);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_VAL, loc_word(1, 2));
+    expect_shadow("bitvector values of DIM 0", 1'b1, UNIT_SCANNER + 3, CHECK_BITVECTOR, 0, 0);
+    route(DST_SCANNER + 3, SRC_REPEAT + 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_BV_VALUE << 1) | (3 << 4));
+    expect_shadow("reserved root ahead of DIM 0", 1'b1, UNIT_SCANNER + 3, CHECK_ENCODING, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, (SCAN_BV_VALUE << 1) | (ROOT_ONCE << 4));
+    expect_shadow("disabled bitvector scanner of DIM 0", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_BV_VALUE << 1) | (ROOT_ONCE << 4));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, 4096);
+    expect_shadow("bitvector values", 1'b0, 0, 0, 0, 0);
+
+    // writer 0 stores a mask level
+    region(2, 0, 0, 8, REGION_OUTPUT);
+    region(2, 1, 8, 8, REGION_OUTPUT);
+    region(2, 2, 16, 8, REGION_OUTPUT);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 4));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG, loc_word(2, 0));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(2, 1));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_VAL, loc_word(2, 2));
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_SEG_CAP, 60);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD_CAP, 60);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_VAL_CAP, 60);
+    route(DST_WRITER + 0, SRC_REPEAT + 0);
+    route(DST_WRITER + 1, SRC_REPEAT + 1);
+    expect_shadow("mask writer of DIM 0", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_DIM, 70);
+    expect_shadow("mask writer", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_DIM, BV_DIM_MAX + 1);
+    expect_shadow("mask writer past the largest DIM", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_DIM, BV_DIM_MAX);
+    expect_shadow("mask writer of the largest DIM", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_DENSE << 1) | (1 << 4));
+    expect_shadow("dense mask writer", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 1, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_DIM, 0);
+    expect_shadow("dense mask writer of DIM 0", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_DENSE << 1));
+    expect_shadow("dense writer of DIM 0 without a mask", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, (WRITE_CRD << 1) | (1 << 4));
+    expect_shadow("disabled mask writer of DIM 0", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CTRL, 1 | (WRITE_CRD << 1) | (1 << 4));
+    expect_shadow("coordinate mask writer of DIM 0", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(1, 1));
+    expect_shadow("mask array outside an output region", 1'b1, UNIT_WRITER + 0,
+                  CHECK_OUTPUT_REGION, 1, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_CRD, loc_word(2, 1));
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, 0);
+    expect_shadow("scanner ahead of the writer", 1'b1, UNIT_SCANNER + 3, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (3 << 4) | (SCAN_BITVECTOR << 1));
+    expect_shadow("reserved root ahead of both", 1'b1, UNIT_SCANNER + 3, CHECK_ENCODING, 0, 0);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_CTRL, 1 | (SCAN_BITVECTOR << 1) | (ROOT_ONCE << 4));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 1 | (WRITE_CRD_VAL << 1) | (1 << 4));
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_SEG, loc_word(3, 0));
+    route(DST_WRITER + 2, SRC_REPEAT + 0);
+    route(DST_WRITER + 3, SRC_REPEAT + 1);
+    expect_shadow("writer 1 arrays ahead of the bitvector units", 1'b1, UNIT_WRITER + 1,
+                  CHECK_OUTPUT_REGION, 0, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_CTRL, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_DIM, 5);
+    cfg_write(UNIT_SCANNER + 3, SCAN_REG_DIM, 64);
+    expect_shadow("writer 0 after the scanner", 1'b1, UNIT_WRITER + 0, CHECK_BITVECTOR, 0, 0);
+    cfg_write(UNIT_WRITER + 0, WRITER_REG_DIM, 1);
+    expect_shadow("bitvector units accepted", 1'b0, 0, 0, 0, 0);
+    cfg_write(UNIT_WRITER + 1, WRITER_REG_DIM + 1, 5);
+    expect_shadow("writer register past DIM", 1'b1, UNIT_WRITER + 1, CHECK_ADDRESS, 0,
+                  ((UNIT_WRITER + 1) << CFG_REG_W) | (WRITER_REG_DIM + 1));
+    pulse(cfg_clear);
+    expect_shadow("clear after the bitvector checks", 1'b0, 0, 0, 0, 0);
 
     // this cluster has no neighbour in its run
     route(DST_RING + 2, SRC_SCANNER + 0);

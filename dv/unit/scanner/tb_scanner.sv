@@ -311,6 +311,7 @@ module tb_scanner;
   int unsigned seg_a[SCANNERS][$];
   int unsigned crd_a[SCANNERS][$];
   int unsigned val_a[SCANNERS][$];
+  logic [WORD_W-1:0] mask_a[SCANNERS][$];
 
   function automatic fb_token_t tok(fb_ctl_e ctl, int unsigned data = 0);
     fb_token_t token;
@@ -465,7 +466,24 @@ module tb_scanner;
           exp1.push_back(tok(CTL_DATA, empty ? 0 : val_a[s][r]));
         end else begin
           if (!empty) begin
-            if (cfg.mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE}) begin
+            if (cfg.mode inside {SCAN_BITVECTOR, SCAN_BV_VALUE}) begin
+              int unsigned words;
+              int unsigned n;
+              int unsigned k;
+              words = (cfg.dim + WORD_W - 1) / WORD_W;
+              n = (seg_a[s][r+1] > seg_a[s][r]) ? seg_a[s][r+1] - seg_a[s][r] : 0;
+              k = 0;
+              for (int unsigned w = 0; w < words && k < n; w++) begin
+                for (int unsigned i = 0; i < WORD_W && k < n; i++) begin
+                  if (mask_a[s][r*words+w][i]) begin
+                    exp0.push_back(tok(CTL_DATA, w * WORD_W + i));
+                    exp1.push_back(tok(CTL_DATA, cfg.mode == SCAN_BV_VALUE
+                                       ? val_a[s][seg_a[s][r]+k] : seg_a[s][r] + k));
+                    k++;
+                  end
+                end
+              end
+            end else if (cfg.mode inside {SCAN_COMPRESSED, SCAN_CMP_VALUE}) begin
               for (int unsigned p = seg_a[s][r]; p < seg_a[s][r+1]; p++) begin
                 exp0.push_back(tok(CTL_DATA, crd_a[s][p]));
                 exp1.push_back(tok(CTL_DATA, cfg.mode == SCAN_CMP_VALUE ? val_a[s][p] : p));
@@ -781,12 +799,15 @@ module tb_scanner;
         enable: 1'b1,
         mode: mode,
         val_wide: wide,
+        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
@@ -837,12 +858,15 @@ module tb_scanner;
         enable: 1'b1,
         mode: WRITE_CRD_VAL,
         val_wide: 1'b0,
+        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: crd_cap,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && cycle - start < 2000) begin
@@ -857,6 +881,237 @@ module tb_scanner;
       errors++;
     end
     $display("case %s: stream error %0d", name, wr_err.code);
+  endtask
+
+  // bitvector writer: expected arrays from the coordinate stream, a mask word is entries 2w, 2w + 1
+  function automatic void mask_model(input int unsigned dim, input fb_token_t crd_stream[$],
+                                     output int unsigned seg[$], output int unsigned mask[$],
+                                     output int unsigned val[$]);
+    int unsigned words;
+    logic [WORD_W-1:0] fiber[];
+    int unsigned count;
+    words = (dim + BV_WORD_BITS - 1) / BV_WORD_BITS;
+    fiber = new[words];
+    foreach (fiber[w]) fiber[w] = '0;
+    seg = {0};
+    mask = {};
+    val = {};
+    count = 0;
+    foreach (crd_stream[k]) begin
+      if (crd_stream[k].ctl == CTL_DATA) begin
+        fiber[crd_stream[k].data/BV_WORD_BITS][crd_stream[k].data%BV_WORD_BITS] = 1'b1;
+        val.push_back(mask_value(crd_stream[k].data));
+        count++;
+      end else if (crd_stream[k].ctl == CTL_S0) begin
+        foreach (fiber[w]) begin
+          mask.push_back(fiber[w][31:0]);
+          mask.push_back(fiber[w][63:32]);
+          fiber[w] = '0;
+        end
+        seg.push_back(count);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned mask_value(int unsigned c);
+    return (c * 7 + 3) & 32'hFFFF;
+  endfunction
+
+  // the value stream follows the coordinates token for token
+  function automatic void mask_values(input fb_token_t crd_stream[$], output fb_token_t vals[$]);
+    vals = {};
+    foreach (crd_stream[k]) begin
+      vals.push_back(crd_stream[k].ctl == CTL_DATA
+                     ? tok(CTL_DATA, mask_value(crd_stream[k].data)) : crd_stream[k]);
+    end
+  endfunction
+
+  // fibers of random coordinates below dim, closed by S0, in groups closed by S1
+  function automatic void mask_fibers(input int unsigned dim, input int unsigned fibers,
+                                      input int unsigned max_step, output fb_token_t stream[$]);
+    stream = {};
+    for (int f = 0; f < fibers; f++) begin
+      longint unsigned c;
+      c = $urandom_range(max_step, 0);
+      while (c < dim && $urandom_range(7, 0) != 0) begin
+        stream.push_back(tok(CTL_DATA, 32'(c)));
+        c = c + 1 + $urandom_range(max_step, 0);
+      end
+      stream.push_back(tok(CTL_S0));
+      if (f % 3 == 2) stream.push_back(tok(CTL_S1));
+    end
+    stream.push_back(tok(CTL_DONE));
+  endfunction
+
+  function automatic fb_writer_cfg_t mask_config(input fb_write_mode_e mode, input int unsigned dim,
+                                                 input int unsigned crd_cap);
+    fb_writer_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.mode = mode;
+    cfg.mask = 1'b1;
+    cfg.seg = at(0, 1);
+    cfg.crd = at(1, 2);
+    cfg.val = at(2, 3);
+    cfg.seg_cap = 100000;
+    cfg.crd_cap = crd_cap;
+    cfg.val_cap = 100000;
+    cfg.dim = dim;
+    return cfg;
+  endfunction
+
+  task automatic place_mask_regions(input int unsigned lines);
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(lines)
+      };
+      drain_region[a] = a + 1;
+    end
+  endtask
+
+  task automatic case_writer_mask(input string name, input fb_write_mode_e mode,
+                                  input int unsigned dim, input fb_token_t crd_stream[$]);
+    int unsigned seg[$];
+    int unsigned mask[$];
+    int unsigned val[$];
+    fb_token_t val_stream[$];
+    longint unsigned start;
+    int unsigned grants;
+    mask_model(dim, crd_stream, seg, mask, val);
+    mask_values(crd_stream, val_stream);
+    place_mask_regions(16);
+    drain_left[0] = (seg.size() + 1) / 2;
+    drain_left[1] = mask.size() / 2;
+    drain_left[2] = mode == WRITE_CRD ? 0 : (val.size() + 3) / 4;
+    drain_gap_max = 1;
+    wr_in_q[0] = crd_stream;
+    if (mode == WRITE_CRD_VAL) begin
+      wr_in_q[1] = val_stream;
+    end
+    @(posedge clk);
+    wr_cfg <= mask_config(mode, dim, 1000000);
+    start = cycle;
+    grants = 0;
+    // the count of the cycle after a grant covers the granted word
+    while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
+           && cycle - start < CASE_CYCLES && !wr_err.valid) begin
+      @(posedge clk);
+      if (wr_count[ARRAY_CRD].elements != 2 * grants) begin
+        $error("%s: mask count %0d after %0d words appended", name, wr_count[ARRAY_CRD].elements,
+               grants);
+        errors++;
+      end
+      if (wr_gnt[1]) grants++;
+    end
+    repeat (8) @(posedge clk);
+    if (!wr_done || wr_err.valid) begin
+      $error("%s: done %0b, error %0b code %0d", name, wr_done, wr_err.valid, wr_err.code);
+      errors++;
+    end
+    check_array({name, " seg"}, 0, 32, seg, wr_count[ARRAY_SEG].elements);
+    check_array({name, " mask"}, 1, 32, mask, wr_count[ARRAY_CRD].elements);
+    if (mode == WRITE_CRD_VAL) begin
+      check_array({name, " val"}, 2, 16, val, wr_count[ARRAY_VAL].elements);
+    end
+    $display("case %s: DIM %0d, %0d coordinates, %0d fibers, %0d mask entries, %0d cycles", name,
+             dim, val.size(), seg.size() - 1, mask.size(), cycle - start);
+  endtask
+
+  task automatic case_writer_mask_err(input string name, input int unsigned dim,
+                                      input fb_token_t crd_stream[$], input int unsigned crd_cap,
+                                      input fb_stream_err_e code);
+    longint unsigned start;
+    place_mask_regions(16);
+    wr_in_q[0] = crd_stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, dim, crd_cap);
+    start = cycle;
+    while (!wr_err.valid && !wr_done && cycle - start < 5000) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (!wr_err.valid || wr_err.code != code) begin
+      $error("%s: error %0d (valid %0b), expected %0d", name, wr_err.code, wr_err.valid, code);
+      errors++;
+    end
+    if (wr_done) begin
+      $error("%s: done after an error", name);
+      errors++;
+    end
+    $display("case %s: stream error %0d", name, wr_err.code);
+  endtask
+
+  // rates with no other client on the mask tile: coordinates in one word, then zero words of a
+  // fiber of DIM 65,536 whose only coordinate is its last, before and while the region drains
+  task automatic measure_writer_mask(output real crd_rate, output real burst_rate,
+                                     output real drain_rate);
+    fb_token_t stream[$];
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned pops;
+    int unsigned words;
+    longint unsigned word_cycle[$];
+    in_gap_pct = 0;
+    stream = {};
+    for (int c = 0; c < 4096; c++) stream.push_back(tok(CTL_DATA, c));
+    stream.push_back(tok(CTL_S0));
+    stream.push_back(tok(CTL_DONE));
+    place_mask_regions(64);
+    drain_left[0] = 1;
+    drain_left[1] = 64;
+    drain_gap_max = 0;
+    wr_in_q[0] = stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, 4096, 1000000);
+    pops = 0;
+    first = 0;
+    last = 0;
+    while (!wr_done && !wr_err.valid) begin
+      @(posedge clk);
+      if (u_writer.head_pop[0] && u_writer.head[0].ctl == CTL_DATA) begin
+        if (pops == 0) first = cycle;
+        last = cycle;
+        pops++;
+      end
+    end
+    crd_rate = real'(pops) / real'(last - first + 1);
+    do_flush();
+
+    stream = {tok(CTL_DATA, BV_DIM_MAX - 1), tok(CTL_S0), tok(CTL_DONE)};
+    place_mask_regions(16);
+    drain_left[0] = 1;
+    drain_left[1] = 0;
+    drain_gap_max = 0;
+    wr_in_q[0] = stream;
+    @(posedge clk);
+    wr_cfg <= mask_config(WRITE_CRD, BV_DIM_MAX, 1000000);
+    word_cycle = {};
+    while (!wr_done && !wr_err.valid && cycle < WATCHDOG_CYCLES - 1000) begin
+      @(posedge clk);
+      if (u_writer.append[ARRAY_CRD]) word_cycle.push_back(cycle);
+      // the write stream drains once it counts a burst of 32 words
+      if (word_cycle.size() == 32 && drain_left[1] == 0) begin
+        drain_left[1] = BV_DIM_MAX / BV_WORD_BITS;
+      end
+    end
+    while (drain_left[1] != 0 && cycle < WATCHDOG_CYCLES - 1000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    words = word_cycle.size();
+    if (words != BV_DIM_MAX / BV_WORD_BITS || drain_words[1].size() != words
+        || drain_words[1][words-1] != {1'b1, 63'b0} || wr_err.valid) begin
+      $error("writer_mask_rate: %0d words appended, %0d drained, error %0b", words,
+             drain_words[1].size(), wr_err.valid);
+      errors++;
+      burst_rate = 0.0;
+      drain_rate = 0.0;
+    end else begin
+      burst_rate = 31.0 / real'(word_cycle[31] - word_cycle[0]);
+      drain_rate = 256.0 / real'(word_cycle[767] - word_cycle[511]);
+    end
+    in_gap_pct = 30;
+    do_flush();
   endtask
 
   // a scanner input without stops: one reference scans, two are SERR_STOP with no done out
@@ -937,7 +1192,9 @@ module tb_scanner;
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && !wr_done && cycle - start < 2000) begin
@@ -981,12 +1238,15 @@ module tb_scanner;
         enable: 1'b1,
         mode: fb_write_mode_e'(2'd3),
         val_wide: 1'b0,
+        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
         seg_cap: 1000,
         crd_cap: 1000,
-        val_cap: 1000
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
     };
     start = cycle;
     while (!wr_err.valid && cycle - start < 200) begin
@@ -1002,6 +1262,174 @@ module tb_scanner;
       errors++;
     end
     $display("case writer_bad_mode: stream error %0d", wr_err.code);
+  endtask
+
+  // bitvector level of the given shapes: 0 random with empty fibers, 1 two set bits in every
+  // word, 2 one set bit or none in every word with one in the last, 3 all ones
+  function automatic void make_bv_level(input int s, input int unsigned dim,
+                                        input int unsigned fibers, input int unsigned shape,
+                                        input bit wide);
+    int unsigned words;
+    int unsigned total;
+    words = (dim + WORD_W - 1) / WORD_W;
+    seg_a[s] = {0};
+    mask_a[s] = {};
+    val_a[s] = {};
+    total = 0;
+    for (int f = 0; f < fibers; f++) begin
+      int unsigned density;
+      density = $urandom_range(3, 0);
+      for (int w = 0; w < words; w++) begin
+        logic [WORD_W-1:0] word;
+        int unsigned valid_bits;
+        valid_bits = (w == words - 1) ? dim - w * WORD_W : WORD_W;
+        word = '0;
+        unique case (shape)
+          0: begin
+            for (int i = 0; i < valid_bits; i++) begin
+              if (density != 0 && $urandom_range(dim > 128 ? 31 : 7, 0) < density) begin
+                word[i] = 1'b1;
+              end
+            end
+          end
+          1: begin
+            word[$urandom_range(valid_bits / 2 - 1, 0)] = 1'b1;
+            word[$urandom_range(valid_bits - 1, valid_bits / 2)] = 1'b1;
+          end
+          2: begin
+            if (w == words - 1 || $urandom_range(1, 0) == 0) begin
+              word[$urandom_range(valid_bits - 1, 0)] = 1'b1;
+            end
+          end
+          default: begin
+            for (int i = 0; i < valid_bits; i++) begin
+              word[i] = 1'b1;
+            end
+          end
+        endcase
+        total += $countones(word);
+        mask_a[s].push_back(word);
+      end
+      seg_a[s].push_back(total);
+    end
+    for (int i = 0; i < total; i++) begin
+      val_a[s].push_back(wide ? $urandom() : $urandom_range(32'hFFFF, 0));
+    end
+  endfunction
+
+  // the first count mask words, two entries each, in a region of just their lines
+  function automatic void place_mask(input int s, input int unsigned tile,
+                                     input int unsigned region, input int unsigned base,
+                                     input int unsigned count);
+    int unsigned entries[$];
+    entries = {};
+    for (int w = 0; w < count; w++) begin
+      entries.push_back(mask_a[s][w][31:0]);
+      entries.push_back(mask_a[s][w][63:32]);
+    end
+    place(tile, region, base, entries, 32);
+  endfunction
+
+  // one bitvector level: segments in tile 1, mask in tile 0, values in tile 2
+  task automatic case_bv(input string name, input fb_scan_mode_e mode, input int unsigned dim,
+                         input fb_token_t refs[$], input fb_root_mode_e root = ROOT_OFF);
+    place(1, 0, 0, seg_a[0], 32);
+    place_mask(0, 0, 1, 100, mask_a[0].size());
+    place(2, 2, 300, val_a[0], 16);
+    run_scan(0, name, scan_config(mode, root, 1'b0, at(1, 0), at(0, 1), at(2, 2), dim), refs);
+  endtask
+
+  task automatic case_bv_err(input string name, input int unsigned dim, input fb_token_t refs[$],
+                             input int unsigned mask_words);
+    place(1, 0, 0, seg_a[0], 32);
+    place_mask(0, 0, 1, 100, mask_words);
+    run_scan_err(0, name, scan_config(SCAN_BITVECTOR, ROOT_OFF, 1'b0, at(1, 0), at(0, 1), at(2, 2),
+                                      dim), refs, SERR_REGION);
+  endtask
+
+  // a level of fibers with the given single coordinates, -1 for an empty fiber
+  function automatic void make_bv_fibers(input int s, input int unsigned dim, input int crds[]);
+    int unsigned words;
+    words = (dim + WORD_W - 1) / WORD_W;
+    seg_a[s] = {0};
+    mask_a[s] = {};
+    val_a[s] = {};
+    foreach (crds[f]) begin
+      for (int w = 0; w < words; w++) begin
+        mask_a[s].push_back('0);
+      end
+      if (crds[f] >= 0) begin
+        mask_a[s][f*words+crds[f]/WORD_W][crds[f]%WORD_W] = 1'b1;
+        val_a[s].push_back($urandom_range(32'hFFFF, 0));
+      end
+      seg_a[s].push_back(val_a[s].size());
+    end
+  endfunction
+
+  function automatic void all_refs(input int unsigned fibers, output fb_token_t refs[$]);
+    refs = {};
+    for (int f = 0; f < fibers; f++) begin
+      refs.push_back(tok(CTL_DATA, f));
+    end
+    refs.push_back(tok(CTL_S0));
+    refs.push_back(tok(CTL_DONE));
+  endfunction
+
+  // bitvector rates: segments in tile 1, mask in tile 0 with a second reader on it, values in
+  // tile 2; gives coordinates and mask words a cycle, alone or beside the reader
+  task automatic measure_bv(input string name, input fb_scan_mode_e mode, input int unsigned dim,
+                            input int unsigned fibers, input int unsigned shape, input bit reader,
+                            output real crd_rate, output real word_rate,
+                            output longint unsigned cycles);
+    fb_token_t refs[$];
+    fb_token_t exp0[$];
+    fb_token_t exp1[$];
+    fb_scanner_cfg_t cfg;
+    longint unsigned start;
+    longint unsigned stop;
+    int unsigned coordinates;
+    make_bv_level(0, dim, fibers, shape, 1'b0);
+    place(1, 0, 0, seg_a[0], 32);
+    place_mask(0, 0, 1, 0, mask_a[0].size());
+    place(2, 2, 0, val_a[0], 16);
+    while (fill_q[0].size() != 0 || fill_q[1].size() != 0 || fill_q[2].size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    all_refs(fibers, refs);
+    reader_region[0] = 1;
+    reader_words[0] = 64;
+    reader_on[0] = reader;
+    reader_grants[0] = 0;
+    repeat (4) @(posedge clk);
+    cfg = scan_config(mode, ROOT_OFF, 1'b0, at(1, 0), at(0, 1), at(2, 2), dim);
+    model(0, cfg, refs, exp0, exp1);
+    coordinates = exp0.size() - fibers - 2;
+    in_gap_pct = 0;
+    ready_pct = 100;
+    scan_in_q[0] = refs;
+    scan_cfg[0] <= cfg;
+    start = cycle;
+    // the last fiber's S0 ends the count
+    while (scan_got[0][0].size() < exp0.size() - 2 && cycle - start < CASE_CYCLES) begin
+      @(posedge clk);
+    end
+    stop = cycle;
+    reader_on[0] = 1'b0;
+    repeat (20) @(posedge clk);
+    compare({name, " out0"}, scan_got[0][0], exp0);
+    compare({name, " out1"}, scan_got[0][1], exp1);
+    if (scan_err[0].valid) begin
+      $error("%s: unexpected stream error %0d", name, scan_err[0].code);
+      errors++;
+    end
+    cycles = stop - start;
+    crd_rate = real'(coordinates) / real'(cycles);
+    word_rate = real'(mask_a[0].size()) / real'(cycles);
+    $display("case %s: %0d coordinates, %0d mask words in %0d cycles, reader granted %0d times",
+             name, coordinates, mask_a[0].size(), cycles, reader_grants[0]);
+    in_gap_pct = 30;
+    ready_pct  = 70;
   endtask
 
   // rate with a second reader on the coordinate tile; values, when scanned, sit in tile 2
@@ -1611,14 +2039,148 @@ module tb_scanner;
     do_flush();
     run_scan_err(0, "reserved", cfg, {tok(CTL_RSVD)}, SERR_RESERVED);
     do_flush();
-    cfg.mode = fb_scan_mode_e'(3'd6);
-    run_scan_err(0, "reserved_mode", cfg, {tok(CTL_DATA, 0)}, SERR_TYPE);
-    do_flush();
     val_a[0] = {1, 2, 3, 4};
     place(0, 2, 20, val_a[0], 16);
     cfg = scan_config(SCAN_DENSE_VAL, ROOT_OFF, 1'b0, at(0, 0), at(0, 1), at(0, 2), 4);
     run_scan_err(0, "dense_val_past_region", cfg, {tok(CTL_DATA, 0), tok(CTL_DATA, 5)},
                  SERR_REGION);
+    do_flush();
+
+    // bitvector levels, random fibers with empty refs at several widths
+    begin
+      int unsigned dims[7] = '{1, 63, 64, 65, 200, 512, 4096};
+      foreach (dims[d]) begin
+        for (int m = 0; m < 2; m++) begin
+          fb_scan_mode_e mode;
+          int unsigned fibers;
+          mode = m ? SCAN_BV_VALUE : SCAN_BITVECTOR;
+          fibers = (dims[d] > 1024) ? 6 : ((dims[d] > 256) ? 12 : 24);
+          make_bv_level(0, dims[d], fibers, 0, 1'b0);
+          make_refs(fibers, 6, refs);
+          refs.push_front(tok(CTL_S0));
+          refs.push_front(tok(CTL_DATA, fibers - 1));
+          refs.push_front(tok(CTL_EMPTY));
+          if (m) begin
+            case_bv($sformatf("bv_value_dim%0d", dims[d]), mode, dims[d], refs);
+          end else begin
+            case_bv($sformatf("bitvector_dim%0d", dims[d]), mode, dims[d], refs);
+          end
+          do_flush();
+        end
+      end
+    end
+    make_bv_level(0, 65536, 2, 2, 1'b0);
+    refs = {tok(CTL_DATA, 1), tok(CTL_DATA, 0), tok(CTL_EMPTY), tok(CTL_S0), tok(CTL_DATA, 1),
+            tok(CTL_S0), tok(CTL_S1), tok(CTL_DONE)};
+    case_bv("bitvector_dim65536", SCAN_BV_VALUE, 65536, refs);
+    do_flush();
+    make_bv_fibers(0, 65536, '{-1, 65535, 0});
+    refs = {tok(CTL_DATA, 1), tok(CTL_DATA, 0), tok(CTL_DATA, 2), tok(CTL_S0), tok(CTL_DONE)};
+    case_bv("bitvector_dim65536_single", SCAN_BITVECTOR, 65536, refs);
+    do_flush();
+    // only bit 63 of the last word, an empty fiber beside it, the mask ending at the region's end
+    make_bv_fibers(0, 256, '{255, -1, 63, 255});
+    all_refs(4, refs);
+    refs.push_front(tok(CTL_EMPTY));
+    case_bv("bitvector_last_bit", SCAN_BITVECTOR, 256, refs);
+    do_flush();
+    make_bv_fibers(0, 64, '{63, -1, 0, 63});
+    all_refs(4, refs);
+    case_bv("bitvector_dim64_last_bit", SCAN_BV_VALUE, 64, refs);
+    do_flush();
+    make_bv_level(0, 4096, 1, 3, 1'b0);
+    all_refs(1, refs);
+    case_bv("bitvector_all_ones", SCAN_BV_VALUE, 4096, refs);
+    do_flush();
+    make_bv_level(0, 65, 8, 3, 1'b0);
+    all_refs(8, refs);
+    case_bv("bitvector_all_ones_dim65", SCAN_BITVECTOR, 65, refs);
+    do_flush();
+    // the same fiber twice in a row, where one word holds each fiber
+    make_bv_level(0, 50, 4, 0, 1'b0);
+    refs = {tok(CTL_DATA, 2), tok(CTL_DATA, 2), tok(CTL_DATA, 3), tok(CTL_DATA, 3), tok(CTL_S0),
+            tok(CTL_DONE)};
+    seg_a[0][3] = seg_a[0][2] + 1;
+    mask_a[0][2] = 64'h0000_0001_0000_8000;
+    for (int f = 3; f < 5; f++) begin
+      seg_a[0][f] = seg_a[0][f-1] + $countones(mask_a[0][f-1]);
+    end
+    while (val_a[0].size() < seg_a[0][4]) begin
+      val_a[0].push_back($urandom_range(32'hFFFF, 0));
+    end
+    case_bv("bitvector_repeat_one_word", SCAN_BV_VALUE, 50, refs);
+    do_flush();
+    // more set bits than the pair gives: the lowest n, then the next fiber
+    make_bv_level(0, 640, 6, 3, 1'b0);
+    for (int f = 1; f <= 6; f++) begin
+      seg_a[0][f] = seg_a[0][f-1] + (f == 6 ? 200 : 3 * f);
+    end
+    all_refs(6, refs);
+    case_bv("bitvector_more_bits", SCAN_BITVECTOR, 640, refs);
+    do_flush();
+    // a later fiber whose words lie partly past the region, its bits inside
+    make_bv_fibers(0, 1024, '{100, 5, 7});
+    all_refs(3, refs);
+    place(1, 0, 0, seg_a[0], 32);
+    place_mask(0, 0, 1, 100, 36);
+    run_scan(0, "bitvector_region_edge", scan_config(
+             SCAN_BITVECTOR, ROOT_OFF, 1'b0, at(1, 0), at(0, 1), at(2, 2), 1024), refs);
+    do_flush();
+    // a fiber that runs off the tile, its one bit in the tile's last lines
+    make_bv_fibers(0, 64000, '{-1, -1, -1, -1, 5});
+    fill_gap_max = 0;
+    place(1, 0, 0, seg_a[0], 32);
+    place_mask(0, 0, 1, 0, 4096);
+    run_scan(0, "bitvector_tile_edge", scan_config(
+             SCAN_BITVECTOR, ROOT_OFF, 1'b0, at(1, 0), at(0, 1), at(2, 2), 64000), {
+             tok(CTL_DATA, 4), tok(CTL_S0), tok(CTL_DONE)});
+    fill_gap_max = 4;
+    do_flush();
+    // root modes
+    make_bv_level(0, 300, 2, 2, 1'b0);
+    case_bv("bitvector_root_once", SCAN_BITVECTOR, 300, none, ROOT_ONCE);
+    do_flush();
+    refs = {tok(CTL_DATA, 7), tok(CTL_EMPTY), tok(CTL_S0), tok(CTL_DATA, 99), tok(CTL_S0),
+            tok(CTL_S1), tok(CTL_DONE)};
+    case_bv("bitvector_root_per_token", SCAN_BV_VALUE, 300, refs, ROOT_PER_TOKEN);
+    do_flush();
+
+    // bitvector errors
+    make_bv_fibers(0, 200, '{10, 150, 20});
+    seg_a[0][2] = seg_a[0][2] + 1;
+    seg_a[0][3] = seg_a[0][3] + 1;
+    case_bv_err("bitvector_fewer_bits", 200, {tok(CTL_DATA, 0), tok(CTL_DATA, 1),
+                tok(CTL_DATA, 2)}, mask_a[0].size());
+    do_flush();
+    make_bv_fibers(0, 70, '{3, 69});
+    mask_a[0][3][6] = 1'b1;
+    seg_a[0][2] = seg_a[0][2] + 1;
+    case_bv_err("bitvector_bit_past_dim", 70, {tok(CTL_DATA, 0), tok(CTL_DATA, 1)},
+                mask_a[0].size());
+    do_flush();
+    make_bv_fibers(0, 1024, '{100, 5, 900});
+    case_bv_err("bitvector_word_past_region", 1024, {tok(CTL_DATA, 0), tok(CTL_DATA, 1),
+                tok(CTL_DATA, 2)}, 36);
+    do_flush();
+    make_bv_fibers(0, 64, '{1});
+    case_bv_err("bitvector_ref_past_tile", 64, {tok(CTL_DATA, 0), tok(CTL_DATA, 5000)}, 4);
+    do_flush();
+    make_bv_fibers(0, 65536, '{1, 2, 3, 4, 5});
+    case_bv_err("bitvector_mask_past_tile", 65536, {tok(CTL_DATA, 4)}, 4);
+    do_flush();
+
+    // flush in mid-fiber, then a compressed fiber at once
+    make_bv_level(0, 4096, 1, 3, 1'b0);
+    all_refs(1, refs);
+    fork
+      case_bv("bitvector_flush_victim", SCAN_BITVECTOR, 4096, refs);
+    join_none
+    while (scan_got[0][0].size() < 300) begin
+      @(posedge clk);
+    end
+    disable fork;
+    abrupt_flush();
+    case_compressed("compressed_after_bv_flush", SCAN_CMP_VALUE, 1'b0, 1, 0, 2);
     do_flush();
 
     // writer
@@ -1645,6 +2207,81 @@ module tb_scanner;
 
     // unsupported writer mode
     case_writer_bad_mode();
+    do_flush();
+
+    // bitvector writer
+    case_writer_mask("writer_mask_dim1", WRITE_CRD, 1, {
+                     tok(CTL_DATA, 0), tok(CTL_S0), tok(CTL_S0), tok(CTL_DATA, 0), tok(CTL_S0),
+                     tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim64", WRITE_CRD, 64, {
+                     tok(CTL_DATA, 0), tok(CTL_DATA, 5), tok(CTL_DATA, 63), tok(CTL_S0),
+                     tok(CTL_DATA, 63), tok(CTL_S0), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim65", WRITE_CRD, 65, {
+                     tok(CTL_DATA, 64), tok(CTL_S0), tok(CTL_DATA, 0), tok(CTL_DATA, 64),
+                     tok(CTL_S0), tok(CTL_S0), tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim70", WRITE_CRD, 70, {
+                     tok(CTL_DATA, 3), tok(CTL_DATA, 64), tok(CTL_DATA, 69), tok(CTL_S0),
+                     tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_dim65536", WRITE_CRD, BV_DIM_MAX, {
+                     tok(CTL_DATA, 0), tok(CTL_DATA, 4095), tok(CTL_DATA, 65535), tok(CTL_S0),
+                     tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_empty", WRITE_CRD, 300, {tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_last_bit", WRITE_CRD, 640, {
+                     tok(CTL_DATA, 639), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_skipped_words", WRITE_CRD, 1024, {
+                     tok(CTL_DATA, 3), tok(CTL_DATA, 200), tok(CTL_DATA, 900), tok(CTL_S0),
+                     tok(CTL_DATA, 64), tok(CTL_DATA, 65), tok(CTL_DATA, 1023), tok(CTL_S0),
+                     tok(CTL_S1), tok(CTL_DONE)});
+    do_flush();
+    case_writer_mask("writer_mask_no_fibers", WRITE_CRD, 64, {tok(CTL_DONE)});
+    do_flush();
+    begin
+      fb_token_t stream[$];
+      mask_fibers(300, 12, 40, stream);
+      case_writer_mask("writer_mask_crd_val", WRITE_CRD_VAL, 300, stream);
+      do_flush();
+      mask_fibers(2000, 9, 300, stream);
+      case_writer_mask("writer_mask_crd_val_sparse", WRITE_CRD_VAL, 2000, stream);
+      do_flush();
+      mask_fibers(129, 10, 3, stream);
+      case_writer_mask("writer_mask_crd_dense_fibers", WRITE_CRD, 129, stream);
+      do_flush();
+    end
+    case_writer_mask_err("writer_mask_region", 100, {
+                         tok(CTL_DATA, 5), tok(CTL_DATA, 100), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_REGION);
+    do_flush();
+    case_writer_mask_err("writer_mask_region_max", 65536, {
+                         tok(CTL_DATA, 32'hFFFF_FFFF), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_REGION);
+    do_flush();
+    case_writer_mask_err("writer_mask_order", 100, {
+                         tok(CTL_DATA, 70), tok(CTL_DATA, 70), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_ORDER);
+    do_flush();
+    case_writer_mask_err("writer_mask_order_word", 100, {
+                         tok(CTL_DATA, 70), tok(CTL_DATA, 3), tok(CTL_S0), tok(CTL_DONE)}, 1000,
+                         SERR_ORDER);
+    do_flush();
+    case_writer_mask_err("writer_mask_overflow", 128, {
+                         tok(CTL_DATA, 1), tok(CTL_DATA, 70), tok(CTL_S0), tok(CTL_DATA, 5),
+                         tok(CTL_S0), tok(CTL_DONE)}, 5, SERR_OVERFLOW);
+    do_flush();
+    case_writer_mask_err("writer_mask_overflow_odd_cap", 128, {
+                         tok(CTL_DATA, 1), tok(CTL_S0), tok(CTL_DONE)}, 3, SERR_OVERFLOW);
+    do_flush();
+    case_writer_mask_err("writer_mask_done_in_fiber", 64, {tok(CTL_DATA, 4), tok(CTL_DONE)}, 1000,
+                         SERR_STOP);
+    do_flush();
+    case_writer_mask_err("writer_mask_s1_in_fiber", 64, {
+                         tok(CTL_DATA, 4), tok(CTL_S1), tok(CTL_DONE)}, 1000, SERR_STOP);
     do_flush();
 
     // levels without stops
@@ -1819,6 +2456,60 @@ module tb_scanner;
           $error("%s: below 0.9 values a cycle beside a second reader", name);
           errors++;
         end
+      end
+    end
+
+    // bitvector rates
+    begin
+      real crd_rate;
+      real word_rate;
+      longint unsigned cycles;
+      int unsigned dims[2] = '{512, 4096};
+      foreach (dims[d]) begin
+        for (int m = 0; m < 2; m++) begin
+          string name;
+          if (m) begin
+            name = $sformatf("bv_value_rate_%0d", dims[d]);
+          end else begin
+            name = $sformatf("bv_rate_%0d", dims[d]);
+          end
+          measure_bv(name, m ? SCAN_BV_VALUE : SCAN_BITVECTOR, dims[d], 32768 / dims[d], 1,
+                     1'b1, crd_rate, word_rate, cycles);
+          do_flush();
+          $display("MEASURE scanner_%s=%0.3f", name, crd_rate);
+          if (crd_rate < 0.9) begin
+            $error("%s: %0.3f coordinates a cycle, below 0.9", name, crd_rate);
+            errors++;
+          end
+        end
+      end
+      measure_bv("bv_sparse_rate", SCAN_BITVECTOR, 4096, 16, 2, 1'b1, crd_rate, word_rate,
+                 cycles);
+      do_flush();
+      $display("MEASURE scanner_bv_sparse_rate=%0.3f", word_rate);
+      if (word_rate < 0.45) begin
+        $error("bv_sparse_rate: %0.3f mask words a cycle, below 0.45", word_rate);
+        errors++;
+      end
+      // 4,096 coordinates and the S0 from the start, with 1 % for the first reads
+      measure_bv("bv_ones_rate", SCAN_BITVECTOR, 4096, 1, 3, 1'b0, crd_rate, word_rate, cycles);
+      do_flush();
+      $display("MEASURE scanner_bv_ones_rate=%0.3f", 4097.0 / real'(cycles));
+      if (real'(cycles) > 4097.0 * 1.01) begin
+        $error("bv_ones_rate: %0d cycles for 4,096 coordinates and the S0", cycles);
+    // bitvector writer rates
+    begin
+      real crd_rate;
+      real burst_rate;
+      real drain_rate;
+      measure_writer_mask(crd_rate, burst_rate, drain_rate);
+      $display("MEASURE writer_bv_crd_rate=%0.3f", crd_rate);
+      $display("MEASURE writer_bv_zero_rate=%0.3f", burst_rate);
+      $display("MEASURE writer_bv_drain_rate=%0.3f", drain_rate);
+      if (crd_rate < 0.95 || burst_rate < 0.95 || drain_rate < 0.475) begin
+        $error("writer mask rates %0.3f %0.3f %0.3f below 0.95 of 1, 1 and 0.5", crd_rate,
+               burst_rate, drain_rate);
+        errors++;
       end
     end
 

@@ -13,8 +13,10 @@ rtl/cluster/fb_scanner_port.sv
 rtl/cluster/fb_scanner_mem.sv
 rtl/cluster/fb_scanner_out.sv
 rtl/cluster/fb_scanner_task.sv
+rtl/cluster/fb_scanner_bv.sv
 rtl/cluster/fb_scanner.sv
 rtl/cluster/fb_writer_pack.sv
 rtl/cluster/fb_writer_port.sv
+rtl/cluster/fb_writer_mask.sv
 rtl/cluster/fb_writer.sv
 dv/unit/scanner/tb_scanner.sv
