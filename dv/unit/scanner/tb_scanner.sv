@@ -799,7 +799,6 @@ module tb_scanner;
         enable: 1'b1,
         mode: mode,
         val_wide: wide,
-        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
@@ -858,7 +857,6 @@ module tb_scanner;
         enable: 1'b1,
         mode: WRITE_CRD_VAL,
         val_wide: 1'b0,
-        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
@@ -1238,7 +1236,6 @@ module tb_scanner;
         enable: 1'b1,
         mode: fb_write_mode_e'(2'd3),
         val_wide: 1'b0,
-        mask: 1'b0,
         seg: at(0, 1),
         crd: at(1, 2),
         val: at(2, 3),
@@ -2497,6 +2494,10 @@ module tb_scanner;
       $display("MEASURE scanner_bv_ones_rate=%0.3f", 4097.0 / real'(cycles));
       if (real'(cycles) > 4097.0 * 1.01) begin
         $error("bv_ones_rate: %0d cycles for 4,096 coordinates and the S0", cycles);
+        errors++;
+      end
+    end
+
     // bitvector writer rates
     begin
       real crd_rate;
