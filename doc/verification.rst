@@ -1902,10 +1902,17 @@ their blocks. Both name the statements they were drawn on again (the value
 unit's flush and the clear of the write error when it is taken). M31 names
 the read error register's reset again, which the command read slices moved.
 M42 (an append to a full OUTPUT region taken as eligible) survived the
-scanner unit test in the run of ``.ci/run`` on this tree (its slow-drain
-writer case passes with the fault, and the cause was not traced), and is run against
-the cluster unit test, where the tile's ``used_bounded`` assertion and the
-testbench's checks fail on it.
+scanner unit test in one run of ``.ci/run``. The test's writer cases draw
+their fibers at random, and with that run's draws no writer append met a
+full region, which the tile's ``used_bounded`` assertion would have reported
+with the fault in place (the slow-drain case drew 7 coordinates, which fit
+in its one-line regions). The scanner test now has a directed case,
+``writer_held_drain``, which holds the drain until the writer stalls on a
+full one-line coordinate region, checks that exactly the region's four words
+of coordinates were appended, and then checks every drained word. M42 is run
+against the scanner unit test again. Both simulators report the tile's
+``used_bounded`` assertion on it, and the new case's own checks fail as well
+(in Verilator once the run is let go on past its first error).
 
 Layout
 ------

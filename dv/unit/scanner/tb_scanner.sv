@@ -881,6 +881,90 @@ module tb_scanner;
     $display("case %s: stream error %0d", name, wr_err.code);
   endtask
 
+  // One-line regions whose drain is held until the writer stalls on the coordinate region, which
+  // fills first. The writer must stop at exactly the four words it holds, and every held word must
+  // drain unchanged once the drain is released.
+  task automatic case_writer_held_drain();
+    int unsigned lengths[3] = '{16, 12, 12};
+    int unsigned seg[$];
+    int unsigned crd[$];
+    int unsigned val[$];
+    int unsigned crd_held;
+    int unsigned val_held;
+    longint unsigned start;
+    seg = {0};
+    foreach (lengths[f]) begin
+      for (int i = 0; i < lengths[f]; i++) begin
+        crd.push_back(3 * i + f);
+        val.push_back(16'hA000 + 16'h100 * f + i);
+        wr_in_q[0].push_back(tok(CTL_DATA, crd[$]));
+        wr_in_q[1].push_back(tok(CTL_DATA, val[$]));
+      end
+      seg.push_back(crd.size());
+      wr_in_q[0].push_back(tok(CTL_S0));
+      wr_in_q[1].push_back(tok(CTL_S0));
+    end
+    for (int i = 0; i < 2; i++) begin
+      wr_in_q[i].push_back(tok(CTL_S1));
+      wr_in_q[i].push_back(tok(CTL_DONE));
+    end
+
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(1)
+      };
+      drain_region[a] = a + 1;
+      drain_left[a] = 0;
+    end
+    drain_gap_max = 0;
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: WRITE_CRD_VAL,
+        val_wide: 1'b0,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: 1000,
+        crd_cap: 1000,
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
+    };
+
+    // drain held
+    start = cycle;
+    repeat (300) @(posedge clk);
+    crd_held = wr_count[ARRAY_CRD].elements;
+    val_held = wr_count[ARRAY_VAL].elements;
+    if (wr_done || wr_err.valid || crd_held != 8 || val_held > 16) begin
+      $error("writer_held_drain: %0d coordinates and %0d values appended, done %0b, error %0b",
+             crd_held, val_held, wr_done, wr_err.valid);
+      errors++;
+    end
+
+    // drain released
+    drain_left[0] = (seg.size() * 32 + WORD_W - 1) / WORD_W;
+    drain_left[1] = (crd.size() * 32 + WORD_W - 1) / WORD_W;
+    drain_left[2] = (val.size() * 16 + WORD_W - 1) / WORD_W;
+    while ((!wr_done || drain_left[0] + drain_left[1] + drain_left[2] != 0)
+           && cycle - start < CASE_CYCLES && !wr_err.valid) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (!wr_done || wr_err.valid) begin
+      $error("writer_held_drain: done %0b, error %0b code %0d", wr_done, wr_err.valid, wr_err.code);
+      errors++;
+    end
+    check_array("writer_held_drain seg", 0, 32, seg, wr_count[ARRAY_SEG].elements);
+    check_array("writer_held_drain crd", 1, 32, crd, wr_count[ARRAY_CRD].elements);
+    check_array("writer_held_drain val", 2, 16, val, wr_count[ARRAY_VAL].elements);
+    $display("case writer_held_drain: %0d coordinates and %0d values held, %0d cycles", crd_held,
+             val_held, cycle - start);
+  endtask
+
   // bitvector writer: expected arrays from the coordinate stream, a mask word is entries 2w, 2w + 1
   function automatic void mask_model(input int unsigned dim, input fb_token_t crd_stream[$],
                                      output int unsigned seg[$], output int unsigned mask[$],
@@ -2188,6 +2272,8 @@ module tb_scanner;
     case_writer("writer_crd_val_wide", WRITE_CRD_VAL, 1'b1, 64, 0);
     do_flush();
     case_writer("writer_dense_narrow", WRITE_DENSE, 1'b0, 1, 3);
+    do_flush();
+    case_writer_held_drain();
     do_flush();
     case_writer_err("writer_overflow", {
                     tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_DATA, 3), tok(CTL_S0), tok(CTL_DONE)
