@@ -1895,8 +1895,12 @@ lines are datapath logic, so eight rows are in control and four in datapath
 logic. The scalar stream check is placed in several units and is run against
 the primitives test. The twelve rows were run three at a time against their
 unit tests, and all twelve were killed. M174 (``AWREADY`` raised while a
-write response waits) is killed by an assertion in the register block, and
-the testbench's own checks pass with it.
+write response waits, or while a write address waits for its data) was at
+first killed only by an assertion in the register block. The command
+processor's testbench now fails at any edge at which a slave ready is high
+between its channel's handshake and the response, and offers the address and
+the data of some writes apart, so its own check kills M174 with the
+assertions compiled out as well.
 Lines added above M53 and M141 had moved them onto the reset branches of
 their blocks. Both name the statements they were drawn on again (the value
 unit's flush and the clear of the write error when it is taken). M31 names

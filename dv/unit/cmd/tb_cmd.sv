@@ -537,32 +537,81 @@ module tb_cmd;
     end
   end
 
-  // register access
+  // The slave serves one write and one read at a time, so a ready must stay low from the handshake
+  // of its channel until the response handshake. Both response readies are tied high here.
+  logic aw_open;
+  logic w_open;
+  logic ar_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open <= 1'b0;
+      w_open  <= 1'b0;
+      ar_open <= 1'b0;
+    end else begin
+      if (aw_open && awready) begin
+        fail("AWREADY high while a write waits for its response");
+      end
+      if (w_open && wready) begin
+        fail("WREADY high while a write waits for its response");
+      end
+      if (ar_open && arready) begin
+        fail("ARREADY high while a read waits for its data");
+      end
+
+      if (bvalid) begin
+        aw_open <= 1'b0;
+        w_open  <= 1'b0;
+      end
+      if (awvalid && awready) begin
+        aw_open <= 1'b1;
+      end
+      if (wvalid && wready) begin
+        w_open <= 1'b1;
+      end
+      if (rvalid) begin
+        ar_open <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        ar_open <= 1'b1;
+      end
+    end
+  end
+
+  // register access, the address or data offered the given number of cycles late
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
-                           input logic [1:0] expect_resp = 2'b00);
+                           input logic [1:0] expect_resp = 2'b00, input int unsigned aw_delay = 0,
+                           input int unsigned w_delay = 0);
     logic aw_done;
     logic w_done;
     logic aw_hs;
     logic w_hs;
+    int unsigned waited;
     aw_done = 1'b0;
     w_done  = 1'b0;
+    waited  = 0;
     @(negedge clk);
     awaddr  = addr;
-    awvalid = 1'b1;
+    awvalid = aw_delay == 0;
     wdata   = data;
     wstrb   = 4'hF;
-    wvalid  = 1'b1;
+    wvalid  = w_delay == 0;
     while (!(aw_done && w_done)) begin
       aw_hs = awvalid && awready;
       w_hs  = wvalid && wready;
       @(negedge clk);
+      waited++;
       if (aw_hs) begin
         awvalid = 1'b0;
         aw_done = 1'b1;
+      end else if (!aw_done && waited >= aw_delay) begin
+        awvalid = 1'b1;
       end
       if (w_hs) begin
         wvalid = 1'b0;
         w_done = 1'b1;
+      end else if (!w_done && waited >= w_delay) begin
+        wvalid = 1'b1;
       end
     end
     while (!bvalid) begin
@@ -993,6 +1042,16 @@ module tb_cmd;
     // INT_STATUS clears only what is set
     reg_write(REG_INT_STATUS, 32'hFFFF_FFFF);
     reg_expect(REG_INT_STATUS, 32'd0);
+
+    // address and data apart, in either order
+    $display("tb_cmd: cycle %0d: address and data apart", cycle);
+    reg_write(REG_WDOG_LIMIT, 32'h0000_1234, 2'b00, 0, 4);
+    reg_expect(REG_WDOG_LIMIT, 32'h0000_1234);
+    reg_write(REG_WDOG_LIMIT, 32'h0000_5678, 2'b00, 3, 0);
+    reg_expect(REG_WDOG_LIMIT, 32'h0000_5678);
+    reg_write(16'h0030, 32'hFFFF_FFFF, 2'b10, 0, 2);
+    reg_write(REG_WDOG_LIMIT, 32'd1_000_000, 2'b00, 1, 0);
+    reg_expect(REG_WDOG_LIMIT, 32'd1_000_000);
   endtask
 
   task automatic setup_rings(input int unsigned cq_log2 = 3);
