@@ -9,6 +9,7 @@ rtl/cluster/fb_scanner_mem.sv
 rtl/cluster/fb_scanner_out.sv
 rtl/cluster/fb_scanner_task.sv
 rtl/cluster/fb_scanner_bv.sv
+rtl/cluster/fb_scanner_emit.sv
 rtl/cluster/fb_scanner.sv
 rtl/cluster/fb_writer_pack.sv
 rtl/cluster/fb_writer_port.sv

@@ -1,5 +1,3 @@
-`include "fb_assert.svh"
-
 module fb_scanner
   import fb_pkg::*;
   import fb_scanner_pkg::*;
@@ -32,14 +30,6 @@ module fb_scanner
 
   localparam int unsigned ARRAYS = 3;
   localparam int unsigned WORD_INDEX_W = DATA_W;
-  localparam int unsigned HALF_W = DATA_W / 2;
-
-  typedef struct packed {
-    task_kind_e        kind;
-    logic [1:0]        level;
-    logic [DATA_W-1:0] start;
-    logic [DATA_W-1:0] count;
-  } desc_t;
 
   // mode decode
   logic mode_seg;
@@ -361,200 +351,49 @@ module fb_scanner
   );
 
   // emitter
-  logic cur_valid_q;
-  task_kind_e cur_kind_q;
-  logic [1:0] cur_level_q;
-  logic [DATA_W-1:0] pos_q;
-  logic [DATA_W-1:0] idx_q;
-  logic [DATA_W-1:0] left_q;
-  logic emit_done_q;
-
-  logic crd_held_valid_q;
-  logic [WORD_INDEX_W-1:0] crd_held_addr_q;
-  logic [WORD_W-1:0] crd_held_data_q;
-  logic val_held_valid_q;
-  logic [WORD_INDEX_W-1:0] val_held_addr_q;
-  logic [WORD_W-1:0] val_held_data_q;
-
   logic [N_OUT-1:0] out_en;
   logic [N_OUT-1:0] skid_ready;
   logic [N_OUT-1:0] skid_push;
   fb_token_t [N_OUT-1:0] emit_token;
-  logic out_room;
-  logic data_phase;
-  logic crd_need;
-  logic val_need;
-  logic [WORD_INDEX_W-1:0] crd_word;
-  logic [WORD_INDEX_W-1:0] val_word;
-  logic crd_hit;
-  logic val_hit;
-  logic crd_ok;
-  logic val_ok;
-  logic bv_need;
-  logic bv_ok;
-  logic bv_bit_valid;
-  logic bv_pop;
   logic bv_err;
-  logic [DATA_W-1:0] bv_crd;
-  logic fire;
-  logic finish;
-  logic cur_load;
-  logic [WORD_W-1:0] crd_line;
-  logic [WORD_W-1:0] val_line;
-  logic [DATA_W-1:0] crd_value;
-  logic [DATA_W-1:0] val_value;
 
   // out0 carries nothing in lookup mode
   assign out_en[0] = cfg_i.out0_en && !mode_lookup;
   assign out_en[1] = cfg_i.out1_en;
-  assign out_room = (!out_en[0] || skid_ready[0]) && (!out_en[1] || skid_ready[1]);
 
-  assign data_phase = cur_kind_q == TASK_RANGE && left_q != '0;
-  assign crd_need = data_phase && mode_seg;
-  assign val_need = (data_phase && val_fiber) || cur_kind_q == TASK_VALUE;
-  assign crd_word = {1'b0, pos_q[DATA_W-1:1]};
-  assign val_word = cfg_i.val_wide ? {1'b0, pos_q[DATA_W-1:1]} : {2'b00, pos_q[DATA_W-1:2]};
-  assign crd_hit = crd_held_valid_q && (crd_held_addr_q == crd_word);
-  assign val_hit = val_held_valid_q && (val_held_addr_q == val_word);
-  assign crd_ok = !crd_need || crd_hit || word_valid[ARRAY_CRD];
-  assign val_ok = !val_need || val_hit || word_valid[ARRAY_VAL];
-  assign bv_need = cur_valid_q && data_phase && mode_bv;
-  assign bv_ok = !bv_need || bv_bit_valid;
-
-  assign fire = cur_valid_q && run && out_room && crd_ok && val_ok && bv_ok;
-  assign finish = fire && !data_phase;
-  assign cur_load = run && (!cur_valid_q || finish);
-  assign emit_pop = cur_load && emit_valid;
-
-  assign word_pop[ARRAY_CRD] = (fire && crd_need && !crd_hit) || bv_pop;
-  assign word_pop[ARRAY_VAL] = fire && val_need && !val_hit;
-
-  assign crd_line = crd_hit ? crd_held_data_q : word_data[ARRAY_CRD];
-  assign val_line = val_hit ? val_held_data_q : word_data[ARRAY_VAL];
-  assign crd_value = pos_q[0] ? crd_line[WORD_W-1:DATA_W] : crd_line[DATA_W-1:0];
-
-  always_comb begin
-    val_value = '0;
-    if (cfg_i.val_wide) begin
-      val_value = pos_q[0] ? val_line[WORD_W-1:DATA_W] : val_line[DATA_W-1:0];
-    end else begin
-      unique case (pos_q[1:0])
-        2'd0: val_value[HALF_W-1:0] = val_line[HALF_W-1:0];
-        2'd1: val_value[HALF_W-1:0] = val_line[2*HALF_W-1:HALF_W];
-        2'd2: val_value[HALF_W-1:0] = val_line[3*HALF_W-1:2*HALF_W];
-        default: val_value[HALF_W-1:0] = val_line[4*HALF_W-1:3*HALF_W];
-      endcase
-    end
-  end
-
-  // tokens of the current descriptor
-  always_comb begin
-    emit_token[0].ctl = CTL_DATA;
-    emit_token[0].data = mode_seg ? crd_value : (mode_bv ? bv_crd : idx_q);
-    emit_token[1].ctl = CTL_DATA;
-    emit_token[1].data = val_fiber ? val_value : pos_q;
-    skid_push = {N_OUT{fire}} & out_en;
-    unique case (cur_kind_q)
-      TASK_RANGE: begin
-        if (!data_phase) begin
-          emit_token[0] = '{ctl: CTL_S0, data: '0};
-          emit_token[1] = '{ctl: CTL_S0, data: '0};
-        end
-      end
-      TASK_STOP: begin
-        emit_token[0] = '{ctl: fb_stop(cur_level_q), data: '0};
-        emit_token[1] = '{ctl: fb_stop(cur_level_q), data: '0};
-      end
-      TASK_DONE: begin
-        emit_token[0] = '{ctl: CTL_DONE, data: '0};
-        emit_token[1] = '{ctl: CTL_DONE, data: '0};
-      end
-      TASK_VALUE: emit_token[1].data = val_value;
-      default: emit_token[1].data = '0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_kind_q <= TASK_RANGE;
-      cur_level_q <= '0;
-      pos_q <= '0;
-      idx_q <= '0;
-      left_q <= '0;
-      emit_done_q <= 1'b0;
-      crd_held_valid_q <= 1'b0;
-      crd_held_addr_q <= '0;
-      val_held_valid_q <= 1'b0;
-      val_held_addr_q <= '0;
-    end else if (flush_i) begin
-      cur_valid_q <= 1'b0;
-      emit_done_q <= 1'b0;
-      crd_held_valid_q <= 1'b0;
-      val_held_valid_q <= 1'b0;
-    end else begin
-      if (cur_load) begin
-        cur_valid_q <= emit_valid;
-        cur_kind_q <= emit_head.kind;
-        cur_level_q <= emit_head.level;
-        pos_q <= emit_head.start;
-        idx_q <= '0;
-        left_q <= emit_head.count;
-      end else if (fire && data_phase) begin
-        pos_q  <= pos_q + 1'b1;
-        idx_q  <= idx_q + 1'b1;
-        left_q <= left_q - 1'b1;
-      end
-      if (finish && cur_kind_q == TASK_DONE) begin
-        emit_done_q <= 1'b1;
-      end
-      if (word_pop[ARRAY_CRD]) begin
-        crd_held_valid_q <= 1'b1;
-        crd_held_addr_q  <= crd_word;
-      end
-      if (word_pop[ARRAY_VAL]) begin
-        val_held_valid_q <= 1'b1;
-        val_held_addr_q  <= val_word;
-      end
-      // rows share word offsets, so a new row never hits the held word
-      if (cur_load && mode_gather) begin
-        val_held_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (word_pop[ARRAY_CRD]) begin
-      crd_held_data_q <= word_data[ARRAY_CRD];
-    end
-    if (word_pop[ARRAY_VAL]) begin
-      val_held_data_q <= word_data[ARRAY_VAL];
-    end
-  end
-
-  // mask words
-  fb_scanner_bv #(
-      .WORD_INDEX_W(WORD_INDEX_W)
-  ) u_bv (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .enable_i    (run && mode_bv),
-      .dim_i       (cfg_i.dim),
-      .word_valid_i(word_valid[ARRAY_CRD]),
-      .word_data_i (word_data[ARRAY_CRD]),
-      .word_err_i  (word_err[ARRAY_CRD]),
-      .word_pop_o  (bv_pop),
-      .stuck_i     (stuck[ARRAY_CRD]),
-      .need_i      (bv_need && run),
-      .last_i      (left_q == DATA_W'(1)),
-      .take_i      (fire && bv_need),
-      .bit_valid_o (bv_bit_valid),
-      .crd_o       (bv_crd),
-      .close_o     (close[ARRAY_CRD]),
-      .cut_o       (cut[ARRAY_CRD]),
-      .cut_left_o  (cut_left[ARRAY_CRD]),
-      .err_o       (bv_err)
+  fb_scanner_emit #(
+      .WORD_INDEX_W(WORD_INDEX_W),
+      .N_OUT       (N_OUT)
+  ) u_emit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .run_i           (run),
+      .mode_seg_i      (mode_seg),
+      .mode_gather_i   (mode_gather),
+      .mode_bv_i       (mode_bv),
+      .val_fiber_i     (val_fiber),
+      .val_wide_i      (cfg_i.val_wide),
+      .out_en_i        (out_en),
+      .dim_i           (cfg_i.dim),
+      .desc_valid_i    (emit_valid),
+      .desc_i          (emit_head),
+      .desc_pop_o      (emit_pop),
+      .crd_word_valid_i(word_valid[ARRAY_CRD]),
+      .crd_word_data_i (word_data[ARRAY_CRD]),
+      .crd_word_err_i  (word_err[ARRAY_CRD]),
+      .crd_stuck_i     (stuck[ARRAY_CRD]),
+      .crd_word_pop_o  (word_pop[ARRAY_CRD]),
+      .val_word_valid_i(word_valid[ARRAY_VAL]),
+      .val_word_data_i (word_data[ARRAY_VAL]),
+      .val_word_pop_o  (word_pop[ARRAY_VAL]),
+      .crd_close_o     (close[ARRAY_CRD]),
+      .crd_cut_o       (cut[ARRAY_CRD]),
+      .crd_cut_left_o  (cut_left[ARRAY_CRD]),
+      .bv_err_o        (bv_err),
+      .token_ready_i   (skid_ready),
+      .token_push_o    (skid_push),
+      .token_o         (emit_token)
   );
 
   // output registers
@@ -599,31 +438,5 @@ module fb_scanner
   end
 
   assign err_o = err_q;
-
-  // assertions
-  `FB_ASSERT(emit_after_done, !(cur_valid_q && emit_done_q))
-  `FB_ASSERT(gather_load_no_pop, cur_load && mode_gather |-> !word_pop[ARRAY_VAL])
-  `FB_ASSERT(bv_no_crd_hold, mode_bv |-> !crd_need)
-
-`ifdef FB_ASSERTIONS_ON
-  // a bitvector fiber that reaches its S0 carried exactly its pair's count
-  logic [DATA_W-1:0] bv_count_q;
-  logic [DATA_W-1:0] bv_taken_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bv_count_q <= '0;
-      bv_taken_q <= '0;
-    end else if (cur_load) begin
-      bv_count_q <= emit_head.count;
-      bv_taken_q <= '0;
-    end else if (fire && bv_need) begin
-      bv_taken_q <= bv_taken_q + 1'b1;
-    end
-  end
-
-  `FB_ASSERT(bv_count_exact,
-             finish && mode_bv && cur_kind_q == TASK_RANGE |-> bv_taken_q == bv_count_q)
-`endif
 
 endmodule

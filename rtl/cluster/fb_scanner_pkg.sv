@@ -29,4 +29,12 @@ package fb_scanner_pkg;
     logic [INDEX_W-1:0] range_end;
   } queued_task_t;
 
+  // a fiber or token of the task queue, from the segment pair to the emitter
+  typedef struct packed {
+    task_kind_e        kind;
+    logic [1:0]        level;
+    logic [DATA_W-1:0] start;
+    logic [DATA_W-1:0] count;
+  } desc_t;
+
 endpackage
