@@ -3010,8 +3010,12 @@ of each fiber. A word with one set bit or none takes one cycle to emit, so
 such fibers are bound by the port's share at 0.5 words a cycle. Words past
 a fiber's last set bit cost grants too when a read ahead has fetched them,
 which is why that row takes fibers whose last set bit lies in their last
-word. The segment array is kept in another tile because a segment word read
-through the same port costs half a grant for every four words, which gives
+word. From the fiber's n-th coordinate such words leave the word buffer one
+a cycle, and the next fiber's first word waits behind them, so a fiber that
+ends early can cost emit cycles as well. A reference repeated at W = 1 reads
+its word again. No target covers either case. The segment array is kept in
+another tile because a segment word read through the same port costs half a
+grant for every four words, which gives
 4 words in 9 cycles (0.44). For the same reason a BV_VALUE scanner with
 16-bit values in its mask tile gets 8 mask words and 4 value words in 24
 cycles for a fiber of 16, about 0.67 coordinates a cycle. The reads that run
