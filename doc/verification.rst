@@ -1975,12 +1975,12 @@ in front of the pins.
 
 The units below were laid out with ``make pnr UNIT=<module>`` and checked
 with ``make equiv UNIT=<module>`` on the RTL with the registered unit
-boundaries and the tile ports' queues. The writer was run with
-``NUM_CORES=4`` on commit 8737515, in which it counts an element for the DMA
-only once the element's word is appended to its region, and its RTL is the
-same in the release. The other units were
-run with ``NUM_CORES=3``, the command processor and the merge-accumulator on
-commit 3558287 and the rest on its parent, whose RTL differs only in the
+boundaries and the tile ports' queues, each with ``NUM_CORES=3``. The
+scanner and the writer, which hold the bitvector modes of release 1.1, were
+run with them, the writer on commit a24e1a3 and the scanner on commit
+43b18bf, in which the scanner's emit stage stands in ``fb_scanner_emit``.
+The writer's RTL is the same on 43b18bf. The command processor and the merge-accumulator were run
+on commit 3558287 and the rest on its parent, whose RTL differs only in the
 value of the ID register, which none of them contains. Their RTL is the same
 on commit fb9ee76, apart from the macros' simulation models, which neither
 synthesis nor equivalence reads. Cells are standard cells with tap cells,
@@ -2046,12 +2046,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 6,615
+     - 7,830
      - 0
-     - 851
+     - 996
      - 51%
-     - 464 / 45
-     - 984 / 13
+     - 399 / 53
+     - 970 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
@@ -2082,12 +2082,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_scanner``
-     - 17,763
+     - 19,921
      - 0
-     - 2,399
+     - 2,684
      - 49%
-     - 307 / 23
-     - 989 / 7
+     - 224 / 25
+     - 967 / 8
      - 0
      - equivalent
    * - ``fb_cluster_cfg``
