@@ -1081,10 +1081,12 @@ pairs below the mask's set bits, and fibers whose words run past the
 region or the tile while their set bits lie inside. The errors are a
 segment pair above the mask's set bits, a set bit at or above DIM, a
 needed word past the region and a fiber base past the tile, each
-SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan. Its writer writes masks of the
-same shapes with ``mask`` set, with fibers that skip words, empty fibers and
-fibers that end in their last word, and checks the words appended and the
-reported count after each grant.
+SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan.
+Its writer writes masks of the same shapes with ``mask`` set, with fibers
+that skip words, empty fibers and fibers that end in their last word, and
+checks the words appended and the reported count after each grant. The
+test's first case is a mask job, so that the writer meets its input FIFOs'
+slots before any token has been written to them.
 
 Registers and interrupts
 ========================
