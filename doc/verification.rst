@@ -1979,9 +1979,10 @@ The units below were laid out with ``make pnr UNIT=<module>`` and checked
 with ``make equiv UNIT=<module>`` on the RTL with the registered unit
 boundaries and the tile ports' queues, each with ``NUM_CORES=3``. The
 scanner and the writer, which hold the bitvector modes of release 1.1, were
-run with them, the writer on commit a24e1a3 and the scanner on commit
-43b18bf, in which the scanner's emit stage stands in ``fb_scanner_emit``.
-The writer's RTL is the same on 43b18bf. The command processor and the merge-accumulator were run
+run with them, the scanner on commit 43b18bf, in which its emit stage stands
+in ``fb_scanner_emit``, and the writer on commit 5fb59eb, in which it takes
+the mask token's kind only from a valid input. The scanner's RTL is the
+same on 5fb59eb. The command processor and the merge-accumulator were run
 on commit 3558287 and the rest on its parent, whose RTL differs only in the
 value of the ID register, which none of them contains. Their RTL is the same
 on commit fb9ee76, apart from the macros' simulation models, which neither
@@ -2048,12 +2049,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 7,830
+     - 7,876
      - 0
-     - 996
+     - 998
      - 51%
-     - 399 / 53
-     - 970 / 13
+     - 473 / 51
+     - 981 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
