@@ -1081,10 +1081,12 @@ pairs below the mask's set bits, and fibers whose words run past the
 region or the tile while their set bits lie inside. The errors are a
 segment pair above the mask's set bits, a set bit at or above DIM, a
 needed word past the region and a fiber base past the tile, each
-SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan. Its writer writes masks of the
-same shapes with ``mask`` set, with fibers that skip words, empty fibers and
-fibers that end in their last word, and checks the words appended and the
-reported count after each grant.
+SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan.
+Its writer writes masks of the same shapes with ``mask`` set, with fibers
+that skip words, empty fibers and fibers that end in their last word, and
+checks the words appended and the reported count after each grant. The
+test's first case is a mask job, so that the writer meets its input FIFOs'
+slots before any token has been written to them.
 
 Registers and interrupts
 ========================
@@ -1986,12 +1988,13 @@ in front of the pins.
 
 The units below were laid out with ``make pnr UNIT=<module>`` and checked
 with ``make equiv UNIT=<module>`` on the RTL with the registered unit
-boundaries and the tile ports' queues. The writer was run with
-``NUM_CORES=4`` on commit 8737515, in which it counts an element for the DMA
-only once the element's word is appended to its region, and its RTL is the
-same in the release. The other units were
-run with ``NUM_CORES=3``, the command processor and the merge-accumulator on
-commit 3558287 and the rest on its parent, whose RTL differs only in the
+boundaries and the tile ports' queues, each with ``NUM_CORES=3``. The
+scanner and the writer, which hold the bitvector modes of release 1.1, were
+run with them, the scanner on commit 43b18bf, in which its emit stage stands
+in ``fb_scanner_emit``, and the writer on commit 5fb59eb, in which it takes
+the mask token's kind only from a valid input. The scanner's RTL is the
+same on 5fb59eb. The command processor and the merge-accumulator were run
+on commit 3558287 and the rest on its parent, whose RTL differs only in the
 value of the ID register, which none of them contains. Their RTL is the same
 on commit fb9ee76, apart from the macros' simulation models, which neither
 synthesis nor equivalence reads. Cells are standard cells with tap cells,
@@ -2057,12 +2060,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 6,615
+     - 7,876
      - 0
-     - 851
+     - 998
      - 51%
-     - 464 / 45
-     - 984 / 13
+     - 473 / 51
+     - 981 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
@@ -2093,12 +2096,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_scanner``
-     - 17,763
+     - 19,921
      - 0
-     - 2,399
+     - 2,684
      - 49%
-     - 307 / 23
-     - 989 / 7
+     - 224 / 25
+     - 967 / 8
      - 0
      - equivalent
    * - ``fb_cluster_cfg``
