@@ -15,10 +15,13 @@ endfunction
 class cfg_wr_test extends top_test;
   string kind;
   int    code;
+  int    stream;
 
-  function new(string k, int c);
+  // stream is the one that err_info must name, or -1 where only the code is checked
+  function new(string k, int c, int s = -1);
     kind = k;
     code = c;
+    stream = s;
   endfunction
 
   virtual task run();
@@ -47,6 +50,18 @@ class cfg_wr_test extends top_test;
         j.desc.add(0, UNIT_WRITER + 1, WRITER_REG_VAL_CAP, 8 * j.place.size[A_X_VAL] + 1);
         j.desc.add(0, UNIT_WRSTREAM, 4 * 4 + 2, 0);
       end
+
+      // writer 0 off, its streams 0 and 1 left on at its arrays' locations
+      "disabled_writer": j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_CTRL, 0);
+
+      // stream 5 on the value array of writer 0, which WRITE_CRD does not write; the array is
+      // placed in the region of writer 0's coordinates so that the stream's region is an OUTPUT one
+      "writer_mode": begin
+        j.desc.add(0, UNIT_WRITER + 0, WRITER_REG_VAL, 32'(j.loc(A_X_I_CRD)));
+        j.desc.add(0, UNIT_WRSTREAM, 4 * 5 + 0, j.addr[A_X_VAL][31:0]);
+        j.desc.add(0, UNIT_WRSTREAM, 4 * 5 + 1, 32'(j.addr[A_X_VAL][47:32]));
+        j.desc.add(0, UNIT_WRSTREAM, 4 * 5 + 2, cfg_wr_stream(0, ARRAY_VAL, j.loc(A_X_I_CRD)));
+      end
       default: $fatal(1, "tb_top: no write stream case %s", kind);
     endcase
 
@@ -65,6 +80,14 @@ class cfg_wr_test extends top_test;
     collect();
     cfg_wr_log = 0;
     closure_expect_code(j, code);
+    if (stream >= 0 && j.record != null && j.record.status == STATUS_DESCRIPTOR) begin
+      if (j.record.err_unit[5:0] != UNIT_WRSTREAM || j.record.err_unit[9:8] != 0) begin
+        sb.fail(j, $sformatf("err_unit %h, expected the write streams of logical cluster 0", j.record.err_unit));
+      end
+      if (j.record.err_info != {8'(code), 8'h0, 16'(stream)}) begin
+        sb.fail(j, $sformatf("err_info %h, expected code %0d and stream %0d", j.record.err_info, code, stream));
+      end
+    end
     closure_sample_job(j);
     closure_sample_job(next);
 

@@ -1132,6 +1132,8 @@ module tb_top;
     cfg_wr_test                cfg_wr_two_streams = new("two_streams", 17);
     cfg_wr_test                cfg_wr_shared_region = new("shared_region", 18);
     cfg_wr_test                cfg_wr_no_drain = new("no_drain", 19);
+    cfg_wr_test                cfg_wr_disabled_writer = new("disabled_writer", 16, 0);
+    cfg_wr_test                cfg_wr_writer_mode = new("writer_mode", 16, 5);
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1217,6 +1219,8 @@ module tb_top;
     tests["cfg_wr_two_streams"] = cfg_wr_two_streams;
     tests["cfg_wr_shared_region"] = cfg_wr_shared_region;
     tests["cfg_wr_no_drain"] = cfg_wr_no_drain;
+    tests["cfg_wr_disabled_writer"] = cfg_wr_disabled_writer;
+    tests["cfg_wr_writer_mode"] = cfg_wr_writer_mode;
   endfunction
 
   initial begin
