@@ -1734,8 +1734,7 @@ room and a staging buffer, which the engines and W free.
 
 These arguments hold for a configuration that keeps the placement rules of
 *Finback-SpTA interface*, "Unit registers". The configuration check enforces
-them (codes 16 to 19), except that a write stream names an enabled writer
-whose mode uses its array, which is the descriptor's to keep.
+them (codes 16 to 19), and a job that breaks one is rejected before it starts.
 
 A word granted in cycle g is held by the region from g + 1 and counted in
 the writer's count register in g + 1. The DMA's input register has it in

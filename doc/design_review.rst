@@ -985,8 +985,8 @@ in the README, and a test that fails there is listed among the known issues.
        checks them at the steps of its write streams, regions and writer
        arrays, with the named array's location fetched a step ahead, so the
        findings are still final in W + 42. A stream that names a disabled
-       writer, or an array that its writer's mode does not use, is still
-       the descriptor's to keep. The testbench's hung job placed writer 0's
+       writer, or an array that its writer's mode does not write, also fails
+       check 16 (R14-6). The testbench's hung job placed writer 0's
        values in writer 1's value region, so the check rejected it, and it
        now gives them an output region of one line.
      - Cluster unit test (each code with its indices and the codes that
@@ -1335,7 +1335,8 @@ were measured in the DMA unit test.
      - Check 16 also requires the named writer to be enabled and its mode
        to write the array, decoded from CTRL at the step that fetches the
        array's location. The reference model's check 16 does the same.
-     - cluster unit test (configuration check)
+     - Cluster unit test (configuration check). Top-level
+       ``cfg_wr_disabled_writer`` and ``cfg_wr_writer_mode``
    * - R14-7
      - The urgent budget said step 4 finds a tag, which is now step 5.
      - low

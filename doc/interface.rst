@@ -1392,9 +1392,9 @@ capacity times its element size exceeds the region's size in bytes. Segment
 and coordinate entries take 4 bytes, and values 4 bytes with ``val_wide`` set
 and 2 bytes without it.
 
-* The source tile and region of an enabled write stream are the location of
-  the array that its ``writer`` and ``array`` fields name, whether or not
-  that writer is enabled.
+* The writer that an enabled write stream names is enabled and uses the
+  array that the stream names, and the stream's source tile and region are
+  the location of that array.
 * An array is named by at most one enabled write stream.
 * An OUTPUT region holds at most one array that an enabled writer uses.
 * An array that an enabled writer uses and that can outgrow its region is
@@ -1405,9 +1405,7 @@ check. A stream whose source region is not an OUTPUT region therefore gives
 code 9 rather than 16, and an array without a stream in an OUTPUT region
 under 8 lines that it can outgrow gives code 12 rather than 19. The rules
 hold within one cluster, because a write stream drains a writer of its own
-cluster. An enabled write stream should also name an enabled
-writer whose mode uses the array. The check does not test this, and a
-stream that breaks it can hold its job until the watchdog ends it.
+cluster.
 
 Crossbar numbering
 ------------------

@@ -645,11 +645,16 @@ Corner cases
        ``cfg_wr_shared_region`` (writer 1's coordinates placed in its value
        region, their stream moved with them, 18) and ``cfg_wr_no_drain``
        (writer 1's value capacity one element past its region, with its
-       stream off, 19), each on an inner-product job. The model must
-       predict the code, and the job must end with STATUS_DESCRIPTOR and
-       that code in ``err_info``. No write burst may fall in its output
-       arrays or its summary, and a clean job behind it on the same cluster
-       must pass
+       stream off, 19), ``cfg_wr_disabled_writer`` (writer 0 disabled with
+       its two streams left on, 16 on stream 0) and ``cfg_wr_writer_mode``
+       (stream 5 on the value array of writer 0, which is in WRITE_CRD mode,
+       at that array's location in an OUTPUT region, 16 on stream 5), each
+       on an inner-product job. The model must predict the code, and the
+       job must end with STATUS_DESCRIPTOR and that code in ``err_info``.
+       The last two also check ``err_unit`` (the write streams of logical
+       cluster 0) and the stream in ``err_info``. No write burst may fall
+       in its output arrays or its summary, and a clean job behind it on
+       the same cluster must pass
    * - Streams without stops (*Finback-SpTA interface*, "Tokens")
      - Top-level ``stopfree_scalar``: two LOOKUP roots read val[0] of B and
        of C, the value unit multiplies them, and writer 1 stores the one
@@ -712,7 +717,8 @@ Corner cases
        code 19 at step 7 is final in cycle W + 42. The gathered SpMM and
        SDDMM mappings, whose arrays fit their regions, pass without
        streams. Top-level ``cfg_wr_region``, ``cfg_wr_two_streams``,
-       ``cfg_wr_shared_region`` and ``cfg_wr_no_drain``: a legal job of
+       ``cfg_wr_shared_region``, ``cfg_wr_no_drain``,
+       ``cfg_wr_disabled_writer`` and ``cfg_wr_writer_mode``: a legal job of
        each kernel with one rule broken in one logical cluster must be
        rejected with STATUS_DESCRIPTOR and the model's code, unit and
        ``err_info``, and a clean job behind it on the same cluster must
