@@ -37,8 +37,8 @@
     j.check_scipy = 0;
   endfunction
 
-  // a ring check, an unrouted input, an urgent descriptor and ring entry read error, and a SLVERR on a summary write,
-  // then a clean job
+  // a ring check, an unrouted input, descriptor and ring entry read errors, and a SLVERR and a DECERR on a summary
+  // write, then a clean job
   class cover_faults_test extends top_test;
     virtual task run();
       fb_job       j;
@@ -117,6 +117,30 @@
       cover_expect_addr(j, j.summary_addr, 1);
       closure_sample_job(j);
       if (j.record != null) u_cov.inject_cg.sample(INJECT_SUMMARY, 0);
+
+      // normal descriptor read, DECERR on its second beat
+      j = new_job("cover_descriptor_decerr", slot++, case_job(0));
+      j.build();
+      u_mem.add_err_range(j.desc_addr + 32, j.desc_addr + 63, AXI_DECERR, 1, 0);
+      submit(j);
+      cover_expect_error(j, STATUS_FETCH);
+      collect();
+      u_mem.clear_ranges();
+      cover_expect_addr(j, j.desc_addr + 32, 0);
+      closure_sample_job(j);
+      if (j.record != null) u_cov.inject_cg.sample(INJECT_DESC_READ, 1);
+
+      // DECERR on the summary beat
+      j = new_job("cover_summary_decerr", slot++, case_job(0));
+      j.build();
+      u_mem.add_err_range(j.summary_addr, j.summary_addr + 31, AXI_DECERR, 0, 1);
+      submit(j);
+      cover_expect_error(j, STATUS_WRITE);
+      collect();
+      u_mem.clear_ranges();
+      cover_expect_addr(j, j.summary_addr, 1);
+      closure_sample_job(j);
+      if (j.record != null) u_cov.inject_cg.sample(INJECT_SUMMARY, 1);
 
       j = new_job("cover_after_faults", slot++, case_job(0));
       j.build();
@@ -381,5 +405,62 @@
         u_mem.clear_ranges();
         closure_sample_job(j);
       end
+    endtask
+  endclass
+
+  // row-wise jobs of the urgent class on cluster 3, one beside a normal row-wise job
+  class cover_urgent_rowwise_test extends top_test;
+    virtual task run();
+      int    index[3] = '{0, 1, 5};
+      fb_job jobs[$];
+      foreach (index[i]) begin
+        fb_job j = new_job($sformatf("rowwise%0d", index[i]), i, case_job(index[i]));
+        if (i != 1) j.cls = CLASS_URGENT;
+        j.build();
+        if (j.data.kernel != KERNEL_ROW) sb.fail(j, "the case's job is not row-wise");
+        submit(j);
+        if (j.exp_status != STATUS_OK) sb.fail(j, $sformatf("model predicts %s", j.exp_status.name()));
+        jobs.push_back(j);
+      end
+      collect();
+      foreach (jobs[i]) closure_sample_job(jobs[i]);
+    endtask
+  endclass
+
+  // NQ_TAIL rewritten back to back while four entries behind one doorbell are read, once from each
+  // phase of the register write's period. The entries are read back to back, so HEAD advances on
+  // nearby cycles that a write every few cycles cannot all miss. Memory latency is fixed and without
+  // backpressure, and each descriptor fails its magic check, so every round takes a few hundred cycles
+  class cover_doorbell_head_test extends top_test;
+    virtual task run();
+      int unsigned     period;
+      longint unsigned start;
+      setup(.nq(4), .uq(3));
+      u_mem.backpressure = 0;
+      u_mem.set_latency(100, 100);
+
+      start = cycle;
+      drv.wr(REG_NQ_TAIL, nq_tail);
+      period = int'(cycle - start);
+      $display("tb_top: cover_doorbell_head: a register write takes %0d cycles", period);
+      if (period == 0 || period > 16) $error("cover_doorbell_head: register write of %0d cycles", period);
+
+      for (int phase = 0; phase <= period && phase < 16; phase++) begin
+        for (int k = 0; k < 4; k++) begin
+          fb_job j = new_job($sformatf("bell_phase%0d_%0d", phase, k), 4 * phase + k, case_job(0));
+          j.build();
+          j.desc.magic = 16'hFB5B;
+          cover_post(j);
+          cover_expect_error(j, STATUS_DESCRIPTOR);
+        end
+        drv.wr(REG_NQ_TAIL, nq_tail);
+        start = cycle;
+        wait_cycles(phase);
+        while (cycle < start + 400) drv.wr(REG_NQ_TAIL, nq_tail);
+        collect();
+      end
+
+      u_mem.set_latency(100, 400);
+      u_mem.backpressure = 1;
     endtask
   endclass

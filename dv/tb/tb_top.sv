@@ -1134,6 +1134,8 @@ module tb_top;
     cfg_wr_test                cfg_wr_no_drain = new("no_drain", 19);
     cfg_wr_test                cfg_wr_disabled_writer = new("disabled_writer", 16, 0);
     cfg_wr_test                cfg_wr_writer_mode = new("writer_mode", 16, 5);
+    cover_urgent_rowwise_test  cover_urgent_rowwise = new();
+    cover_doorbell_head_test   cover_doorbell_head = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1221,6 +1223,8 @@ module tb_top;
     tests["cfg_wr_no_drain"] = cfg_wr_no_drain;
     tests["cfg_wr_disabled_writer"] = cfg_wr_disabled_writer;
     tests["cfg_wr_writer_mode"] = cfg_wr_writer_mode;
+    tests["cover_urgent_rowwise"] = cover_urgent_rowwise;
+    tests["cover_doorbell_head"] = cover_doorbell_head;
   endfunction
 
   initial begin
