@@ -620,9 +620,18 @@ Corner cases
        from scratch. Command processor unit test (readies low until the first
        edge after its reset, access taken at the second), common cell and
        merge-accumulator unit tests
-   * - Doorbells back to back and after a short gap
+   * - Doorbells back to back and after a short gap, and a doorbell in the
+       cycle in which HEAD advances
      - Top-level ``closure_doorbells``: one entry or an entry of each class
-       per doorbell, two doorbells back to back or 20 cycles apart
+       per doorbell, two doorbells back to back or 20 cycles apart.
+       ``cover_doorbell_head``: with memory latency fixed at 100 cycles and
+       no backpressure, four entries are posted behind one doorbell and
+       NQ_TAIL is rewritten back to back until 400 cycles after it,
+       starting from each phase of a register write's period. The four
+       entries are read back to back, so a write lands in a cycle in which
+       HEAD advances (``reg_doorbell_with_head``) in every round. Each
+       descriptor fails its magic check, and each job must end with
+       STATUS_DESCRIPTOR
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13
@@ -794,17 +803,20 @@ Corner cases
        array size, final flag or ready burst and pick nothing until its
        writer appends. Its writes must not be done before its count is
        final, and the array must be exact
-   * - Faults and results that the random regression draws only by chance:
-       a ring check, an unrouted input, urgent fetch errors, SLVERR on a
-       summary write, DECERR on a gathered row and FP32 results at the
-       smallest normal
+   * - Faults, results and jobs that the random regression draws only by
+       chance: a ring check, an unrouted input, fetch errors, SLVERR and
+       DECERR on a summary write, DECERR on a gathered row, FP32 results at
+       the smallest normal and row-wise jobs of the urgent class
      - Top-level ``cover_faults``: lane 0 in PASS mode in a one-cluster job
        (check 14, the model's code), reducer 1 enabled with its input
        unrouted (check 4), SLVERR on the second beat of an urgent
        descriptor and DECERR on an urgent ring entry read (STATUS_FETCH, an
-       urgent record, the error address in the failed beat's burst), and
+       urgent record, the error address in the failed beat's burst),
        SLVERR on the summary beat (STATUS_WRITE with the summary's address),
-       then a clean job. ``cover_gather_decerr``: DECERR on the middle row
+       DECERR on the second beat of a normal descriptor (STATUS_FETCH) and
+       on the summary beat (STATUS_WRITE), then a clean job.
+       ``cover_urgent_rowwise``: two row-wise SpMSpM jobs of the urgent
+       class and one normal job beside them, against the model. ``cover_gather_decerr``: DECERR on the middle row
        of the second gathered operand of an SDDMM job (STATUS_READ with the
        row's address), and a gathered job behind it on the same cluster.
        ``cover_smallest_normal``: BF16 inner products 2^-63 x 2^-63, 1 x
@@ -1665,8 +1677,19 @@ those runs in place of the old ones. The table gives that second report.
      - 4 of 4 (100 %)
 
 380 of the 384 cover points that are not excluded were hit, and the other
-four are listed in ``dv/cov/known_misses.txt`` with their reasons. The
-figures of the release's last run follow.
+four were listed in ``dv/cov/known_misses.txt`` with their reasons. These
+four are now hit by directed cases, and ``dv/cov/known_misses.txt`` lists
+none. ``cover_faults`` adds DECERR on a normal descriptor read and on a
+summary write (``descriptor_read_x_decerr`` and ``summary_write_x_decerr``
+of ``cg_inject``), ``cover_urgent_rowwise`` runs row-wise jobs in the urgent
+class (``row_wise_x_urgent`` of ``cg_job``), and ``cover_doorbell_head``
+writes NQ_TAIL in cycles in which HEAD advances
+(``reg_doorbell_with_head``). Each point was read from the coverage data of
+that test's own Verilator run (``make build/test/vlt-top-NAME.result``).
+``make coverage`` was not run again with them, so the figures above still
+count the four as known misses.
+
+The figures of the release's last run follow.
 
 Every file reached 90 % of its lines and of its branches, with the branch
 exclusions of ``dv/cov/waivers.txt``, each with its reason. 383 of the 384

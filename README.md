@@ -152,9 +152,9 @@ Open:
 - The table copy is tested against an abort in mid-copy in the DMA unit test only, and the
   earliest end of a job without sinks (S + 24) and the urgent read bound with ARREADY waits are
   measured there only.
-- Four cover points are known misses (`dv/cov/known_misses.txt`): a doorbell in the cycle the
-  ring's head moves, whose timing the registered readies moved, and three bins that only the
-  random regression draws and its runs on this tree did not.
+- The cover point figure above predates `cover_urgent_rowwise`, `cover_doorbell_head` and the two
+  DECERR cases of `cover_faults`. Their own Verilator runs hit its four known misses, but
+  `make coverage` has not been run with them.
 - Planted fault M42 survives the scanner unit test on this tree, for a reason not traced, and is
   run against the cluster unit test, which kills it.
 - Planted fault M174 is killed by an RTL assertion alone: the command processor's unit test does
