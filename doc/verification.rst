@@ -1083,7 +1083,7 @@ written.
        the mask's set bits, which must end exact with the lowest bits only.
        A coordinate at or above DIM into a writer with ``mask`` set
        (STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one word
-       short (STATUS_OVERFLOW). Check 16 for a scanner and a writer at DIM 0
+       short (STATUS_OVERFLOW). Check 20 for a scanner and a writer at DIM 0
        and 65,537 and for ``mask`` with WRITE_DENSE, and check 15 for a
        BITVECTOR scanner whose mask array is in an OUTPUT region. Each is
        followed by a job that must be exact
