@@ -620,9 +620,18 @@ Corner cases
        from scratch. Command processor unit test (readies low until the first
        edge after its reset, access taken at the second), common cell and
        merge-accumulator unit tests
-   * - Doorbells back to back and after a short gap
+   * - Doorbells back to back and after a short gap, and a doorbell in the
+       cycle in which HEAD advances
      - Top-level ``closure_doorbells``: one entry or an entry of each class
-       per doorbell, two doorbells back to back or 20 cycles apart
+       per doorbell, two doorbells back to back or 20 cycles apart.
+       ``cover_doorbell_head``: with memory latency fixed at 100 cycles and
+       no backpressure, four entries are posted behind one doorbell and
+       NQ_TAIL is rewritten back to back until 400 cycles after it,
+       starting from each phase of a register write's period. The four
+       entries are read back to back, so a write lands in a cycle in which
+       HEAD advances (``reg_doorbell_with_head``) in every round. Each
+       descriptor fails its magic check, and each job must end with
+       STATUS_DESCRIPTOR
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13
@@ -645,11 +654,16 @@ Corner cases
        ``cfg_wr_shared_region`` (writer 1's coordinates placed in its value
        region, their stream moved with them, 18) and ``cfg_wr_no_drain``
        (writer 1's value capacity one element past its region, with its
-       stream off, 19), each on an inner-product job. The model must
-       predict the code, and the job must end with STATUS_DESCRIPTOR and
-       that code in ``err_info``. No write burst may fall in its output
-       arrays or its summary, and a clean job behind it on the same cluster
-       must pass
+       stream off, 19), ``cfg_wr_disabled_writer`` (writer 0 disabled with
+       its two streams left on, 16 on stream 0) and ``cfg_wr_writer_mode``
+       (stream 5 on the value array of writer 0, which is in WRITE_CRD mode,
+       at that array's location in an OUTPUT region, 16 on stream 5), each
+       on an inner-product job. The model must predict the code, and the
+       job must end with STATUS_DESCRIPTOR and that code in ``err_info``.
+       The last two also check ``err_unit`` (the write streams of logical
+       cluster 0) and the stream in ``err_info``. No write burst may fall
+       in its output arrays or its summary, and a clean job behind it on
+       the same cluster must pass
    * - Streams without stops (*Finback-SpTA interface*, "Tokens")
      - Top-level ``stopfree_scalar``: two LOOKUP roots read val[0] of B and
        of C, the value unit multiplies them, and writer 1 stores the one
@@ -712,7 +726,8 @@ Corner cases
        code 19 at step 7 is final in cycle W + 42. The gathered SpMM and
        SDDMM mappings, whose arrays fit their regions, pass without
        streams. Top-level ``cfg_wr_region``, ``cfg_wr_two_streams``,
-       ``cfg_wr_shared_region`` and ``cfg_wr_no_drain``: a legal job of
+       ``cfg_wr_shared_region``, ``cfg_wr_no_drain``,
+       ``cfg_wr_disabled_writer`` and ``cfg_wr_writer_mode``: a legal job of
        each kernel with one rule broken in one logical cluster must be
        rejected with STATUS_DESCRIPTOR and the model's code, unit and
        ``err_info``, and a clean job behind it on the same cluster must
@@ -788,17 +803,20 @@ Corner cases
        array size, final flag or ready burst and pick nothing until its
        writer appends. Its writes must not be done before its count is
        final, and the array must be exact
-   * - Faults and results that the random regression draws only by chance:
-       a ring check, an unrouted input, urgent fetch errors, SLVERR on a
-       summary write, DECERR on a gathered row and FP32 results at the
-       smallest normal
+   * - Faults, results and jobs that the random regression draws only by
+       chance: a ring check, an unrouted input, fetch errors, SLVERR and
+       DECERR on a summary write, DECERR on a gathered row, FP32 results at
+       the smallest normal and row-wise jobs of the urgent class
      - Top-level ``cover_faults``: lane 0 in PASS mode in a one-cluster job
        (check 14, the model's code), reducer 1 enabled with its input
        unrouted (check 4), SLVERR on the second beat of an urgent
        descriptor and DECERR on an urgent ring entry read (STATUS_FETCH, an
-       urgent record, the error address in the failed beat's burst), and
+       urgent record, the error address in the failed beat's burst),
        SLVERR on the summary beat (STATUS_WRITE with the summary's address),
-       then a clean job. ``cover_gather_decerr``: DECERR on the middle row
+       DECERR on the second beat of a normal descriptor (STATUS_FETCH) and
+       on the summary beat (STATUS_WRITE), then a clean job.
+       ``cover_urgent_rowwise``: two row-wise SpMSpM jobs of the urgent
+       class and one normal job beside them, against the model. ``cover_gather_decerr``: DECERR on the middle row
        of the second gathered operand of an SDDMM job (STATUS_READ with the
        row's address), and a gathered job behind it on the same cluster.
        ``cover_smallest_normal``: BF16 inner products 2^-63 x 2^-63, 1 x
@@ -1065,7 +1083,7 @@ written.
        the mask's set bits, which must end exact with the lowest bits only.
        A coordinate at or above DIM into a writer with ``mask`` set
        (STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one word
-       short (STATUS_OVERFLOW). Check 16 for a scanner and a writer at DIM 0
+       short (STATUS_OVERFLOW). Check 20 for a scanner and a writer at DIM 0
        and 65,537 and for ``mask`` with WRITE_DENSE, and check 15 for a
        BITVECTOR scanner whose mask array is in an OUTPUT region. Each is
        followed by a job that must be exact
@@ -1661,8 +1679,19 @@ those runs in place of the old ones. The table gives that second report.
      - 4 of 4 (100 %)
 
 380 of the 384 cover points that are not excluded were hit, and the other
-four are listed in ``dv/cov/known_misses.txt`` with their reasons. The
-figures of the release's last run follow.
+four were listed in ``dv/cov/known_misses.txt`` with their reasons. These
+four are now hit by directed cases, and ``dv/cov/known_misses.txt`` lists
+none. ``cover_faults`` adds DECERR on a normal descriptor read and on a
+summary write (``descriptor_read_x_decerr`` and ``summary_write_x_decerr``
+of ``cg_inject``), ``cover_urgent_rowwise`` runs row-wise jobs in the urgent
+class (``row_wise_x_urgent`` of ``cg_job``), and ``cover_doorbell_head``
+writes NQ_TAIL in cycles in which HEAD advances
+(``reg_doorbell_with_head``). Each point was read from the coverage data of
+that test's own Verilator run (``make build/test/vlt-top-NAME.result``).
+``make coverage`` was not run again with them, so the figures above still
+count the four as known misses.
+
+The figures of the release's last run follow.
 
 Every file reached 90 % of its lines and of its branches, with the branch
 exclusions of ``dv/cov/waivers.txt``, each with its reason. 383 of the 384
