@@ -302,29 +302,159 @@ module tb_top;
     return d;
   endfunction
 
+  // A module task is copied by Verilator into each of its callers, so the steps that nearly every
+  // test calls keep their bodies in a class, whose methods are compiled once. The module tasks of
+  // the same names only pass their arguments on.
+  class top_steps;
+    static task setup(int unsigned nq = 4, int unsigned uq = 2, int unsigned cq = 4,
+                      logic [31:0] wdog = 20000, logic [3:0] urgent = 4'b1000);
+      nq_log2 = nq;
+      uq_log2 = uq;
+      cq_log2 = cq;
+      nq_tail = 0;
+      uq_tail = 0;
+      cq_head = 0;
+      drv.wr(REG_CONTROL, 0);
+      drv.wr(REG_URGENT_CLUSTERS, 32'(urgent));
+      drv.wr(REG_WDOG_LIMIT, wdog);
+      drv.wr(REG_NQ_BASE_LO, NQ_BASE[31:0]);
+      drv.wr(REG_NQ_BASE_HI, 32'(NQ_BASE[47:32]));
+      drv.wr(REG_NQ_SIZE, nq);
+      drv.wr(REG_UQ_BASE_LO, UQ_BASE[31:0]);
+      drv.wr(REG_UQ_BASE_HI, 32'(UQ_BASE[47:32]));
+      drv.wr(REG_UQ_SIZE, uq);
+      drv.wr(REG_CQ_BASE_LO, CQ_BASE[31:0]);
+      drv.wr(REG_CQ_BASE_HI, 32'(CQ_BASE[47:32]));
+      drv.wr(REG_CQ_SIZE, cq);
+      drv.wr(REG_INT_ENABLE, 32'hF);
+      drv.wr(REG_INT_STATUS, 32'hF);
+      drv.wr(REG_CONTROL, 1);
+    endtask
+
+    // ring entry, then the doorbell
+    static task submit(fb_job j, bit do_predict = 1);
+      logic [47:0] at;
+      j.store(store);
+      if (do_predict) j.predict(store);
+      if (j.cls == CLASS_URGENT) at = UQ_BASE + 32 * uq_tail;
+      else at = NQ_BASE + 32 * nq_tail;
+      store.wr32(at + 0, j.desc_addr[31:0]);
+      store.wr32(at + 4, 32'(j.desc_addr[47:32]));
+      store.wr32(at + 8, j.desc.ring_len());
+      store.wr32(at + 12, j.tag);
+      store.wr32(at + 16, 32'hC0DE_0000 | j.slot);
+      for (int k = 5; k < 8; k++) store.wr32(at + 4 * k, 0);
+      j.submit_cycle = cycle;
+      pending.push_back(j);
+      if (j.cls == CLASS_URGENT) begin
+        uq_tail = (uq_tail + 1) % (1 << uq_log2);
+        drv.wr(REG_UQ_TAIL, uq_tail);
+      end else begin
+        nq_tail = (nq_tail + 1) % (1 << nq_log2);
+        drv.wr(REG_NQ_TAIL, nq_tail);
+      end
+    endtask
+
+    // completion records in ring order; jobs may finish in any order
+    static task collect(int unsigned budget = 150000, bit advance = 1, fb_job stop_at = null,
+                        int unsigned poll = 100);
+      longint unsigned start = cycle;
+      while (pending.size() > 0 && (stop_at == null || !stop_at.done)) begin
+        logic [31:0] tail;
+        bit saw[INT_BITS];
+        foreach (saw[b]) saw[b] = 0;
+        drv.rd(REG_CQ_TAIL, tail);
+        if (cq_head != tail) begin
+          check_irq_pending();
+        end
+        while (cq_head != tail) begin
+          fb_record rec = new();
+          int hit = -1;
+          rec.load(store, CQ_BASE + 32 * cq_head);
+          foreach (pending[i]) if (pending[i].tag == rec.tag) hit = i;
+          if (hit < 0) begin
+            foreach (pending[i]) if (pending[i].exp_status == STATUS_FETCH && pending[i].exp_any_error) hit = i;
+          end
+          if (hit < 0) begin
+            unknown_records++;
+            $error("tb_top: record with unknown tag: %s", rec.str());
+          end else begin
+            fb_job j = pending[hit];
+            pending.delete(hit);
+            j.record = rec;
+            j.done = 1;
+            if (rec.tag == 0 && !(j.exp_status == STATUS_FETCH && j.exp_any_error)) begin
+              sb.fail(j, "record tag zero");
+            end
+            if (j.exp_status == STATUS_FETCH && j.exp_any_error && rec.tag != 0) begin
+              sb.fail(j, $sformatf("record of a failed entry read has tag %h, expected 0", rec.tag));
+            end
+            j.done_cycle = cycle;
+            $display("tb_top: %0d job %s done after %0d cycles: %s", cycle, j.name,
+                     cycle - j.submit_cycle, rec.str());
+            if (j.exp_status == STATUS_FETCH && j.exp_any_error) begin
+              if (rec.status != STATUS_FETCH) sb.fail(j, $sformatf("status %s, expected STATUS_FETCH",
+                                                                   rec.status.name()));
+            end else begin
+              sb.check_record(j);
+            end
+            sb.check_outputs(j, store);
+            sb.check_scipy(j);
+          end
+          cq_head = (cq_head + 1) % (1 << cq_log2);
+          if (advance) drv.wr(REG_CQ_HEAD, cq_head);
+        end
+        if (cycle - start > budget) begin
+          foreach (pending[i]) $error("tb_top: job %s not completed after %0d cycles", pending[i].name, budget);
+          pending.delete();
+          break;
+        end
+        if (stop_at == null || !stop_at.done) wait_cycles(poll);
+      end
+    endtask
+
+    // a published record sets INT_STATUS, and irq_o follows INT_STATUS & INT_ENABLE
+    static task check_irq_pending();
+      logic [31:0] st;
+      logic [31:0] again;
+      drv.rd(REG_INT_STATUS, st);
+      if (st[INT_NORMAL_DONE] == 0 && st[INT_URGENT_DONE] == 0) begin
+        $error("tb_top: a record was published but INT_STATUS is %h", st);
+        irq_errors++;
+      end
+      if (st != 0 && axil.irq !== 1'b1) begin
+        $error("tb_top: INT_STATUS %h with INT_ENABLE 0xF but irq_o %b", st, axil.irq);
+        irq_errors++;
+      end
+      drv.wr(REG_INT_STATUS, st);
+      drv.rd(REG_INT_STATUS, again);
+      if ((again & st) == st && st != 0) begin
+        $error("tb_top: INT_STATUS %h not cleared by a write of ones", again);
+        irq_errors++;
+      end
+      if (again == 0 && axil.irq !== 1'b0) begin
+        $error("tb_top: irq_o %b with INT_STATUS clear", axil.irq);
+        irq_errors++;
+      end
+    endtask
+  endclass
+
   task automatic setup(int unsigned nq = 4, int unsigned uq = 2, int unsigned cq = 4,
                        logic [31:0] wdog = 20000, logic [3:0] urgent = 4'b1000);
-    nq_log2 = nq;
-    uq_log2 = uq;
-    cq_log2 = cq;
-    nq_tail = 0;
-    uq_tail = 0;
-    cq_head = 0;
-    drv.wr(REG_CONTROL, 0);
-    drv.wr(REG_URGENT_CLUSTERS, 32'(urgent));
-    drv.wr(REG_WDOG_LIMIT, wdog);
-    drv.wr(REG_NQ_BASE_LO, NQ_BASE[31:0]);
-    drv.wr(REG_NQ_BASE_HI, 32'(NQ_BASE[47:32]));
-    drv.wr(REG_NQ_SIZE, nq);
-    drv.wr(REG_UQ_BASE_LO, UQ_BASE[31:0]);
-    drv.wr(REG_UQ_BASE_HI, 32'(UQ_BASE[47:32]));
-    drv.wr(REG_UQ_SIZE, uq);
-    drv.wr(REG_CQ_BASE_LO, CQ_BASE[31:0]);
-    drv.wr(REG_CQ_BASE_HI, 32'(CQ_BASE[47:32]));
-    drv.wr(REG_CQ_SIZE, cq);
-    drv.wr(REG_INT_ENABLE, 32'hF);
-    drv.wr(REG_INT_STATUS, 32'hF);
-    drv.wr(REG_CONTROL, 1);
+    top_steps::setup(nq, uq, cq, wdog, urgent);
+  endtask
+
+  task automatic submit(fb_job j, bit do_predict = 1);
+    top_steps::submit(j, do_predict);
+  endtask
+
+  task automatic collect(int unsigned budget = 150000, bit advance = 1, fb_job stop_at = null,
+                         int unsigned poll = 100);
+    top_steps::collect(budget, advance, stop_at, poll);
+  endtask
+
+  task automatic check_irq_pending();
+    top_steps::check_irq_pending();
   endtask
 
   function automatic fb_job new_job(string name, int slot, fb_job_data d);
@@ -332,116 +462,9 @@ module tb_top;
     return j;
   endfunction
 
-  // ring entry, then the doorbell
-  task automatic submit(fb_job j, bit do_predict = 1);
-    logic [47:0] at;
-    j.store(store);
-    if (do_predict) j.predict(store);
-    if (j.cls == CLASS_URGENT) at = UQ_BASE + 32 * uq_tail;
-    else at = NQ_BASE + 32 * nq_tail;
-    store.wr32(at + 0, j.desc_addr[31:0]);
-    store.wr32(at + 4, 32'(j.desc_addr[47:32]));
-    store.wr32(at + 8, j.desc.ring_len());
-    store.wr32(at + 12, j.tag);
-    store.wr32(at + 16, 32'hC0DE_0000 | j.slot);
-    for (int k = 5; k < 8; k++) store.wr32(at + 4 * k, 0);
-    j.submit_cycle = cycle;
-    pending.push_back(j);
-    if (j.cls == CLASS_URGENT) begin
-      uq_tail = (uq_tail + 1) % (1 << uq_log2);
-      drv.wr(REG_UQ_TAIL, uq_tail);
-    end else begin
-      nq_tail = (nq_tail + 1) % (1 << nq_log2);
-      drv.wr(REG_NQ_TAIL, nq_tail);
-    end
-  endtask
-
   function automatic logic [47:0] next_entry_addr(fb_class_e cls);
     return (cls == CLASS_URGENT) ? UQ_BASE + 32 * uq_tail : NQ_BASE + 32 * nq_tail;
   endfunction
-
-  // completion records in ring order; jobs may finish in any order
-  task automatic collect(int unsigned budget = 150000, bit advance = 1, fb_job stop_at = null,
-                         int unsigned poll = 100);
-    longint unsigned start = cycle;
-    while (pending.size() > 0 && (stop_at == null || !stop_at.done)) begin
-      logic [31:0] tail;
-      bit saw[INT_BITS];
-      foreach (saw[b]) saw[b] = 0;
-      drv.rd(REG_CQ_TAIL, tail);
-      if (cq_head != tail) begin
-        check_irq_pending();
-      end
-      while (cq_head != tail) begin
-        fb_record rec = new();
-        int hit = -1;
-        rec.load(store, CQ_BASE + 32 * cq_head);
-        foreach (pending[i]) if (pending[i].tag == rec.tag) hit = i;
-        if (hit < 0) begin
-          foreach (pending[i]) if (pending[i].exp_status == STATUS_FETCH && pending[i].exp_any_error) hit = i;
-        end
-        if (hit < 0) begin
-          unknown_records++;
-          $error("tb_top: record with unknown tag: %s", rec.str());
-        end else begin
-          fb_job j = pending[hit];
-          pending.delete(hit);
-          j.record = rec;
-          j.done = 1;
-          if (rec.tag == 0 && !(j.exp_status == STATUS_FETCH && j.exp_any_error)) begin
-            sb.fail(j, "record tag zero");
-          end
-          if (j.exp_status == STATUS_FETCH && j.exp_any_error && rec.tag != 0) begin
-            sb.fail(j, $sformatf("record of a failed entry read has tag %h, expected 0", rec.tag));
-          end
-          j.done_cycle = cycle;
-          $display("tb_top: %0d job %s done after %0d cycles: %s", cycle, j.name,
-                   cycle - j.submit_cycle, rec.str());
-          if (j.exp_status == STATUS_FETCH && j.exp_any_error) begin
-            if (rec.status != STATUS_FETCH) sb.fail(j, $sformatf("status %s, expected STATUS_FETCH",
-                                                                 rec.status.name()));
-          end else begin
-            sb.check_record(j);
-          end
-          sb.check_outputs(j, store);
-          sb.check_scipy(j);
-        end
-        cq_head = (cq_head + 1) % (1 << cq_log2);
-        if (advance) drv.wr(REG_CQ_HEAD, cq_head);
-      end
-      if (cycle - start > budget) begin
-        foreach (pending[i]) $error("tb_top: job %s not completed after %0d cycles", pending[i].name, budget);
-        pending.delete();
-        break;
-      end
-      if (stop_at == null || !stop_at.done) wait_cycles(poll);
-    end
-  endtask
-
-  // a published record sets INT_STATUS, and irq_o follows INT_STATUS & INT_ENABLE
-  task automatic check_irq_pending();
-    logic [31:0] st;
-    logic [31:0] again;
-    drv.rd(REG_INT_STATUS, st);
-    if (st[INT_NORMAL_DONE] == 0 && st[INT_URGENT_DONE] == 0) begin
-      $error("tb_top: a record was published but INT_STATUS is %h", st);
-      irq_errors++;
-    end
-    if (st != 0 && axil.irq !== 1'b1) begin
-      $error("tb_top: INT_STATUS %h with INT_ENABLE 0xF but irq_o %b", st, axil.irq);
-      irq_errors++;
-    end
-    drv.wr(REG_INT_STATUS, st);
-    drv.rd(REG_INT_STATUS, again);
-    if ((again & st) == st && st != 0) begin
-      $error("tb_top: INT_STATUS %h not cleared by a write of ones", again);
-      irq_errors++;
-    end
-    if (again == 0 && axil.irq !== 1'b0) begin
-      $error("tb_top: irq_o %b with INT_STATUS clear", axil.irq);
-      irq_errors++;
-    end
-  endtask
 
   task automatic finish();
     logic [31:0] v;
