@@ -69,9 +69,10 @@ COV_RUNS := $(UNIT_TESTS:%=vlt-unit-%) $(TOP_TESTS:%=vlt-top-%)
 VLT_CXX_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # one Verilator model of the top-level testbench, with coverage counters, serves every top-level test
-# and the coverage target; its files are compiled one by one to spread them over the build jobs
+# and the coverage target. Its small files are compiled in groups, because each compile first loads
+# the model's precompiled header of about 170 MB.
 VLT_TOP := $(BUILD)/test/vlt-top
-VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 0 $(VLT_CXX_OPT)
+VLT_TOP_FLAGS := $(COV_FLAGS) --output-groups 48 $(VLT_CXX_OPT)
 
 .PHONY: all lint test test-full test-unit test-top test-sim-top test-vlt-top vlt-top-runs test-summary \
   elab synth mutants coverage clean
