@@ -39,6 +39,21 @@ starts. Because Verilator compiles a class's task as its own function, the
 tests are compiled one by one and at the optimization of the rest of the
 model, rather than inlined into one initial block.
 
+A test is added with two lines in ``register_tests()``: the construction of
+its object among the others (``gather_test gather = new();``) and its entry
+in the registry among the others (``tests["gather"] = gather;``), under the
+name that the test list passes with ``+test=``. A test class with arguments
+is constructed once for each entry.
+
+Verilator copies a module task into each of its callers. The steps that
+nearly every test calls (``setup``, ``submit``, ``collect`` and
+``check_irq_pending``) therefore keep their bodies in the class
+``top_steps``, whose static tasks are compiled once, and the module tasks of
+the same names only pass their arguments on. Tests call the module tasks. The
+model's small C++ files are compiled in 48 groups (``--output-groups``),
+because every compile first loads the model's precompiled header of about
+170 MB.
+
 A Python generator draws random tensors with SciPy sparse matrices and
 ml_dtypes bfloat16 across densities from 0.01 % to 40 %, including skewed
 row lengths and entirely zero operands, and writes the inputs and SciPy's
