@@ -805,6 +805,7 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: 1000,
         val_cap: 1000,
+        mask: 1'b0,
         dim: 0
     };
     start = cycle;
@@ -862,6 +863,7 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: crd_cap,
         val_cap: 1000,
+        mask: 1'b0,
         dim: 0
     };
     start = cycle;
@@ -1324,6 +1326,7 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: 1000,
         val_cap: 1000,
+        mask: 1'b0,
         dim: 0
     };
     start = cycle;
