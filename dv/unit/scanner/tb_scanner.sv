@@ -2605,6 +2605,7 @@ module tb_scanner;
     // one-line output regions drained far slower than the writer fills them
     case_writer("writer_slow_drain", WRITE_CRD_VAL, 1'b0, 1, 40);
     do_flush();
+    case_bv_after_reset();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_scanner: %0d errors", errors);
@@ -2619,6 +2620,28 @@ module tb_scanner;
     case_writer_mask("writer_mask_first_job", WRITE_CRD_VAL, 256, {
                      tok(CTL_DATA, 3), tok(CTL_DATA, 64), tok(CTL_DATA, 200), tok(CTL_S0),
                      tok(CTL_S0), tok(CTL_DATA, 255), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+  endtask
+
+  // A bitvector fiber that ends before its word's last set bit leaves that word's other bits in
+  // the mask register, which has no reset. A reset must drop them, so the next job starts from
+  // fetched words with no flush between.
+  task automatic case_bv_after_reset();
+    fb_token_t refs[$];
+    make_bv_level(0, 64, 1, 3, 1'b0);
+    seg_a[0][1] = 3;
+    all_refs(1, refs);
+    case_bv("bitvector_before_reset", SCAN_BITVECTOR, 64, refs);
+    do_flush();
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    make_bv_fibers(0, 64, '{40});
+    all_refs(1, refs);
+    case_bv("bitvector_first_after_reset", SCAN_BITVECTOR, 64, refs);
     do_flush();
   endtask
 
