@@ -2624,8 +2624,8 @@ module tb_scanner;
   endtask
 
   // A bitvector fiber that ends before its word's last set bit leaves that word's other bits in
-  // the mask register, which has no reset. A reset must drop them, so the next job starts from
-  // fetched words with no flush between.
+  // the mask register, which has no reset. The next job follows a reset with no flush, so only
+  // the reset can drop them.
   task automatic case_bv_after_reset();
     fb_token_t refs[$];
     make_bv_level(0, 64, 1, 3, 1'b0);
