@@ -1082,6 +1082,10 @@ region or the tile while their set bits lie inside. The errors are a
 segment pair above the mask's set bits, a set bit at or above DIM, a
 needed word past the region and a fiber base past the tile, each
 SERR_REGION. A flush in mid-fiber is followed at once by a CMP_VALUE scan.
+The test's last case resets the block after a fiber that ended before its
+word's last set bit, and then runs a BITVECTOR job with no flush between
+(``bitvector_first_after_reset``), so that the bits left in the scanner's
+mask register must be dropped by the reset alone.
 Its writer writes masks of the same shapes with ``mask`` set, with fibers
 that skip words, empty fibers and fibers that end in their last word, and
 checks the words appended and the reported count after each grant. The
@@ -1825,7 +1829,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 160 rows (M01 to M184; the numbers
+when that test fails. The table has 171 rows (M01 to M196; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -1919,6 +1923,28 @@ of coordinates were appended, and then checks every drained word. M42 is run
 against the scanner unit test again. Both simulators report the tile's
 ``used_bounded`` assertion on it, and the new case's own checks fail as well
 (in Verilator once the run is let go on past its first error).
+Rows M185 to M196 were drawn with ``draw.py --since c59ce8b`` over the
+lines added for the bitvector levels in the scanner and its bitvector and emit
+stages, the writer, its mask and packer, and the configuration check, six in
+control and six in datapath logic. The scanner and writer rows run against
+the scanner unit test, and M192 against the cluster unit test. Three writer
+configurations of the scanner test had lost their ``mask`` field in a merge,
+which left the writer's input pops unknown, so the test failed with no fault
+in place and ran past its watchdog. With the field back, the rows were run
+three at a time, and ten were killed at once. M190 (the scanner's held mask word
+marked valid by reset) survived, because every bitvector job followed a flush,
+which clears the same register. It is killed by
+``bitvector_first_after_reset``, in which the word left by a fiber that
+ended early would give the first coordinate. M191 (a set top bit in the
+address of the held coordinate word) is proved equivalent, because that
+address is written and compared only in the one form, so every hit is
+unchanged. Its proof keeps the held word inside its partitions and starts
+from the reset state.
+The rows already in the table on the same files (M13, M18, M26, M43 to M45,
+M58, M65 to M68, M70, M74, M76, M86, M88, M100 to M104 and M182, with M52 and
+M170 on the writer's port) were run again after the emit stage moved into
+``fb_scanner_emit.sv``. Every line was still found, and all were killed.
+M171 and M172 were proved equivalent again.
 
 Layout
 ------
