@@ -33,8 +33,10 @@ module fb_dma_gather
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0][RD_STREAMS-1:0] in_stream_d;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0][BEAT_ADDR_W-1:0] in_addr_q;
   logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0][BEAT_ADDR_W-1:0] in_addr_d;
-  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] ready_q;
-  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] ready_d;
+  // Ready is held inverted, so that the register's inverting output drives the cluster pin with
+  // no gate behind it. The register is set in reset, when ready is low.
+  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] busy_q;
+  logic [NUM_CLUSTERS-1:0][NUM_GATHERS-1:0] busy_d;
 
   logic [DATA_STREAMS-1:0][NUM_GATHERS-1:0] offer;
   logic [DATA_STREAMS-1:0] pick_second;
@@ -79,7 +81,7 @@ module fb_dma_gather
         if (discard_i[c]) begin
           in_valid_d[c][g] = 1'b0;
         end
-        ready_d[c][g] = !in_valid_d[c][g];
+        busy_d[c][g] = in_valid_d[c][g];
       end
     end
   end
@@ -108,18 +110,18 @@ module fb_dma_gather
       in_valid_q <= '0;
       in_stream_q <= '0;
       in_addr_q <= '0;
-      ready_q <= '0;
+      busy_q <= '1;
     end else begin
       gather_q <= gather_d;
       row_beats_q <= row_beats_d;
       in_valid_q <= in_valid_d;
       in_stream_q <= in_stream_d;
       in_addr_q <= in_addr_d;
-      ready_q <= ready_d;
+      busy_q <= busy_d;
     end
   end
 
-  assign gather_ready_o = ready_q;
+  assign gather_ready_o = ~busy_q;
 
   `FB_ASSERT_INIT(two_gather_inputs, NUM_GATHERS == 2)
 

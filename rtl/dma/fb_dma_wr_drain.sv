@@ -49,7 +49,9 @@ module fb_dma_wr_drain
   logic [TILE_CREDIT_W-1:0] credit_d;
   logic [TILE_CREDIT_W-1:0] credit_kept;
   logic [TILE_CREDIT_W-1:0] credit_back;
-  fb_tile_pop_t port_q;
+  // The port is held inverted, so that the registers' inverting outputs drive the tile's pins with
+  // no gate behind them. Reset sets every bit, which is an idle port.
+  fb_tile_pop_t port_n_q;
   logic rsp_valid_q;
   logic [WORD_W-1:0] rsp_rdata_q;
 
@@ -91,15 +93,15 @@ module fb_dma_wr_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= FULL_CREDIT;
-      port_q <= '0;
+      port_n_q <= '1;
       rsp_valid_q <= 1'b0;
     end else begin
       // the tile's flush in this cycle drops the queued pops and their credits
       credit_q <= kill ? FULL_CREDIT : credit_d;
-      port_q.valid <= pop && !kill;
+      port_n_q.valid <= !(pop && !kill);
       if (pop) begin
-        port_q.region <= entry_q[pop_ptr_q].region;
-        port_q.job <= entry_q[pop_ptr_q].job;
+        port_n_q.region <= ~entry_q[pop_ptr_q].region;
+        port_n_q.job <= ~entry_q[pop_ptr_q].job;
       end
       rsp_valid_q <= drain_rsp_i.valid;
     end
@@ -109,7 +111,7 @@ module fb_dma_wr_drain
     rsp_rdata_q <= drain_rsp_i.rdata;
   end
 
-  assign drain_o = port_q;
+  assign drain_o = ~port_n_q;
 
   // responses
   assign word = rsp_valid_q && !quiet && (queued_q != '0);
