@@ -220,10 +220,15 @@ module fb_gather
   end
 
   // request register
+  // The request is held inverted, so that the registers' inverting outputs drive the cluster's
+  // pins with no gate behind them.
   fb_gather_req_t issue_req;
+  fb_gather_req_t issue_req_n;
+  fb_gather_req_t req_n;
 
   assign issue_req.stream = stream_q.index;
   assign issue_req.addr   = s5_addr_q;
+  assign issue_req_n      = ~issue_req;
 
   fb_skid #(
       .WIDTH($bits(fb_gather_req_t))
@@ -232,12 +237,14 @@ module fb_gather
       .rst_ni     (rst_ni),
       .flush_i    (clear),
       .in_valid_i (issue_valid),
-      .in_data_i  (issue_req),
+      .in_data_i  (issue_req_n),
       .in_ready_o (issue_ready),
       .out_valid_o(req_valid_o),
-      .out_data_o (req_o),
+      .out_data_o (req_n),
       .out_ready_i(req_ready_i)
   );
+
+  assign req_o = ~req_n;
 
   // room in the destination region, in lines
   // A row is reserved as it enters the request register and given back by

@@ -31,7 +31,9 @@ module fb_dma_fill
   logic [TILE_CREDIT_W-1:0] credit_d;
   logic [TILE_CREDIT_W-1:0] credit_kept;
   logic [TILE_CREDIT_W-1:0] credit_back;
-  fb_tile_fill_t port_q;
+  // The port is held inverted, so that the registers' inverting outputs drive the tile's pins with
+  // no gate behind them. Reset sets every bit, which is an idle port.
+  fb_tile_fill_t port_n_q;
 
   fb_fifo #(
       .WIDTH($bits(fb_dma_fill_entry_t)),
@@ -80,20 +82,20 @@ module fb_dma_fill
     if (!rst_ni) begin
       word_q <= '0;
       credit_q <= FULL_CREDIT;
-      port_q <= '0;
+      port_n_q <= '1;
     end else begin
       word_q <= word_d;
       credit_q <= credit_d;
-      port_q.valid <= send;
+      port_n_q.valid <= !send;
       if (send) begin
-        port_q.region <= head.region;
-        port_q.wdata <= head.data[word_q*WORD_W+:WORD_W];
-        port_q.job <= head.job;
+        port_n_q.region <= ~head.region;
+        port_n_q.wdata <= ~head.data[word_q*WORD_W+:WORD_W];
+        port_n_q.job <= ~head.job;
       end
     end
   end
 
-  assign fill_o = port_q;
+  assign fill_o = ~port_n_q;
   assign pop_o  = head_pop;
 
   `FB_ASSERT(push_has_room, push_i |-> push_ready)
