@@ -208,9 +208,13 @@ module fb_dma_rd_req
   logic [NUM_CLUSTERS-1:0][READ_BEATS_W-1:0] load_rest_beats;
   logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_rest;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] row_burst;
-  logic [DATA_STREAMS-1:0] data_req;
+  logic [DATA_STREAMS-1:0] want;
   logic [DATA_STREAMS-1:0] arb_req;
   logic [DATA_STREAMS-1:0] arb_gnt;
+  logic [DATA_STREAMS-1:0] open_req;
+  logic [DATA_STREAMS-1:0] open_gnt;
+  logic open_urgent;
+  logic urgent_unpicked;
   logic any_urgent;
   logic any_data;
   logic [1:0] cmd_req;
@@ -220,6 +224,16 @@ module fb_dma_rd_req
   logic sel_fill;
   logic arb_take;
   fb_class_e cmd_sel;
+
+  // fill pick, held one cycle ahead of its grant
+  logic pick_valid_q;
+  logic pick_valid_d;
+  logic [DATA_STREAMS-1:0] pick_q;
+  logic [DATA_STREAMS-1:0] pick_d;
+  logic pick_urgent_q;
+  logic pick_urgent_d;
+  logic pick_live;
+  logic pick_load;
 
   // tag caps per class
   assign tag_free = total_used_q != ALL_TAGS;
@@ -235,22 +249,27 @@ module fb_dma_rd_req
       stream_job[s] = cluster_job_i[s/RD_STREAMS];
       stream_burst[s] = burst_q[s];
       // a burst granted in the discard cycle is still issued, and the tag table marks it
-      data_req[s] = active_q[s] && (burst_q[s] != '0) && (count_q[s] != STREAM_CAP) &&
-          (stream_urgent[s] ? urgent_other_ok : normal_ok);
+      want[s] = active_q[s] && (burst_q[s] != '0) && (count_q[s] != STREAM_CAP);
     end
     for (int c = 0; c < 2; c++) begin
       cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
     end
     // command streams have no stream cap, the front end's credit and slots bound their reads
     cmd_req[CLASS_NORMAL] = (entry_valid_q[CLASS_NORMAL] || (cmd_left_q[CLASS_NORMAL] != '0)) &&
-        normal_ok;
+        normal_ok && !urgent_unpicked;
     cmd_req[CLASS_URGENT] = entry_valid_q[CLASS_URGENT] ? urgent_entry_ok :
         ((cmd_left_q[CLASS_URGENT] != '0) && urgent_other_ok);
   end
 
-  assign any_urgent = |(data_req & stream_urgent);
-  assign any_data = |data_req;
-  assign arb_req = any_urgent ? (data_req & stream_urgent) : data_req;
+  // The arbiter picks a fill in the cycle before its grant, so that neither the 64 requests nor
+  // the round robin sit on the path of the grant into the stream state and the AR register. The
+  // held stream is left out of the next pick, since its state still shows the granted burst. A
+  // pick stays until it is granted, and a normal pick waits there for a normal tag, so that it
+  // goes in the cycle the tag is freed as before. An urgent request with a tag replaces a normal
+  // pick, and an urgent pick without a tag is picked again.
+  assign open_req = pick_valid_q ? (want & ~pick_q) : want;
+  assign open_urgent = |(open_req & stream_urgent) && urgent_other_ok;
+  assign arb_req = open_urgent ? (open_req & stream_urgent) : (open_req & ~stream_urgent);
 
   fb_rr_arb #(
       .N(DATA_STREAMS)
@@ -258,9 +277,34 @@ module fb_dma_rd_req
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .req_i (arb_req),
-      .gnt_o (arb_gnt),
-      .take_i(arb_take)
+      .gnt_o (open_gnt),
+      .take_i(pick_load)
   );
+
+  // the stream's state and burst do not change while it is held, so only its class's tags and a
+  // discard are checked again
+  assign pick_live = pick_valid_q && (pick_urgent_q ? urgent_other_ok : normal_ok);
+  assign pick_load = !pick_valid_q || arb_take || (open_urgent && !pick_urgent_q) ||
+      (pick_urgent_q && !urgent_other_ok);
+
+  always_comb begin
+    pick_valid_d = pick_valid_q && ((pick_q & purge_o[DATA_STREAMS-1:0]) == '0);
+    pick_d = pick_q;
+    pick_urgent_d = pick_urgent_q;
+    if (pick_load) begin
+      pick_valid_d = (open_gnt != '0) && ((open_gnt & purge_o[DATA_STREAMS-1:0]) == '0);
+      pick_d = open_gnt;
+      pick_urgent_d = open_urgent;
+    end
+  end
+
+  // An urgent fill that has a tag but is not picked yet keeps every normal read out of the cycle,
+  // so that a freed tag still goes to the urgent class first.
+  assign urgent_unpicked = open_urgent && !(pick_live && pick_urgent_q);
+
+  assign arb_gnt = pick_q;
+  assign any_urgent = pick_live && pick_urgent_q;
+  assign any_data = pick_live && (pick_urgent_q || !urgent_unpicked);
 
   // urgent command, urgent fills, normal command, normal fills
   assign take = !ar_valid_q || ar_ready_i;
@@ -521,6 +565,9 @@ module fb_dma_rd_req
       ar_cls_q <= CLASS_NORMAL;
       ar_command_q <= 1'b0;
       ar_job_q <= '0;
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+      pick_urgent_q <= 1'b0;
     end else begin
       active_q <= active_d;
       addr_q <= addr_d;
@@ -548,6 +595,9 @@ module fb_dma_rd_req
       ar_cls_q <= ar_cls_d;
       ar_command_q <= ar_command_d;
       ar_job_q <= ar_job_d;
+      pick_valid_q <= pick_valid_d;
+      pick_q <= pick_d;
+      pick_urgent_q <= pick_urgent_d;
     end
   end
 
@@ -585,6 +635,9 @@ module fb_dma_rd_req
       normal_fill_turn,
       take && normal_cmd_last_q && !cmd_req[CLASS_URGENT] && !any_urgent && any_data |-> sel_fill)
   `FB_ASSERT(entry_is_command, alloc_o.valid && alloc_o.entry |-> alloc_o.command)
+  `FB_ASSERT_ONEHOT0(pick_onehot, pick_q)
+  `FB_ASSERT(pick_still_wants, pick_valid_q |-> (pick_q & want) != '0)
+  `FB_ASSERT(pick_class, pick_valid_q |-> ((pick_q & stream_urgent) != '0) == pick_urgent_q)
   `FB_ASSERT(fill_class, arb_take && (arb_gnt != '0) |->
                             ((arb_gnt & stream_urgent) != '0) == (grant_cls == CLASS_URGENT))
   `FB_ASSERT(
