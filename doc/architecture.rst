@@ -86,6 +86,16 @@ meets the rule when valid and data leave registers, ready leaves a register,
 and each side takes the transfer with a plain AND of valid and ready into
 its registers. The rule holds for every port between these units.
 
+The ASAP7 registers with a reset, and those of the smaller sizes without
+one, have an inverting output only. Where both ends of a port are
+synthesized together, the inverter is folded into the receiving logic. A
+cluster is synthesized apart from the rest and its pins keep their polarity,
+so a register that drives a cluster pin would reach it through an inverter,
+which costs the share of the cycle that the pin leaves. The registers of
+the DMA's fill and drain ports and gather ready, and of the gather front
+end's request, therefore hold the complement of the port, and their
+inverting outputs drive the pins.
+
 The command processor drives flush, start, job number and the configuration
 port from its own registers. Each cluster takes them into an input register
 and copies flush and start into one register for each unit, so every unit
@@ -2047,9 +2057,25 @@ in that order. One beat a cycle leaves the buffer, chosen as described under
 `Tag classes`_, and round robin over streams whose destination has room
 within a class, so one full fill queue blocks no other stream. The RAM is
 read in the cycle after a beat is chosen, from registers, and the beat
-leaves the buffer with its data in the cycle after that. Each tile has a fill queue of two beats, which sends the four words of a beat to the
-tile's fill port, lowest word first, one word a cycle while it holds a
-credit (see `Tile ports`_).
+leaves the buffer with its data in the cycle after that.
+
+A fill is picked in the cycle before its grant. In cycle p the round robin
+over the 64 data streams picks a stream whose state asks for a burst, and
+the pick is held in a register. In p + 1 the held stream is granted in the
+order of `Tag classes`_, and its address, burst and tag count are updated.
+The stream is left out of the pick in p + 1, because its state still shows
+the granted burst, so one stream is granted at most every second cycle, and
+a fill reaches AR one cycle after its stream asks. A normal pick waits in
+the register for a normal tag and is granted in the cycle the tag is freed.
+An urgent stream with a tag replaces a held normal pick, and while it is
+not yet picked no normal read is granted, so a freed tag still goes to the
+urgent class first. Without the pick, the 64 requests and the round robin
+lay on the path into the stream state and the AR register, which missed
+even a period of 2,400 ps in synthesis.
+
+Each tile has a fill queue of two beats, which sends the four words of a
+beat to the tile's fill port, lowest word first, one word a cycle while it
+holds a credit (see `Tile ports`_).
 
 Each tag, fill-queue entry and staged write burst carries the number of the
 job that issued it. At a job end, in the same cycle as the cluster flush,
@@ -2276,8 +2302,8 @@ over their own ports in parallel, so every cluster of the run is loaded in
 the same cycle, C + 20 at the latest. The ports do not arbitrate between
 clusters or classes, so an urgent job's copy never waits for a normal job's.
 The urgent doorbell's first read is a command read that uses no table (see
-`Urgent doorbell to first read`_), and a job's first fill can be granted
-from C + 6.
+`Urgent doorbell to first read`_), and a job's first fill can be picked
+from C + 6 and granted from C + 7 (see `Fiber DMA`_).
 
 The entries are registers and not a RAM because the request arbiters
 compare and select all 64 read streams and all 32 write streams every
