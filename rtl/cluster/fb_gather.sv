@@ -229,6 +229,7 @@ module fb_gather
   assign issue_req.stream = stream_q.index;
   assign issue_req.addr   = s5_addr_q;
   assign issue_req_n      = ~issue_req;
+  assign req_o            = ~req_n;
 
   fb_skid #(
       .WIDTH($bits(fb_gather_req_t))
@@ -243,8 +244,6 @@ module fb_gather
       .out_data_o (req_n),
       .out_ready_i(req_ready_i)
   );
-
-  assign req_o = ~req_n;
 
   // room in the destination region, in lines
   // A row is reserved as it enters the request register and given back by

@@ -80,7 +80,7 @@ module fb_dma_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_q <= '0;
+      word_q   <= '0;
       credit_q <= FULL_CREDIT;
       port_n_q <= '1;
     end else begin
