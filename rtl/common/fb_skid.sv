@@ -25,13 +25,11 @@ module fb_skid #(
   logic push;
   logic pop;
   logic out_load;
-  logic skid_load;
 
   // in_ready_o is the inverted skid valid flop
   assign push = in_valid_i && !skid_valid_q;
   assign pop = out_valid_q && out_ready_i;
   assign out_load = !out_valid_q || pop;
-  assign skid_load = push && !out_load;
 
   always_comb begin
     out_valid_d  = out_valid_q;
@@ -63,7 +61,9 @@ module fb_skid #(
     if (out_load) begin
       out_data_q <= skid_valid_q ? skid_data_q : in_data_i;
     end
-    if (skid_load) begin
+    // The empty skid register takes every input word, so that the output's ready, often a pin
+    // of another unit, reaches only the output register's enable.
+    if (!skid_valid_q) begin
       skid_data_q <= in_data_i;
     end
   end
