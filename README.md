@@ -118,8 +118,8 @@ last run of `.ci/run`.
 | cover points hit, of those not excluded | all | 380 of 384 (4 known misses) | `make coverage` |
 | planted faults killed | all, at most two waived | 155 killed, 3 proved equivalent, 2 waived, of 160 | `make mutants` |
 | proofs passed | all | 25 of 25 tasks | `make formal` |
-| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -323 ps (the write pick's written counts) / +57.5 ps | `make synth` |
-| registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 318,144 / 1,520,173 | `make synth` |
+| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -208 ps (a writer's element count) / +7.3 ps | `make synth` |
+| registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 326,894 / 1,557,367 | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA, the DMA's 9 units, its write engine whole and the DMA whole at one cluster | `make pnr`, `make equiv` |
 | synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`) | `make gl-reset`, `make gl-smoke` |
 | `.ci/run` wall time on eight cores | about 30 minutes | 30 minutes | `.ci/run` |
@@ -136,12 +136,22 @@ Not built yet:
 
 Open:
 
-- Whole-block synthesis misses 533 MHz by 323 ps by its estimate, on the write pick's
-  written-count increment (`make synth` on commit a0985f4, whose RTL differs from this tree's in
-  check 16 of the configuration check and in the held-out bitvector fields). Of the two attempts the first was best (-114 ps, on a tile's fill-queue
-  offset), and release 1.0 missed by 84 ps.
-- The DMA's gather-ready and drain port registers reach the clusters through a register and an
-  inverter at -33 ps against the share of the cycle that the estimate gives a module's pin.
+- Whole-block synthesis misses 533 MHz by 208 ps by its estimate (`make synth` on commit
+  7a3dca1). The latest path is a writer's element count (`count_q` of the writer's pack unit),
+  whose equality with the capacity decides the writer's step, and the step in turn decides the
+  count's increment. The write pick's written counts and addresses, which set the miss before
+  the read engine picked its fills a cycle ahead, still miss the clock when synthesis is given
+  a longer period. With the write pick left out, synthesis names a path in a cluster from the
+  merge spill's request to a scanner's tag FIFO. Of the
+  two earlier attempts the first was best (-114 ps, on a tile's fill-queue offset), and release
+  1.0 missed by 84 ps.
+- No path between units is negative in `make synth` (worst +7.3 ps before repair and +5.4 ps in
+  the estimate), but most ports of a cluster still pass a gate. Only the DMA's fill,
+  drain and gather ready registers and the gather front end's request register hold the
+  complement of their port (*Finback-SpTA architecture*, "Unit boundaries"). The inputs of a
+  cluster from the command processor and the ring and most of its outputs leave their
+  registers through an inverter, or through the select of a FIFO's read or the merge of the
+  two command fronts' configuration ports.
 - Copying the stream tables at job start saved about 6,700 registers (315,880 against 322,543 in
   a synthesis of that change alone), not the 16,000 expected, because the array counts still
   cross every cycle and the arbiters read every loaded entry every cycle, so no RAM holds them.
