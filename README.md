@@ -152,6 +152,9 @@ Open:
   cluster from the command processor and the ring and most of its outputs leave their
   registers through an inverter, or through the select of a FIFO's read or the merge of the
   two command fronts' configuration ports.
+- The layouts and equivalence proofs (`make pnr`, `make equiv`) of the DMA's units, the DMA
+  whole and the cluster's units have not been repeated since the read engine's fill pick, the
+  inverted port registers and the skid register's load changed their RTL.
 - Copying the stream tables at job start saved about 6,700 registers (315,880 against 322,543 in
   a synthesis of that change alone), not the 16,000 expected, because the array counts still
   cross every cycle and the arbiters read every loaded entry every cycle, so no RAM holds them.
