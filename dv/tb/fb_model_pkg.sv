@@ -15,6 +15,13 @@ package fb_model_pkg;
   // scanners, writers, intersect units, repeaters, dropper, value units, reducers, merge
   localparam int NUM_MODEL_UNITS = 16;
 
+  // bitvector levels of release 1.1
+  localparam int SCAN_MODE_BV = 6;
+  localparam int SCAN_MODE_BV_VALUE = 7;
+  localparam int WRITER_CTRL_MASK = 4;
+  localparam int WRITER_REG_BV_DIM = 7;
+  localparam longint unsigned BV_DIM_MAX = 65536;
+
   function automatic fb_token_t fb_tok(fb_ctl_e ctl, logic [31:0] data = '0);
     fb_token_t t;
     t.ctl = ctl;
@@ -100,6 +107,8 @@ package fb_model_pkg;
     string        why = "";
     bit           hang;
     string        hang_why = "";
+    // stream error code, where the failing model gives one
+    int           serr = -1;
 
     function void fail(fb_status_e st, int u, string w);
       if (!err) begin
@@ -108,6 +117,11 @@ package fb_model_pkg;
         unit = u;
         why = w;
       end
+    endfunction
+
+    function void fail_code(fb_status_e st, fb_stream_err_e code, int u, string w);
+      if (!err) serr = int'(code);
+      fail(st, u, w);
     endfunction
 
     function void stall(string w);
@@ -140,8 +154,8 @@ package fb_model_pkg;
       logic [63:0] w;
       value = '0;
       if (offset >= longint'(region[loc.tile][loc.region].size) * LINE_WORDS) begin
-        res.fail(STATUS_STREAM, unit, $sformatf("read past region t%0d r%0d offset %0d",
-                                                loc.tile, loc.region, offset));
+        res.fail_code(STATUS_STREAM, SERR_REGION, unit, $sformatf("read past region t%0d r%0d offset %0d",
+                                                                  loc.tile, loc.region, offset));
         return 0;
       end
       if (offset >= words[loc.tile][loc.region].size()) begin
@@ -254,6 +268,10 @@ package fb_model_pkg;
             end
           end
         end
+        fb_scan_mode_e'(SCAN_MODE_BV), fb_scan_mode_e'(SCAN_MODE_BV_VALUE): begin
+          emit_bitvector(tiles, res, ref_value, out0, out1, ok);
+          if (!ok) return;
+        end
         SCAN_GATHER: begin
           logic [47:0] at;
           if (rows == null || !rows.take(at)) begin
@@ -274,6 +292,68 @@ package fb_model_pkg;
       endcase
       out0.push_back(fb_tok(CTL_S0));
       out1.push_back(fb_tok(CTL_S0));
+    endfunction
+
+    // words of one fiber of a bitvector level
+    static function longint unsigned bv_words(longint unsigned dim);
+      return (dim + 63) / 64;
+    endfunction
+
+    // The first n set bits of fiber r's mask, lowest first. Bits past the n-th are never looked
+    // at, so a mask with more set bits than its pair is not an error.
+    function void emit_bitvector(fb_model_tiles tiles, fb_model_result res, logic [31:0] ref_value,
+                                 ref fb_tokq_t out0, ref fb_tokq_t out1, output bit ok);
+      logic [31:0] lo;
+      logic [31:0] hi;
+      longint unsigned words = bv_words(cfg.dim);
+      longint unsigned base = longint'(ref_value) * words;
+      longint unsigned k = 0;
+      int vbytes = cfg.val_wide ? 4 : 2;
+      ok = 1;
+      if (!tiles.read_entry(cfg.seg, ref_value, 4, res, unit, lo) ||
+          !tiles.read_entry(cfg.seg, longint'(ref_value) + 1, 4, res, unit, hi)) begin
+        ok = 0;
+        return;
+      end
+      if (hi <= lo) return;
+      for (longint unsigned w = 0; w < words && k < hi - lo; w++) begin
+        logic [31:0] half[2];
+        logic [63:0] mask;
+        for (int h = 0; h < 2; h++) begin
+          if (!tiles.read_entry(cfg.crd, 2 * (base + w) + h, 4, res, unit, half[h])) begin
+            ok = 0;
+            return;
+          end
+        end
+        mask = {half[1], half[0]};
+        for (int i = 0; i < 64 && k < hi - lo; i++) begin
+          longint unsigned c = 64 * w + i;
+          logic [31:0] val;
+          if (!mask[i]) continue;
+          if (c >= cfg.dim) begin
+            res.fail_code(STATUS_STREAM, SERR_REGION, unit, $sformatf("scanner %0d set bit %0d at or above DIM %0d",
+                                                                      unit, c, cfg.dim));
+            ok = 0;
+            return;
+          end
+          out0.push_back(fb_tok(CTL_DATA, 32'(c)));
+          if (int'(cfg.mode) == SCAN_MODE_BV_VALUE) begin
+            if (!tiles.read_entry(cfg.val, longint'(lo) + k, vbytes, res, unit, val)) begin
+              ok = 0;
+              return;
+            end
+            out1.push_back(fb_tok(CTL_DATA, val));
+          end else begin
+            out1.push_back(fb_tok(CTL_DATA, 32'(longint'(lo) + k)));
+          end
+          k++;
+        end
+      end
+      if (k < hi - lo) begin
+        res.fail_code(STATUS_STREAM, SERR_REGION, unit, $sformatf("scanner %0d fiber %0d has %0d set bits, pair gives %0d",
+                                                                  unit, ref_value, k, hi - lo));
+        ok = 0;
+      end
     endfunction
 
     function void run(fb_model_tiles tiles, fb_model_result res, fb_tokq_t in_q,
@@ -672,6 +752,10 @@ package fb_model_pkg;
     int             unit;
     logic [31:0]    arr[3][$];
     bit             done;
+    bit             mask;
+    logic [31:0]    dim;
+    // mask words appended, for the cover points
+    logic [63:0]    words[$];
 
     function bit put(fb_model_result res, fb_array_e a, logic [31:0] v);
       logic [31:0] cap = (a == ARRAY_SEG) ? cfg.seg_cap : (a == ARRAY_CRD) ? cfg.crd_cap : cfg.val_cap;
@@ -714,6 +798,10 @@ package fb_model_pkg;
         end
       end
       if (!put(res, ARRAY_SEG, 0)) return;
+      if (mask) begin
+        run_mask(res, c, v);
+        return;
+      end
       if (!in_order(crd_q)) begin
         res.fail(STATUS_STREAM, unit, "writer coordinates out of order");
         return;
@@ -755,6 +843,97 @@ package fb_model_pkg;
         end
       end
     endfunction
+
+    // one mask word as its two 32-bit entries, low half first
+    function bit put_word(fb_model_result res, logic [63:0] word);
+      if (arr[ARRAY_CRD].size() + 2 > cfg.crd_cap) begin
+        res.fail_code(STATUS_OVERFLOW, SERR_OVERFLOW, unit, $sformatf("writer %0d mask word past CRD_CAP %0d", unit,
+                                                                      cfg.crd_cap));
+        return 0;
+      end
+      arr[ARRAY_CRD].push_back(word[31:0]);
+      arr[ARRAY_CRD].push_back(word[63:32]);
+      words.push_back(word);
+      return 1;
+    endfunction
+
+    // WRITE_CRD and WRITE_CRD_VAL with mask set: W words a fiber, coordinates counted in SEG
+    function void run_mask(fb_model_result res, fb_cursor c, fb_cursor v);
+      longint unsigned total = fb_model_scanner::bv_words(dim);
+      longint unsigned index = 0;
+      logic [63:0]     word = '0;
+      longint unsigned count = 0;
+      bit              open = 0;
+      logic [31:0]     last;
+      words.delete();
+      while (1) begin
+        fb_token_t t;
+        fb_token_t u;
+        if (!c.more()) begin
+          res.stall($sformatf("writer %0d crd never ends", unit));
+          return;
+        end
+        t = c.take();
+        if (cfg.mode == WRITE_CRD_VAL) begin
+          if (!v.more()) begin
+            res.stall($sformatf("writer %0d val never ends", unit));
+            return;
+          end
+          u = v.take();
+          if (fb_is_value(t) != fb_is_value(u) || (!fb_is_value(t) && t.ctl != u.ctl)) begin
+            res.fail_code(STATUS_STREAM, SERR_STOP, unit, "writer crd and val disagree");
+            return;
+          end
+        end
+        if (t.ctl == CTL_DATA) begin
+          if (t.data >= dim) begin
+            res.fail_code(STATUS_STREAM, SERR_REGION, unit, $sformatf("writer %0d coordinate %0d at or above DIM %0d",
+                                                                      unit, t.data, dim));
+            return;
+          end
+          if (open && t.data <= last) begin
+            res.fail_code(STATUS_STREAM, SERR_ORDER, unit, "writer coordinates out of order");
+            return;
+          end
+          while (t.data / 64 > index) begin
+            if (!put_word(res, word)) return;
+            word = '0;
+            index++;
+          end
+          word[t.data%64] = 1'b1;
+          last = t.data;
+          open = 1;
+          count++;
+          if (cfg.mode == WRITE_CRD_VAL) begin
+            logic [31:0] x = (u.ctl == CTL_EMPTY) ? 32'd0 : u.data;
+            if (!cfg.val_wide) x = 32'(x[15:0]);
+            if (!put(res, ARRAY_VAL, x)) return;
+          end
+        end else if (t.ctl == CTL_S0) begin
+          while (index < total) begin
+            if (!put_word(res, word)) return;
+            word = '0;
+            index++;
+          end
+          index = 0;
+          open = 0;
+          if (!put(res, ARRAY_SEG, 32'(count))) return;
+        end else if (fb_is_stop(t.ctl) || t.ctl == CTL_DONE) begin
+          if (open) begin
+            res.fail_code(STATUS_STREAM, SERR_STOP, unit, $sformatf("writer %0d %s inside an open fiber", unit,
+                                                                    fb_tok_str(t)));
+            return;
+          end
+          if (t.ctl == CTL_DONE) begin
+            done = 1;
+            return;
+          end
+        end else begin
+          res.fail(STATUS_STREAM, unit, "writer crd token");
+          return;
+        end
+      end
+    endfunction
   endclass
 
   `include "fb_model_merge.svh"
@@ -764,6 +943,8 @@ package fb_model_pkg;
   class fb_model_config;
     fb_scanner_cfg_t   scanner[NUM_SCANNERS];
     fb_writer_cfg_t    writer[NUM_WRITERS];
+    bit                writer_mask[NUM_WRITERS];
+    logic [31:0]       writer_dim[NUM_WRITERS];
     fb_isect_cfg_t     isect[NUM_ISECTS];
     fb_repeat_cfg_t    rep[NUM_REPEATS];
     fb_drop_cfg_t      drop;
@@ -794,6 +975,8 @@ package fb_model_pkg;
     function void clear();
       foreach (scanner[i]) scanner[i] = '0;
       foreach (writer[i]) writer[i] = '0;
+      foreach (writer_mask[i]) writer_mask[i] = 0;
+      foreach (writer_dim[i]) writer_dim[i] = '0;
       foreach (isect[i]) isect[i] = '0;
       foreach (rep[i]) rep[i] = '0;
       drop = '0;
@@ -846,6 +1029,7 @@ package fb_model_pkg;
             writer[w].enable = data[0];
             writer[w].mode = fb_write_mode_e'(data[2:1]);
             writer[w].val_wide = data[3];
+            writer_mask[w] = data[WRITER_CTRL_MASK];
           end
           1: writer[w].seg = loc;
           2: writer[w].crd = loc;
@@ -853,6 +1037,7 @@ package fb_model_pkg;
           4: writer[w].seg_cap = data;
           5: writer[w].crd_cap = data;
           6: writer[w].val_cap = data;
+          WRITER_REG_BV_DIM: writer_dim[w] = data;
           default: flag_bad(addr);
         endcase
       end else if (unit < 8) begin
@@ -1148,7 +1333,7 @@ package fb_model_pkg;
       // 11: reserved values
       foreach (scanner[u]) begin
         if (!scanner[u].enable) continue;
-        if (int'(scanner[u].mode) > 5 || int'(scanner[u].root) == 3) return flag(11, u, "reserved scanner mode");
+        if (int'(scanner[u].root) == 3) return flag(11, u, "reserved root mode");
         if (scanner[u].mode == SCAN_LOOKUP && scanner[u].out0_en) return flag(11, u, "LOOKUP with out0");
       end
       foreach (writer[w]) if (writer[w].enable && int'(writer[w].mode) == 3) return flag(11, UNIT_WRITER + w, "reserved writer mode");
@@ -1267,15 +1452,30 @@ package fb_model_pkg;
           if (!drained) return flag(19, UNIT_WRITER + w, $sformatf("writer %0d array %0d can outgrow its region, no stream", w, a));
         end
       end
+
+      // 20: bitvector units out of range, scanners first
+      foreach (scanner[u]) begin
+        if (!scanner[u].enable || !scanner_bitvector(u)) continue;
+        if (scanner[u].dim == 0 || scanner[u].dim > BV_DIM_MAX) return flag(20, UNIT_SCANNER + u, $sformatf("scanner %0d DIM %0d", u, scanner[u].dim));
+      end
+      foreach (writer[w]) begin
+        if (!writer[w].enable || !writer_mask[w]) continue;
+        if (writer_dim[w] == 0 || writer_dim[w] > BV_DIM_MAX) return flag(20, UNIT_WRITER + w, $sformatf("writer %0d DIM %0d", w, writer_dim[w]));
+        if (writer[w].mode == WRITE_DENSE) return flag(20, UNIT_WRITER + w, $sformatf("writer %0d mask in WRITE_DENSE", w));
+      end
       return 0;
+    endfunction
+
+    function bit scanner_bitvector(int u);
+      return int'(scanner[u].mode) inside {SCAN_MODE_BV, SCAN_MODE_BV_VALUE};
     endfunction
 
     // arrays an enabled scanner reads in its mode
     function bit scanner_reads(int u, fb_array_e a);
       if (!scanner[u].enable) return 0;
       case (scanner[u].mode)
-        SCAN_COMPRESSED: return a != ARRAY_VAL;
-        SCAN_CMP_VALUE: return 1;
+        SCAN_COMPRESSED, fb_scan_mode_e'(SCAN_MODE_BV): return a != ARRAY_VAL;
+        SCAN_CMP_VALUE, fb_scan_mode_e'(SCAN_MODE_BV_VALUE): return 1;
         SCAN_DENSE_VAL, SCAN_LOOKUP: return a == ARRAY_VAL;
         default: return 0;
       endcase
@@ -1414,6 +1614,8 @@ package fb_model_pkg;
       end else if (u < 6) begin
         int w = u - 4;
         writer[w].cfg = cfg.writer[w];
+        writer[w].mask = cfg.writer_mask[w];
+        writer[w].dim = cfg.writer_dim[w];
         writer[w].unit = u;
         writer[w].run(res, in_q(DST_WRITER + 2 * w), in_q(DST_WRITER + 2 * w + 1));
       end else if (u < 8) begin
