@@ -495,7 +495,10 @@ def random_job(rng, vtype=None, size=None, density=None, skew=None, keep=None, w
 
 
 def build_case(name, rng):
+    import gen_bv
     import gen_mttkrp
+    if name in gen_bv.CASES:
+        return gen_bv.build_case(name, rng)
     if name in gen_mttkrp.CASES:
         return gen_mttkrp.build_case(name, rng)
     path = os.path.join(CASE_DIR, name + ".txt")
@@ -681,6 +684,9 @@ def main():
             m = write_rowwise(args.out, idx, job)
         else:
             m = write_elementwise(args.out, idx, job)
+        if hasattr(job, "bv_level"):
+            import gen_bv
+            m = gen_bv.finish_job(args.out, idx, job, m)
         meta += m + [0] * (META_WORDS - len(m))
     write_words(os.path.join(args.out, "meta.hex"), meta, 8)
     return 0
