@@ -147,6 +147,35 @@ module fb_cov;
     cycles_cp: coverpoint cycles {bins one_cycle = {1}; bins short_reset = {[2 : 8]}; bins long_reset = {[9 : $]};}
   endgroup
 
+  // bitvector levels: set bits of each mask word scanned or written, DIM of each unit, errors
+  covergroup cg_bv_word with function sample (int set_bits, bit written);
+    option.per_instance = 1;
+    bits_cp: coverpoint set_bits {bins none = {0}; bins one = {1}; bins some = {[2 : 63]}; bins all = {64};}
+    side_cp: coverpoint written {bins scanned = {0}; bins written = {1};}
+    bits_x_side: cross bits_cp, side_cp;
+  endgroup
+
+  covergroup cg_bv_dim with function sample (int unsigned dim, int unit_kind);
+    option.per_instance = 1;
+    dim_cp: coverpoint dim {
+      bins one = {1}; bins one_word = {[2 : 64]}; bins to_4096 = {[65 : 4096]}; bins to_65536 = {[4097 : 65536]};
+    }
+    unit_cp: coverpoint unit_kind {bins bitvector = {0}; bins bv_value = {1}; bins writer_mask = {2};}
+  endgroup
+
+  covergroup cg_bv_error with function sample (int kind);
+    option.per_instance = 1;
+    kind_cp: coverpoint kind {
+      bins fewer_bits = {0};
+      bins bit_past_dim = {1};
+      bins more_bits = {2};
+      bins writer_past_dim = {3};
+      bins mask_overflow = {4};
+      bins check20_dim = {5};
+      bins check20_write_dense = {6};
+    }
+  endgroup
+
   cg_job         job_cg = new();
   cg_inject      inject_cg = new();
   cg_fault       fault_cg = new();
@@ -157,5 +186,8 @@ module fb_cov;
   cg_profile     profile_cg = new();
   cg_submit      submit_cg = new();
   cg_reset       reset_cg = new();
+  cg_bv_word     bv_word_cg = new();
+  cg_bv_dim      bv_dim_cg = new();
+  cg_bv_error    bv_error_cg = new();
 
 endmodule

@@ -1052,6 +1052,7 @@ module tb_top;
   `include "tb_drain_tile.svh"
   `include "tb_stopfree.svh"
   `include "tb_cfg_wr.svh"
+  `include "tb_bv.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1132,6 +1133,9 @@ module tb_top;
     cfg_wr_test                cfg_wr_two_streams = new("two_streams", 17);
     cfg_wr_test                cfg_wr_shared_region = new("shared_region", 18);
     cfg_wr_test                cfg_wr_no_drain = new("no_drain", 19);
+    bv_kernel_test             bv_kernel = new();
+    bv_errors_test             bv_errors = new();
+    bv_corner_test             bv_corner = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1217,6 +1221,9 @@ module tb_top;
     tests["cfg_wr_two_streams"] = cfg_wr_two_streams;
     tests["cfg_wr_shared_region"] = cfg_wr_shared_region;
     tests["cfg_wr_no_drain"] = cfg_wr_no_drain;
+    tests["bv_kernel"] = bv_kernel;
+    tests["bv_errors"] = bv_errors;
+    tests["bv_corner"] = bv_corner;
   endfunction
 
   initial begin
