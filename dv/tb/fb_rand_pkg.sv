@@ -924,10 +924,49 @@ package fb_rand_pkg;
     fb_rand_tensor tensor;
     fb_rand_inject inject;
     int unsigned   clusters;
+    // B's inner level stored as a mask of this DIM, 0 when compressed
+    int unsigned   bv_dim;
     // the row whose read is given an error, and the cycles a stalled fill is held
     logic   [47:0] bad_row;
     int unsigned   stall_cycles;
   endclass
+
+  // kinds of bitvector unit in the cover points
+  localparam int BV_UNIT_BITVECTOR = 0;
+  localparam int BV_UNIT_BV_VALUE = 1;
+  localparam int BV_UNIT_WRITER = 2;
+
+  // mask words of B's inner level, with W words a fiber, that one region can hold beside the
+  // other arrays of its tile, and that a tile of its own can hold
+  localparam int unsigned BV_SHARED_WORDS = 2048;
+  localparam int unsigned BV_ALONE_WORDS = 4096;
+
+  // a tensor whose B can keep its inner level as a mask: a kernel that scans B's inner level with
+  // values, coordinates that are their own references, and a mask that fits a tile
+  function automatic bit rand_bv_ok(fb_rand_tensor t);
+    longint unsigned words = longint'(t.data.arr[A_B_I_CRD].size()) * ((t.inner + 63) / 64);
+    return t.kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL} && t.inner <= 65536 && !t.top_coords &&
+        words > 0 && words <= BV_ALONE_WORDS;
+  endfunction
+
+  // B's inner coordinates replaced by its mask, two 32-bit entries a word
+  function automatic void rand_bv_mask(fb_job_data d, int unsigned dim);
+    int unsigned words = (dim + 63) / 64;
+    int unsigned fibers = d.arr[A_B_K_SEG].size() - 1;
+    logic [31:0] mask[$];
+    for (int unsigned r = 0; r < fibers; r++) begin
+      logic [63:0] fiber[] = new[words];
+      foreach (fiber[w]) fiber[w] = '0;
+      for (int unsigned p = d.arr[A_B_K_SEG][r]; p < d.arr[A_B_K_SEG][r+1]; p++) begin
+        fiber[d.arr[A_B_K_CRD][p] / 64][d.arr[A_B_K_CRD][p] % 64] = 1'b1;
+      end
+      foreach (fiber[w]) begin
+        mask.push_back(fiber[w][31:0]);
+        mask.push_back(fiber[w][63:32]);
+      end
+    end
+    d.arr[A_B_K_CRD] = mask;
+  endfunction
 
   // longest run of consecutive clusters whose ownership bit matches the class
   function automatic int unsigned class_run(logic [3:0] urgent_clusters, bit urgent);

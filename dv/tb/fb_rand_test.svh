@@ -9,6 +9,7 @@ int unsigned rand_large_jobs;
 int unsigned rand_wide_slots;
 int unsigned rand_kernels_at_once;
 int unsigned rand_mix_epochs;
+int unsigned rand_bv_jobs;
 
 // coordinates out of order in memory are drawn only in their own test, kept apart from the regression
 bit rand_order_only = $test$plusargs("rand_order");
@@ -153,6 +154,19 @@ function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch 
   if (e.inject.kind == INJECT_GATHER_ROW && !(tensor.kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM})) begin
     e.inject.kind = INJECT_FILL;
   end
+  // B's inner level as a mask on the first job of a run that can take one, then on one in three;
+  // mapped coordinates are drawn again as their own references
+  if (tensor.kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL} && tensor.top_coords &&
+      !(e.inject.kind inside {INJECT_ORDER, INJECT_HANG}) && (rand_bv_jobs == 0 || $urandom_range(2) == 0)) begin
+    tensor.top_coords = 0;
+    tensor.build();
+  end
+  if (rand_bv_ok(tensor) && !(e.inject.kind inside {INJECT_ORDER, INJECT_HANG}) &&
+      (rand_bv_jobs == 0 || $urandom_range(2) == 0)) begin
+    e.bv_dim = tensor.inner;
+    rand_bv_mask(tensor.data, e.bv_dim);
+  end
+
   // A victim's stalled reads keep their tags after its watchdog end. In an abort chain the next job
   // runs on the same cluster and class with a short limit, so there the stall ends half a limit
   // after the watchdog's, before that job has waited a whole limit for tags.
@@ -176,9 +190,15 @@ function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch 
       void'($cast(m, j));
       m.class_run = runs;
     end
+    if (e.bv_dim != 0 && tensor.data.arr[A_B_K_CRD].size() > 2 * BV_SHARED_WORDS) j.place.alone = A_B_K_CRD;
     j.place.must_fit = 0;
     j.build();
     if (!j.place.fits) return null;
+    if (e.bv_dim != 0) begin
+      j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_CTRL, 32'h1 | (32'(SCAN_MODE_BV_VALUE) << 1) | (1 << 6) | (1 << 7));
+      j.desc.add(0, UNIT_SCANNER + 2, SCAN_REG_DIM, e.bv_dim);
+      rand_bv_jobs++;
+    end
   end
   j.cls = rj.urgent ? CLASS_URGENT : CLASS_NORMAL;
   j.desc.clusters = rj.clusters;
@@ -298,6 +318,12 @@ function automatic void rand_close(fb_rand_entry e);
   end
   if (e.inject.kind == INJECT_GATHER_ROW) check_err_addr(j, e.bad_row);
   if (j.record.status == STATUS_OK) rand_kernel_jobs[int'(e.tensor.kernel)]++;
+  if (j.record.status == STATUS_OK && e.bv_dim != 0) begin
+    for (int i = 0; i + 1 < j.data.arr[A_B_K_CRD].size(); i += 2) begin
+      u_cov.bv_word_cg.sample($countones({j.data.arr[A_B_K_CRD][i+1], j.data.arr[A_B_K_CRD][i]}), 0);
+    end
+    u_cov.bv_dim_cg.sample(e.bv_dim, BV_UNIT_BV_VALUE);
+  end
 
   u_cov.job_cg.sample(e.tensor.kernel, j.cls == CLASS_URGENT, e.tensor.vtype, e.clusters, j.record.status);
   u_cov.tensor_cg.sample(e.tensor.density_ppm, e.tensor.skew, e.tensor.keep, e.tensor.zero_operand, e.tensor.top_coords,
@@ -482,6 +508,7 @@ task automatic rand_epoch_run(int index, ref int unsigned slot);
              e.tensor.cols, (e.tensor.kernel == KERNEL_MTTKRP) ? $sformatf("x%0d", e.tensor.depth) : "",
              e.tensor.density_ppm, e.clusters, e.tensor.largest ? ", large" : "", e.inject.kind.name(),
              (e.inject.kind == INJECT_DESC_CHECK) ? $sformatf(" (%s)", e.inject.check.name()) : "");
+    if (e.bv_dim != 0) $display("tb_top: job %s: B's inner level in bitvector, DIM %0d", e.job.name, e.bv_dim);
     entries.push_back(e);
   end
   if (epoch.wide_chain) begin
@@ -554,6 +581,8 @@ class rand_test extends top_test;
     $display("MEASURE rand_jobs_completed=%0d", rand_jobs_run);
     $display("MEASURE rand_mid_traffic_resets=%0d", rand_resets);
     $display("MEASURE rand_large_jobs=%0d", rand_large_jobs);
+    $display("MEASURE rand_bitvector_jobs=%0d", rand_bv_jobs);
+    if (rand_bv_jobs == 0) $error("rand: no job drew a bitvector level");
     $display("MEASURE rand_kernels_at_once=%0d", rand_kernels_at_once);
     foreach (rand_kernel_jobs[k]) begin
       fb_kernel_e kernel = fb_kernel_e'(k);

@@ -1,9 +1,5 @@
   // bitvector levels from memory to memory, included in tb_top
 
-  localparam int BV_UNIT_BITVECTOR = 0;
-  localparam int BV_UNIT_BV_VALUE = 1;
-  localparam int BV_UNIT_WRITER = 2;
-
   typedef enum int {
     BV_ERR_FEWER_BITS,
     BV_ERR_BIT_PAST_DIM,
@@ -34,6 +30,8 @@
     bit          copy_mask = 1;
     int unsigned writer_dim;
     int          crd_cap = -1;
+    // cleared where the test changes the level, so that the written level differs from the input
+    bit          same_level = 1;
     // entries of X's j-level array, when a mask
     int unsigned mask_entries;
 
@@ -51,7 +49,11 @@
     virtual function void build(int extra_lines = 0);
       bit mask_out = copy ? copy_mask : out_dim != 0;
       int unsigned wdim = copy ? writer_dim : out_dim;
-      if (level >= 0 && data.arr[level].size() > 4 * TILE_WORDS / 2) place.alone = level;
+      if (level >= 0 && data.arr[level].size() > TILE_WORDS) place.alone = level;
+
+      // output capacities follow the input arrays' sizes, and a dense mask holds fewer entries
+      // than its values
+      if (level >= 0) cap_slack += data.arr[A_B_VAL].size();
       super.build(extra_lines);
 
       // the mask level's scanner
@@ -188,7 +190,8 @@
 
   // a round trip at one DIM gives back the input mask, segments and values
   function automatic void bv_check_copy(fb_bv_job j);
-    if (!j.copy || !j.copy_mask || j.writer_dim != j.dim || j.record == null || j.record.status != STATUS_OK) return;
+    if (!j.copy || !j.copy_mask || !j.same_level || j.writer_dim != j.dim || j.record == null ||
+        j.record.status != STATUS_OK) return;
     foreach (j.data.arr[A_B_K_CRD][i]) begin
       logic [31:0] seen = store.rd32(j.addr[A_X_J_CRD] + 4 * i);
       if (seen !== j.data.arr[A_B_K_CRD][i]) begin
@@ -228,7 +231,18 @@
     end
   endfunction
 
+  // an input mask of whole lines fills its exactly sized region
+  function automatic void bv_check_edge(fb_bv_job j);
+    int unsigned bytes;
+    if (j.level < 0 || !j.place.exact) return;
+    bytes = 4 * j.data.arr[j.level].size();
+    if (bytes % 32 == 0 && bytes != 32 * j.place.size[j.level]) begin
+      sb.fail(j, $sformatf("mask array of %0d bytes in a region of %0d lines", bytes, j.place.size[j.level]));
+    end
+  endfunction
+
   function automatic void bv_finish(fb_bv_job j);
+    bv_check_edge(j);
     if (j.out_dim != 0 && !j.copy) bv_check_mask_scipy(j);
     bv_check_copy(j);
     bv_sample(j);
@@ -318,6 +332,7 @@
 
       // more set bits than the pair: fiber 2 carries its lowest two and the job ends exact
       j = copy("more_bits");
+      j.same_level = 0;
       bv_shift_pair(j, 2, -1);
       j.build();
       run_pair(j, STATUS_OK, 0, 0, 0, BV_ERR_MORE_BITS);
