@@ -121,7 +121,12 @@ predicted by the models of the directed kernel tests.
        kept, an entirely zero operand, and for inner-product and element-wise
        jobs coordinates ending at 0xFFFFFFFF and subnormal-range values. It
        builds the arrays and an independent float64 and int64 result, which
-       the scoreboard uses in place of SciPy's
+       the scoreboard uses in place of SciPy's. The first inner-product or
+       element-wise job of a run whose B fits a tile as a mask, and one in
+       three after it, keeps B's inner level in bitvector (BV_VALUE) with
+       DIM equal to K, up to 65,536. Such a job has its coordinates as their
+       own references, and the test fails when no job of the run drew a
+       bitvector level
    * - ``fb_rand_mem_profile``
      - Read and write latency range within 100 to 400 cycles (fixed at
        100, fixed at 400, the full range or a drawn range), backpressure
@@ -727,6 +732,19 @@ Corner cases
        root mode. A scanner is reported ahead of a writer although the walk
        takes the writers first. A write to writer register 7 is accepted,
        and one to register 8 gives check 1
+   * - Bitvector fibers: an empty fiber, a fiber whose only set bit is bit
+       63 of its last word, an all-ones fiber
+     - Top-level ``bv_ewise_mul`` and ``bv_corner``. Scanner unit test
+   * - Bitvector DIM of 1, 64, 65 and 65,536
+     - Top-level ``bv_ewise_mul`` and ``bv_corner`` (65,536 also in
+       ``bv_ewise_add``). Scanner unit test
+   * - A mask array that ends at its region's last word
+     - Top-level ``bv_ewise_mul`` and ``bv_corner``, which check that the
+       region ends with the array. Scanner unit test
+   * - An abort in mid-fiber of a bitvector level followed at once by a new
+       job on the cluster
+     - Top-level ``bv_corner`` (a write error). Scanner unit test (a flush
+       in mid-fiber followed by a CMP_VALUE scan)
    * - Configuration checks of descriptors loaded back to back, and a
        reset or an abort during a check
      - Top-level ``closure_cfg_pairs``: four descriptors, rung with one
@@ -1032,9 +1050,16 @@ Bitvector levels
 The bitvector tests run their kernels from memory to memory and compare the
 mask, segment and value arrays, the summary and the record with the model,
 which builds masks by the layout of *Finback-SpTA interface*, "Bitvector
-level". Unless a test sets it, an input mask array ends at the last word of
-its region. The summary count of a mask array must be 2 x W for each fiber
-written.
+level". Each kernel maps as in *Finback-SpTA architecture*, "Kernel
+mappings", with the mode of the mask level's scanner, or writer 1's ``mask``
+bit, and the DIM register as the only change. The generator stores a mask
+level in place of the level's coordinate array, from the same SciPy matrix,
+so the results are also compared with SciPy within the bound of the other
+kernel tests, and a written mask is decoded for that comparison. Input
+regions are sized exactly, so an input mask array of a whole number of lines
+ends at the last word of its region. A mask array of more than half a tile
+gets a tile of its own. The summary count of a mask array must be 2 x W for
+each fiber written.
 
 .. list-table::
    :header-rows: 1
@@ -1044,9 +1069,10 @@ written.
      - Stimulus and checks
    * - ``bv_ewise_mul``
      - Element-wise multiply of A, inner level in bitvector (BV_VALUE), by B
-       compressed, BF16 and INT16, at DIM 1, 64, 65, 4,096 and 65,536, with
-       empty fibers, fibers whose only set bit is bit 63 of their last word,
-       and all-ones fibers
+       compressed, BF16 and INT16, at DIM 1, 64, 65, 200, 4,096 and 65,536,
+       with empty fibers, fibers whose only set bit is bit 63 of their last
+       word, and all-ones fibers. B holds about 60 % of A's nonzeros, so that
+       the intersection is not empty at wide DIM
    * - ``bv_ewise_add``
      - Element-wise add of two compressed operands written as bitvector
        (``mask`` with WRITE_CRD_VAL): DIM 256 with 8 rows, 1,000 rows at
@@ -1054,21 +1080,39 @@ written.
        DIM 65,536 with one nonzero. Memory past each array must be
        untouched
    * - ``bv_spmspm``
-     - Inner-product SpMSpM with the inner level of B in bitvector
-       (BITVECTOR), at 1 % and 30 % density
+     - Inner-product SpMSpM with the inner level of B in bitvector, at 1 %
+       and 30 % density, K from 200 to 1,500. The level's scanner runs in
+       BV_VALUE, because the mapping takes B's values from that scanner's
+       output 1 and has no scanner left for a LOOKUP of BITVECTOR's
+       positions
    * - ``bv_sddmm``
-     - SDDMM with its mask in bitvector, mask rows with no set bits
-       included
+     - Gathered SDDMM with the mask's j level in bitvector (BV_VALUE), J of
+       40, 64 and 130, mask rows with no set bits included
+   * - ``bv_corner``
+     - Round trips of a bitvector level in BITVECTOR and in BV_VALUE:
+       scanner 0 walks B's rows, the mask level's scanner feeds writer 1
+       with ``mask`` set and the same DIM, and the written mask, segments
+       and values must equal the input. DIM 1, 64, 65, 130 and 65,536, with
+       an empty fiber, an all-ones fiber, and a fiber whose only set bit is
+       the last coordinate (bit 63 of its last word at DIM 64 and 65,536).
+       Then a write error on the mask array's first burst at DIM 65,536,
+       which aborts the job while its scanner is inside a fiber, with the
+       next round trip waiting for the same cluster (STATUS_WRITE, then
+       STATUS_OK)
    * - ``bv_errors``
-     - A segment pair above the mask's set bits and a set bit at or above
+     - Round trips at DIM 200 in BITVECTOR, each changed for one error. A
+       segment pair above the mask's set bits and a set bit at or above
        DIM (STATUS_STREAM, the scanner, SERR_REGION). A segment pair below
        the mask's set bits, which must end exact with the lowest bits only.
-       A coordinate at or above DIM into a writer with ``mask`` set
-       (STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one word
-       short (STATUS_OVERFLOW). Check 16 for a scanner and a writer at DIM 0
-       and 65,537 and for ``mask`` with WRITE_DENSE, and check 15 for a
-       BITVECTOR scanner whose mask array is in an OUTPUT region. Each is
-       followed by a job that must be exact
+       A coordinate at or above DIM into a writer with ``mask`` set (writer
+       DIM 100, STATUS_STREAM, the writer, SERR_REGION), and a CRD_CAP one
+       word short (STATUS_OVERFLOW, the writer). Check 20 for a scanner and
+       a writer at DIM 0 and 65,537 (case 0), for ``mask`` with WRITE_DENSE
+       (case 1, or case 0 at DIM 0), and for a scanner and a writer both at
+       DIM 0 (the scanner is reported). Check 15 for a BITVECTOR scanner at
+       DIM 0 whose mask array is in an OUTPUT region. The record's code,
+       unit and case are checked. Each is followed by a round trip that
+       must be exact
 
 The scanner's unit test runs BITVECTOR and BV_VALUE at DIM 1, 63, 64, 65,
 200, 512, 4,096 and 65,536, against its model, with references in and out of
