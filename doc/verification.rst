@@ -1274,7 +1274,10 @@ its first hit, to keep simulation fast.
    * - Bitvector levels
      - Mask words with 0, 1, 2 to 63 and 64 set bits, each in a scanned
        and in a written level. DIM of 1, 2 to 64, 65 to 4,096 and 4,097 to
-       65,536. Each bitvector error: fewer set bits than the segment pair,
+       65,536, and each of the units that take one (a BITVECTOR scanner, a
+       BV_VALUE scanner, a writer with ``mask`` set). A scanned word is
+       counted from the input mask of a job that ended with STATUS_OK, a
+       written one from the model's words of that job. Each bitvector error: fewer set bits than the segment pair,
        a set bit at or above DIM, more set bits than the segment pair, a
        writer coordinate at or above DIM, a mask past CRD_CAP, and each
        case of check 20
