@@ -582,7 +582,7 @@ class rand_test extends top_test;
     $display("MEASURE rand_mid_traffic_resets=%0d", rand_resets);
     $display("MEASURE rand_large_jobs=%0d", rand_large_jobs);
     $display("MEASURE rand_bitvector_jobs=%0d", rand_bv_jobs);
-    if (rand_bv_jobs == 0) $error("rand: no job drew a bitvector level");
+    if (rand_bv_jobs == 0 && !rand_order_only) $error("rand: no job drew a bitvector level");
     $display("MEASURE rand_kernels_at_once=%0d", rand_kernels_at_once);
     foreach (rand_kernel_jobs[k]) begin
       fb_kernel_e kernel = fb_kernel_e'(k);
