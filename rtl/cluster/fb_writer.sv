@@ -146,8 +146,10 @@ module fb_writer
   end
 
   // bitvector mask, appended as whole words of the coordinate array
-  assign mask_crd  = use_mask && head[IN_CRD].ctl == CTL_DATA;
-  assign mask_stop = use_mask && head[IN_CRD].ctl == CTL_S0;
+  // The token kind is taken only from a valid head, because an empty FIFO shows a slot that may
+  // never have been written.
+  assign mask_crd  = use_mask && head_valid[IN_CRD] && head[IN_CRD].ctl == CTL_DATA;
+  assign mask_stop = use_mask && head_valid[IN_CRD] && head[IN_CRD].ctl == CTL_S0;
 
   fb_writer_mask u_mask (
       .clk_i    (clk_i),

@@ -1898,6 +1898,8 @@ module tb_scanner;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    case_writer_mask_first();
+
     // compressed levels, arrays spread over tiles or sharing one
     case_compressed("compressed_one_tile", SCAN_COMPRESSED, 1'b0, 0, 0, 0);
     do_flush();
@@ -2220,7 +2222,7 @@ module tb_scanner;
     do_flush();
     case_writer_mask("writer_mask_dim65", WRITE_CRD, 65, {
                      tok(CTL_DATA, 64), tok(CTL_S0), tok(CTL_DATA, 0), tok(CTL_DATA, 64),
-                     tok(CTL_S0), tok(CTL_S0), tok(CTL_S1), tok(CTL_DONE)});
+                     tok(CTL_S0), tok(CTL_S0), tok(CTL_DONE)});
     do_flush();
     case_writer_mask("writer_mask_dim70", WRITE_CRD, 70, {
                      tok(CTL_DATA, 3), tok(CTL_DATA, 64), tok(CTL_DATA, 69), tok(CTL_S0),
@@ -2523,5 +2525,14 @@ module tb_scanner;
     $display("PASS tb_scanner");
     $finish;
   end
+
+  // A mask job as the writer's first job after reset meets input FIFO slots never written,
+  // whose token kinds are unknown to a four-state simulator while the FIFO is empty.
+  task automatic case_writer_mask_first();
+    case_writer_mask("writer_mask_first_job", WRITE_CRD_VAL, 256, {
+                     tok(CTL_DATA, 3), tok(CTL_DATA, 64), tok(CTL_DATA, 200), tok(CTL_S0),
+                     tok(CTL_S0), tok(CTL_DATA, 255), tok(CTL_S0), tok(CTL_DONE)});
+    do_flush();
+  endtask
 
 endmodule
