@@ -154,15 +154,16 @@ function automatic fb_rand_entry rand_draw_job(int unsigned slot, fb_rand_epoch 
   if (e.inject.kind == INJECT_GATHER_ROW && !(tensor.kernel inside {KERNEL_GSPMM, KERNEL_GSDDMM})) begin
     e.inject.kind = INJECT_FILL;
   end
-  // B's inner level as a mask on the first job of a run that can take one, then on one in three;
-  // mapped coordinates are drawn again as their own references
+  // B's inner level as a mask on the first job of a run that can take one, on every job of the
+  // largest shapes that can (K up to 65,536), and on one in three others; mapped coordinates are
+  // drawn again as their own references
   if (tensor.kernel inside {KERNEL_INNER, KERNEL_ADD, KERNEL_MUL} && tensor.top_coords &&
       !(e.inject.kind inside {INJECT_ORDER, INJECT_HANG}) && (rand_bv_jobs == 0 || $urandom_range(2) == 0)) begin
     tensor.top_coords = 0;
     tensor.build();
   end
   if (rand_bv_ok(tensor) && !(e.inject.kind inside {INJECT_ORDER, INJECT_HANG}) &&
-      (rand_bv_jobs == 0 || $urandom_range(2) == 0)) begin
+      (rand_bv_jobs == 0 || tensor.largest || $urandom_range(2) == 0)) begin
     e.bv_dim = tensor.inner;
     rand_bv_mask(tensor.data, e.bv_dim);
   end
