@@ -122,9 +122,9 @@ predicted by the models of the directed kernel tests.
        jobs coordinates ending at 0xFFFFFFFF and subnormal-range values. It
        builds the arrays and an independent float64 and int64 result, which
        the scoreboard uses in place of SciPy's. The first inner-product or
-       element-wise job of a run whose B fits a tile as a mask, and one in
-       three after it, keeps B's inner level in bitvector (BV_VALUE) with
-       DIM equal to K, up to 65,536. Such a job has its coordinates as their
+       element-wise job of a run whose B fits a tile as a mask, every such
+       job of the largest shapes, and one in three others keep B's inner
+       level in bitvector (BV_VALUE) with DIM equal to K, up to 65,536. Such a job has its coordinates as their
        own references, and the test fails when no job of the run drew a
        bitvector level
    * - ``fb_rand_mem_profile``
