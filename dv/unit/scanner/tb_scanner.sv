@@ -806,7 +806,6 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: 1000,
         val_cap: 1000,
-        mask: 1'b0,
         dim: 0
     };
     start = cycle;
@@ -865,7 +864,6 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: crd_cap,
         val_cap: 1000,
-        mask: 1'b0,
         dim: 0
     };
     start = cycle;
@@ -1245,7 +1243,6 @@ module tb_scanner;
         seg_cap: 1000,
         crd_cap: 1000,
         val_cap: 1000,
-        mask: 1'b0,
         dim: 0
     };
     start = cycle;
@@ -2499,6 +2496,10 @@ module tb_scanner;
       $display("MEASURE scanner_bv_ones_rate=%0.3f", 4097.0 / real'(cycles));
       if (real'(cycles) > 4097.0 * 1.01) begin
         $error("bv_ones_rate: %0d cycles for 4,096 coordinates and the S0", cycles);
+        errors++;
+      end
+    end
+
     // bitvector writer rates
     begin
       real crd_rate;
