@@ -32,8 +32,6 @@
     int          crd_cap = -1;
     // cleared where the test changes the level, so that the written level differs from the input
     bit          same_level = 1;
-    // entries of X's j-level array, when a mask
-    int unsigned mask_entries;
 
     function new(string n, int s, fb_job_data d);
       super.new(n, s, d);
@@ -68,7 +66,6 @@
       if (mask_out) begin
         int unsigned entries = 2 * bv_words(wdim) * out_fibers() + cap_slack;
         int s = out_stream[4];
-        mask_entries = entries;
         cap[A_X_J_CRD] = (crd_cap >= 0) ? crd_cap : entries;
         alloc[A_X_J_CRD] = ((entries * 4 + 31) / 32) * 32 + 64;
         addr[A_X_VAL] = addr[A_X_J_CRD] + alloc[A_X_J_CRD];
