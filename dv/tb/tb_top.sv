@@ -1075,6 +1075,7 @@ module tb_top;
   `include "tb_drain_tile.svh"
   `include "tb_stopfree.svh"
   `include "tb_cfg_wr.svh"
+  `include "tb_bv.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1159,6 +1160,9 @@ module tb_top;
     cfg_wr_test                cfg_wr_writer_mode = new("writer_mode", 16, 5);
     cover_urgent_rowwise_test  cover_urgent_rowwise = new();
     cover_doorbell_head_test   cover_doorbell_head = new();
+    bv_kernel_test             bv_kernel = new();
+    bv_errors_test             bv_errors = new();
+    bv_corner_test             bv_corner = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1248,6 +1252,9 @@ module tb_top;
     tests["cfg_wr_writer_mode"] = cfg_wr_writer_mode;
     tests["cover_urgent_rowwise"] = cover_urgent_rowwise;
     tests["cover_doorbell_head"] = cover_doorbell_head;
+    tests["bv_kernel"] = bv_kernel;
+    tests["bv_errors"] = bv_errors;
+    tests["bv_corner"] = bv_corner;
   endfunction
 
   initial begin
