@@ -1739,8 +1739,8 @@ whose mode uses its array, which is the descriptor's to keep.
 
 A word granted in cycle g is held by the region from g + 1 and counted in
 the writer's count register in g + 1. The DMA's input register has it in
-g + 2, and the stream's array size and next burst, one register each, in
-g + 3 and g + 4. The earliest pick on that count is in g + 4, so the burst's
+g + 2, the stream's array size in g + 3, and its next burst and request
+registers in g + 4 (see `Write pick`_). The earliest pick on that count is in g + 4, so the burst's
 first pop reaches the drain port after g + 4. A burst that runs to its
 256-byte boundary is picked on the count alone, the level's last burst
 included. Only a burst that ends short of its boundary waits for the final
@@ -2065,18 +2065,13 @@ array, once the writer's count is final. The last beat of an array carries
 the strobes of the array's end, and its strobed-off bytes are driven as
 zero.
 
-Each class picks at most one burst a cycle, round robin over its write
-streams whose writer's count covers the burst's words, whose tile's drain
-engine has room, and while the class has a free staging buffer. The count
-covers only words already appended to the region, so every pop finds its
-word (see `Write drain`_). A pick in cycle p writes the stream's address
-and its count of picked beats at the end of p, and the stream's next-burst
-register takes them at the end of p + 1. The stream is therefore not picked
-in p + 1, whose next burst still shows the picked one, and from p + 2 its
-next burst is the one after it. One cycle of exclusion is enough, because
-the array size, the other input of the next burst, does not depend on the
-pick. The burst takes one of its class's 16 staging
-buffers of eight beats and joins the queue of its tile's drain engine.
+Each class picks at most one burst in two cycles, round robin over its
+write streams whose writer's count covers the burst's words, whose tile's
+drain engine has room, and while the class has a free staging buffer (see
+`Write pick`_). The count covers only words already appended to the region,
+so every pop finds its word (see `Write drain`_). The burst takes one of its
+class's 16 staging buffers of eight beats and joins the queue of its tile's
+drain engine.
 
 Each of the 16 tiles has its own drain engine, so streams in different
 tiles drain in parallel. An engine queues two bursts and sends pops for its
@@ -2185,6 +2180,176 @@ cycle is not written.
 The job's completion record waits for the write responses of its sent
 bursts, in order per ``AWID``, as it waits for its discarded reads. The
 clusters do not wait for them and are free from the cycle after the end.
+
+Write pick
+----------
+
+The write pick holds the state of the 32 write streams and chooses, for
+each class, the burst that goes to a drain engine and a staging buffer. Its
+requests into the two class arbiters are registers, and a grant changes the
+stream's state only in the next cycle, from a registered grant. No carry
+runs past the low bits of a count or an address in the cycle of a pick or
+in the cycle after it. Each stream holds these registers:
+
+.. list-table:: Write stream registers
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Bits
+     - Content
+   * - Active
+     - 1
+     - Set by the table load of an enabled stream, cleared by the discard
+       of its job
+   * - Address, low and high parts
+     - 3 and 40
+     - Beat address of the next burst. The low part is the beat within
+       the 256-byte block
+   * - Address carry
+     - 1
+     - The last burst reached its block boundary, and the high part has
+       yet to step
+   * - Written count, low and high parts
+     - 4 and 26
+     - Beats picked from the array. This is the stream's only count of
+       picked beats
+   * - Count carry
+     - 1
+     - The low part of the count wrapped, and the high part has yet to
+       step
+   * - Grant
+     - 1
+     - The stream was picked in the cycle before
+   * - Array size: final flag, total, tail
+     - 1, 30 and 5
+     - The array's beats, rounded up once the count is final, and its bytes
+       in the last beat
+   * - Total less two bursts
+     - 31
+     - The total less 16 beats, its top bit set for a total below 16
+   * - Next burst: beats, words, last, partial
+     - 4, 6, 1 and 1
+     - The burst worked out from the count and the array size, and whether
+       its last beat is strobed short
+   * - Request, one per class
+     - 2
+     - The next burst may be picked in this cycle
+
+The array size is registered from the writer's count as before (see
+`Write drain`_), and the total less two bursts is formed in the same
+register from the same sum, the constant -16 taking the place of 0 in the
+rounding adder.
+
+Next burst
+~~~~~~~~~~
+
+Every cycle, each stream works out its next burst from its registers. The
+rest of the array is long when the total less two bursts is not negative and
+is at least the written count, which is one 30-bit compare of two registers.
+A long rest lets the burst run to its block boundary whatever the low bits
+say. Otherwise the rest is below 16 beats, and it equals the low four bits
+of the total less the low four bits of the count. The burst takes the rest
+or the beats to the block boundary, whichever is fewer. It is ready when it
+is not empty and either reaches the boundary or closes a final array, and it
+is the array's last when the count is final and the rest does not pass the
+boundary. Its word count, beats x 4 or (beats - 1) x 4 + ceil(tail / 8) for a
+last beat strobed short, is registered with it.
+
+The request of class c for the next cycle is set when all of these hold in
+the current cycle:
+
+* the burst is ready and the stream's cluster runs a job of class c,
+* the stream is active and is neither loaded nor discarded in this cycle,
+* its tile's drain engine has room and class c has a free staging buffer,
+* no request of class c is set,
+* the stream's grant register and count carry are both clear.
+
+The engine room and the class room are one bit each, and a grant in cycle x
+takes an engine slot and a staging buffer that those bits show only from
+x + 1. An arbiter grants in every cycle in which it has a request, so the
+rule on class c's own requests holds the class out of x + 1 after a grant in
+x, and the grant in flight has all of the room reserved to itself. An engine
+serves one tile of one cluster, and a cluster runs a job of one class, so
+all streams that request one engine are in one class and the same rule
+reserves the engine's room. A registered request therefore always finds its
+engine's room and its class's buffer, and no later term clears it.
+
+Arbiters and selection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each class has a round-robin arbiter over the 32 requests, with a pointer
+held as a mask of the streams at or past it. The arbiter finds the lowest
+request among the masked requests and among all requests by a parallel
+prefix OR of five levels, and takes the masked result when any masked
+request is set. Its pointer moves past every grant, a grant of a discarded
+job included. The fields of the picked burst (engine, region, job, address,
+beats, words, tail and partial flag) are each an OR over the 32 streams of
+the field AND the grant, a tree of five levels, and the last beat's strobes
+are decoded from the selected tail. The discard of the job in the cycle of
+a pick is compared on every stream ahead of the selection, and the burst is
+then picked but not taken, as before.
+
+Grant to next pick
+~~~~~~~~~~~~~~~~~~
+
+A pick of stream s in cycle p goes through these cycles:
+
+.. list-table:: Write pick timing from a grant in cycle p
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - p
+     - The arbiter grants s and the burst leaves the pick. The grant
+       register of s is set at the end of p. Class c requested in p, so no
+       request of class c is set for p + 1
+   * - p + 1
+     - The low parts step by the burst's beats: the address low part modulo
+       8, with a carry when the burst reaches its boundary, and the count
+       low part modulo 16, with a carry when it wraps. The grant register
+       holds back the request of s for p + 2
+   * - p + 2
+     - The high parts step by the registered carries. The next burst is
+       worked out from the new low parts and the count's high part, which
+       is already right unless the count carry is set, and the request of s
+       is set for p + 3 unless it is
+   * - p + 3
+     - Earliest next pick of s without a count carry. The address high part
+       stepped at the end of p + 2, so the picked address is whole
+   * - p + 4
+     - Earliest next pick of s after a count carry
+
+A stream is therefore picked at most once in three cycles, and once in four
+after every 16 beats. The first pick on a new count is unchanged, in g + 4
+for a word granted in g (see `Write drain`_). The table load of a stream
+writes its address, clears its count, carries and grant register, and
+overrides a step in flight, and the stream then requests nothing until its
+first count arrives.
+
+While the grant register or a carry is set, the stream's written count is
+below its picked beats, so a stream can hold its job open for up to two
+cycles after its last pick. The picked burst holds a staging buffer from
+the end of p and holds the job open for far longer.
+
+The W rates hold with these margins:
+
+* W takes one beat a cycle, one 8-beat burst in 8 cycles. A class picks at
+  most one burst in 2 cycles, 4 beats a cycle, and both classes 8.
+* A stream supplies 16 beats in 7 cycles at the least, over 2 beats a cycle,
+  and its tile's drain engine takes one word a cycle, a quarter beat. The
+  stream never holds back its engine.
+* An engine holds two bursts, and the one behind the head takes 32 cycles
+  to pop. A slot freed in cycle x is seen by the request register at the end
+  of x, and with k streams of the class asking, round robin grants the
+  engine's stream within 2 (k - 1) + 1 cycles. The W rate tests have at most
+  eight streams in a class, so 15 cycles, and the engine never runs dry for
+  the pick.
+* The urgent class has its own requests, rule and arbiter, so a normal pick
+  never delays an urgent one, and the urgent wait of the DMA unit test
+  (``dma_urgent_aw_wait`` less ``dma_urgent_aw_wait_alone``, at most 18)
+  keeps its pick latency on both sides.
 
 Stream tables
 -------------
