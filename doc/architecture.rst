@@ -1781,7 +1781,8 @@ stream of the next job:
 * The writer's count and final flag read zero from E + 4, and the DMA's
   input register, which carries no job number, from E + 5.
 * A stream's array size, tail and final flag are held at zero while the
-  stream is not active and in the cycle of its load, and its next burst is
+  stream is not active and in the cycle of its load, its total less two
+  bursts at -16 (see `Write pick`_), and its next burst is
   computed and picked only while the stream is active. The discard clears
   the stream's active bit in E + 3.
 * A job started on the cluster in S = E + 1, the earliest, loads write
@@ -2146,7 +2147,9 @@ own register in its turn.
    * - Stage
      - Cycles
    * - Pick, buffer and drain engine queue
-     - 1, from the stream's burst being ready
+     - 1, from the stream's burst being ready, more while other streams of
+       its class are picked (a class requests in one cycle of two, round
+       robin)
    * - Pop on the drain port to word in the engine's response register
      - 5, more while other clients hold the tile (`Tile ports`_)
    * - Beat register to staging RAM
@@ -2227,7 +2230,8 @@ in the cycle after it. Each stream holds these registers:
        in the last beat
    * - Total less two bursts
      - 31
-     - The total less 16 beats, its top bit set for a total below 16
+     - The total less 16 beats, its top bit set for a total below 16. It
+       resets to -16 and is held at -16 while the total is held at zero
    * - Next burst: beats, words, last, partial
      - 4, 6, 1 and 1
      - The burst worked out from the count and the array size, and whether
@@ -2236,10 +2240,14 @@ in the cycle after it. Each stream holds these registers:
      - 2
      - The next burst may be picked in this cycle
 
-The array size is registered from the writer's count as before (see
-`Write drain`_), and the total less two bursts is formed in the same
-register from the same sum, the constant -16 taking the place of 0 in the
-rounding adder.
+The array size is registered from the writer's count (see `Write
+drain`_). With b the array's bytes and r = 1 when the count is final and
+b mod 32 is not 0, the total is floor(b / 32) + r and the total less two
+bursts is floor(b / 32) + r - 16, in 31-bit two's complement. Both adders
+take the same operand and the same carry-in r, with addends 0 and -16.
+While the total is held at zero, that is while the stream is not active and
+in the cycle of a load, the total less two bursts is held at -16, so a
+stream without a count never sees a long rest.
 
 Next burst
 ~~~~~~~~~~
@@ -2313,8 +2321,9 @@ A pick of stream s in cycle p goes through these cycles:
    * - p + 2
      - The high parts step by the registered carries. The next burst is
        worked out from the new low parts and the count's high part, which
-       is already right unless the count carry is set, and the request of s
-       is set for p + 3 unless it is
+       is already right unless the count carry is set. The request of s is
+       set for p + 3 unless the count carry is set or another stream of
+       class c requests in p + 2
    * - p + 3
      - Earliest next pick of s without a count carry. The address high part
        stepped at the end of p + 2, so the picked address is whole
@@ -2416,7 +2425,9 @@ boundaries`_) the steps are:
        (5), writer (2), array (2) and address (48)
 
 A stream takes part in the job from the cycle after its entry is loaded, and
-the job runs while the rest of its tables are copied. A gather row for a
+the job runs while the rest of its tables are copied. A write stream loaded
+at the end of L takes its first count into its array size at the end of
+L + 1, so it is picked in L + 3 at the earliest (see `Write pick`_). A gather row for a
 read stream not yet loaded waits in the DMA's gather input until the stream
 loads, at the end of C + 20 at the latest. The DMA counts the job busy and
 its writes not done from the start until the last entry of every cluster of
@@ -2444,10 +2455,10 @@ The urgent doorbell's first read is a command read that uses no table (see
 `Urgent doorbell to first read`_), and a job's first fill can be granted
 from C + 6.
 
-The entries are registers and not a RAM because the request arbiters
-compare and select all 64 read streams and all 32 write streams every
-cycle, to grant one burst a cycle. A RAM read a cycle would add a cycle to
-every grant.
+The entries are registers and not a RAM because the read request arbiters
+compare and select all 64 read streams every cycle, to grant one burst a
+cycle, and the write pick compares all 32 write streams every cycle for
+each class. A RAM read a cycle would add a cycle to every grant.
 
 Gather streams
 --------------

@@ -1369,3 +1369,64 @@ were measured in the DMA unit test.
      - low
      - The interface states it. The writer is unchanged.
      - scanner unit test (``writer_scalar_crd``, ``writer_scalar_crd_val``)
+
+Write pick
+==========
+
+The write pick was redesigned for the clock with registered requests, a
+written count in two parts with registered carries, and log-depth arbiters.
+Its specification was reviewed from the requirements, the architecture and
+the interface alone while its RTL was written, and each case below was
+then checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - WP1
+     - The hold and reset value of the total less two bursts were not
+       given. Held at zero, a stream loaded at the end of L has count 0,
+       total 0 and total less two bursts 0 in L + 1, so the rest reads as
+       long and an 8-beat burst of a one-entry array is picked in L + 2
+       with none of its words in the region. Its pops block the tile's
+       drain and the job hangs until the watchdog.
+     - high
+     - The architecture gives -16 as the reset and hold value, whenever
+       the array size is held at zero. The RTL was written so.
+     - DMA unit test (a new job's stream with no count, checked every
+       cycle for a ready burst), assertion ``pick_within_count`` on every
+       pick of every test
+   * - WP2
+     - The rule that formed the total less two bursts named a rounding
+       adder that was not described. Built in bytes, or with -16 in place
+       of the round bit alone, it gives a long rest for a 2,048-byte
+       array at a count of 60 or for a final 68-byte array, and a burst is
+       picked past the count.
+     - medium
+     - The architecture gives floor(b / 32) + r and floor(b / 32) + r - 16
+       with the same carry-in r, in 31-bit two's complement. The RTL adds
+       the constant -16, or -15 for r = 1, to the same operand.
+     - DMA unit test (arrays of every element size, short last bursts),
+       assertion ``pick_within_count``
+   * - WP3
+     - "Stream tables" still said that the arbiters grant one burst a
+       cycle over all 32 write streams and that a stream can be granted
+       from the cycle after its load. A write stream is first picked in
+       L + 3.
+     - low
+     - The sentence is limited to read streams, and the first pick of a
+       write stream in L + 3 is given.
+     - none, text
+   * - WP4
+     - The pick latency of the write path and the p + 2 step of the pick
+       timing left out the wait of the class rule, which blocks a ready
+       stream for p + 3 when another stream of its class requests in p + 2.
+     - low
+     - Both name the class rule and the round-robin wait.
+     - DMA unit test (``dma_w_beats_per_cycle`` and the rates at 100 and
+       400 cycles of response latency)
