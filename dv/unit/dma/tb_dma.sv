@@ -2998,7 +2998,7 @@ module tb_dma;
       empty = writers[stale_new].pushed == 0;
       if (empty && dut.u_wr.u_pick.active_q[0] &&
           (dut.u_wr.u_pick.total_q[0] != '0 || dut.u_wr.u_pick.final_q[0] ||
-           dut.u_wr.u_pick.ready_q[0])) begin
+           dut.u_wr.u_pick.burst_ready[0])) begin
         fail("stream of the new job holds a count before its writer appended a word");
       end
       for (int c = 0; c < 2; c++) begin
