@@ -2192,7 +2192,9 @@ each class, the burst that goes to a drain engine and a staging buffer. Its
 requests into the two class arbiters are registers, and a grant changes the
 stream's state only in the next cycle, from a registered grant. No carry
 runs past the low bits of a count or an address in the cycle of a pick or
-in the cycle after it. Each stream holds these registers:
+in the cycle after it, and the high parts are held in chunks that each step
+on a registered carry, so no carry runs through more than one chunk in a
+cycle. Each stream holds these registers:
 
 .. list-table:: Write stream registers
    :header-rows: 1
@@ -2205,22 +2207,22 @@ in the cycle after it. Each stream holds these registers:
      - 1
      - Set by the table load of an enabled stream, cleared by the discard
        of its job
-   * - Address, low and high parts
-     - 3 and 40
+   * - Address, low part and four chunks of the high part
+     - 3 and 4 x 10
      - Beat address of the next burst. The low part is the beat within
        the 256-byte block
-   * - Address carry
-     - 1
-     - The last burst reached its block boundary, and the high part has
-       yet to step
-   * - Written count, low and high parts
-     - 4 and 26
+   * - Address carries
+     - 4
+     - A carry into each chunk not yet taken. The first is set when a burst
+       reaches its block boundary
+   * - Written count, low part and two chunks of the high part
+     - 4 and 2 x 13
      - Beats picked from the array. This is the stream's only count of
        picked beats
-   * - Count carry
-     - 1
-     - The low part of the count wrapped, and the high part has yet to
-       step
+   * - Count carries
+     - 2
+     - A carry into each chunk not yet taken. The first is set when the low
+       part wraps
    * - Grant
      - 1
      - The stream was picked in the cycle before
@@ -2271,7 +2273,8 @@ the current cycle:
 * the stream is active and is neither loaded nor discarded in this cycle,
 * its tile's drain engine has room and class c has a free staging buffer,
 * no request of class c is set,
-* the stream's grant register and count carry are both clear.
+* the stream's grant register and all its count carries are clear, and no
+  address carry enters a chunk whose bits are all ones.
 
 The engine room and the class room are one bit each, and a grant in cycle x
 takes an engine slot and a staging buffer that those bits show only from
@@ -2319,26 +2322,30 @@ A pick of stream s in cycle p goes through these cycles:
        low part modulo 16, with a carry when it wraps. The grant register
        holds back the request of s for p + 2
    * - p + 2
-     - The high parts step by the registered carries. The next burst is
-       worked out from the new low parts and the count's high part, which
-       is already right unless the count carry is set. The request of s is
-       set for p + 3 unless the count carry is set or another stream of
-       class c requests in p + 2
+     - The first chunk of each high part steps by its registered carry. The
+       next burst is worked out from the new low parts and the count's high
+       part, which is already right unless the count carry is set. The
+       request of s is set for p + 3 unless the count carry is set, the
+       address carry enters a chunk of all ones, or another stream of class
+       c requests in p + 2
    * - p + 3
-     - Earliest next pick of s without a count carry. The address high part
+     - Earliest next pick of s without a count carry. The address chunk
        stepped at the end of p + 2, so the picked address is whole
    * - p + 4
      - Earliest next pick of s after a count carry
 
 A stream is therefore picked at most once in three cycles, and once in four
-after every 16 beats. The first pick on a new count is unchanged, in g + 4
+after every 16 beats. A chunk of all ones passes its carry to the next
+chunk, which steps a cycle later, and the stream waits one cycle more for
+it. That happens once in 1,024 blocks of the address and once in 8,192
+wraps of the count. The first pick on a new count is unchanged, in g + 4
 for a word granted in g (see `Write drain`_). The table load of a stream
 writes its address, clears its count, carries and grant register, and
 overrides a step in flight, and the stream then requests nothing until its
 first count arrives.
 
 While the grant register or a carry is set, the stream's written count is
-below its picked beats, so a stream can hold its job open for up to two
+below its picked beats, so a stream can hold its job open for up to three
 cycles after its last pick. The picked burst holds a staging buffer from
 the end of p and holds the job open for far longer.
 

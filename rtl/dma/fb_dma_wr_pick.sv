@@ -25,8 +25,12 @@ module fb_dma_wr_pick
 
   localparam int unsigned ADDR_LOW_W = BEAT_INDEX_W;
   localparam int unsigned ADDR_HIGH_W = BEAT_ADDR_W - ADDR_LOW_W;
+  localparam int unsigned ADDR_CHUNK_W = 10;
+  localparam int unsigned ADDR_CHUNKS = ADDR_HIGH_W / ADDR_CHUNK_W;
   localparam int unsigned COUNT_LOW_W = $clog2(2 * BURST_BEATS);
   localparam int unsigned COUNT_HIGH_W = WRITE_BEATS_W - COUNT_LOW_W;
+  localparam int unsigned COUNT_CHUNK_W = 13;
+  localparam int unsigned COUNT_CHUNKS = COUNT_HIGH_W / COUNT_CHUNK_W;
   localparam int unsigned REST_W = COUNT_LOW_W + 1;
   localparam int unsigned LESS_W = WRITE_BEATS_W + 1;
   localparam logic [REST_W-1:0] LONG_REST = REST_W'(2 * BURST_BEATS);
@@ -69,11 +73,11 @@ module fb_dma_wr_pick
   // stream state
   logic [WR_ALL_STREAMS-1:0] active_q;
   logic [WR_ALL_STREAMS-1:0][ADDR_LOW_W-1:0] addr_low_q;
-  logic [WR_ALL_STREAMS-1:0][ADDR_HIGH_W-1:0] addr_high_q;
-  logic [WR_ALL_STREAMS-1:0] addr_carry_q;
+  logic [WR_ALL_STREAMS-1:0][ADDR_CHUNKS-1:0][ADDR_CHUNK_W-1:0] addr_high_q;
+  logic [WR_ALL_STREAMS-1:0][ADDR_CHUNKS-1:0] addr_carry_q;
   logic [WR_ALL_STREAMS-1:0][COUNT_LOW_W-1:0] count_low_q;
-  logic [WR_ALL_STREAMS-1:0][COUNT_HIGH_W-1:0] count_high_q;
-  logic [WR_ALL_STREAMS-1:0] count_carry_q;
+  logic [WR_ALL_STREAMS-1:0][COUNT_CHUNKS-1:0][COUNT_CHUNK_W-1:0] count_high_q;
+  logic [WR_ALL_STREAMS-1:0][COUNT_CHUNKS-1:0] count_carry_q;
   logic [1:0][WR_ALL_STREAMS-1:0] grant_q;
   logic [1:0][BURST_W-1:0] grant_beats_q;
   fb_array_loc_t [WR_ALL_STREAMS-1:0] src_q;
@@ -100,6 +104,7 @@ module fb_dma_wr_pick
   logic [WR_ALL_STREAMS-1:0][BEAT_ADDR_W-1:0] stream_base;
   logic [WR_ALL_STREAMS-1:0][WRITE_BEATS_W-1:0] stream_written;
   logic [WR_ALL_STREAMS-1:0] stream_complete;
+  logic [WR_ALL_STREAMS-1:0] addr_ripple;
 
   always_comb begin
     for (int s = 0; s < WR_ALL_STREAMS; s++) begin
@@ -112,6 +117,10 @@ module fb_dma_wr_pick
       stream_base[s] = table_i[s/WR_STREAMS].wr.addr[AXI_ADDR_W-1:BEAT_OFFSET_W];
       stream_written[s] = {count_high_q[s], count_low_q[s]};
       stream_complete[s] = final_q[s] && (total_q[s] == stream_written[s]);
+      addr_ripple[s] = 1'b0;
+      for (int k = 0; k + 1 < ADDR_CHUNKS; k++) begin
+        addr_ripple[s] = addr_ripple[s] || (addr_carry_q[s][k] && (&addr_high_q[s][k]));
+      end
     end
   end
 
@@ -189,7 +198,7 @@ module fb_dma_wr_pick
             active_q[s] && !stream_killed[s] && !stream_loaded[s] && !load_i[s/WR_STREAMS] &&
             engine_room_i[stream_engine[s]] && class_room_i[c] && !(|request_q[c]) &&
             !request_q[0][s] && !request_q[1][s] && !grant_q[0][s] && !grant_q[1][s] &&
-            !count_carry_q[s];
+            (count_carry_q[s] == '0) && !addr_ripple[s];
       end
     end
   end
@@ -313,10 +322,10 @@ module fb_dma_wr_pick
           grant_q[0][s] <= 1'b0;
           grant_q[1][s] <= 1'b0;
           {addr_high_q[s], addr_low_q[s]} <= stream_base[s];
-          addr_carry_q[s] <= 1'b0;
+          addr_carry_q[s] <= '0;
           count_low_q[s] <= '0;
           count_high_q[s] <= '0;
-          count_carry_q[s] <= 1'b0;
+          count_carry_q[s] <= '0;
           src_q[s] <= table_i[s/WR_STREAMS].wr.src;
           writer_q[s] <= table_i[s/WR_STREAMS].wr.writer[0];
           array_q[s] <= table_i[s/WR_STREAMS].wr.array;
@@ -326,20 +335,31 @@ module fb_dma_wr_pick
           end
           grant_q[0][s] <= gnt[0][s];
           grant_q[1][s] <= gnt[1][s];
+          addr_carry_q[s][0] <= 1'b0;
+          count_carry_q[s][0] <= 1'b0;
           if (grant_q[0][s] || grant_q[1][s]) begin
             addr_low_q[s] <= addr_sum[ADDR_LOW_W-1:0];
-            addr_carry_q[s] <= addr_sum[ADDR_LOW_W];
+            addr_carry_q[s][0] <= addr_sum[ADDR_LOW_W];
             count_low_q[s] <= count_sum[COUNT_LOW_W-1:0];
-            count_carry_q[s] <= count_sum[COUNT_LOW_W];
-          end else begin
-            addr_carry_q[s]  <= 1'b0;
-            count_carry_q[s] <= 1'b0;
+            count_carry_q[s][0] <= count_sum[COUNT_LOW_W];
           end
-          if (addr_carry_q[s]) begin
-            addr_high_q[s] <= addr_high_q[s] + 1'b1;
+
+          // each chunk steps on its registered carry and passes its own on a cycle later
+          for (int k = 0; k < ADDR_CHUNKS; k++) begin
+            if (addr_carry_q[s][k]) begin
+              addr_high_q[s][k] <= addr_high_q[s][k] + 1'b1;
+            end
+            if (k + 1 < ADDR_CHUNKS) begin
+              addr_carry_q[s][k+1] <= addr_carry_q[s][k] && (&addr_high_q[s][k]);
+            end
           end
-          if (count_carry_q[s]) begin
-            count_high_q[s] <= count_high_q[s] + 1'b1;
+          for (int k = 0; k < COUNT_CHUNKS; k++) begin
+            if (count_carry_q[s][k]) begin
+              count_high_q[s][k] <= count_high_q[s][k] + 1'b1;
+            end
+            if (k + 1 < COUNT_CHUNKS) begin
+              count_carry_q[s][k+1] <= count_carry_q[s][k] && (&count_high_q[s][k]);
+            end
           end
         end
       end
@@ -364,6 +384,8 @@ module fb_dma_wr_pick
              !(burst_o[0].valid && burst_o[1].valid && (burst_o[0].engine == burst_o[1].engine)))
   `FB_ASSERT(pick_nonempty, burst_o[0].valid |-> burst_o[0].words != '0)
   `FB_ASSERT_INIT(count_carry_once, (1 << COUNT_LOW_W) == 2 * BURST_BEATS)
+  `FB_ASSERT_INIT(addr_chunks_whole, ADDR_CHUNKS * ADDR_CHUNK_W == ADDR_HIGH_W)
+  `FB_ASSERT_INIT(count_chunks_whole, COUNT_CHUNKS * COUNT_CHUNK_W == COUNT_HIGH_W)
 
 `ifdef FB_ASSERTIONS_ON
   // beats picked, counted whole, against the split count and address
@@ -392,14 +414,16 @@ module fb_dma_wr_pick
     logic settled;
 
     assign granted = gnt[0][s] || gnt[1][s];
-    assign settled = !grant_q[0][s] && !grant_q[1][s] && !count_carry_q[s] && !addr_carry_q[s];
+    assign settled = !grant_q[0][s] && !grant_q[1][s] && (count_carry_q[s] == '0) &&
+        (addr_carry_q[s] == '0);
 
     `FB_ASSERT(count_follows, settled |-> 32'(stream_written[s]) == shadow_written_q[s])
     `FB_ASSERT(addr_follows, settled |-> {addr_high_q[s], addr_low_q[s]} == shadow_addr_q[s])
     `FB_ASSERT(total_less_follows, total_less_q[s] == LESS_W'(total_q[s]) + LESS_LONG)
     `FB_ASSERT(grant_settled, granted |-> settled)
-    `FB_ASSERT(carry_after_grant,
-               (count_carry_q[s] || addr_carry_q[s]) |-> !grant_q[0][s] && !grant_q[1][s])
+    `FB_ASSERT(
+        carry_after_grant,
+        ((count_carry_q[s] != '0) || (addr_carry_q[s] != '0)) |-> !grant_q[0][s] && !grant_q[1][s])
     `FB_ASSERT(request_active, (request_q[0][s] || request_q[1][s]) |-> active_q[s])
     `FB_ASSERT(request_engine_room,
                (request_q[0][s] || request_q[1][s]) |-> engine_room_i[stream_engine[s]])
