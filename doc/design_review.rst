@@ -1399,8 +1399,9 @@ then checked against the RTL.
      - The architecture gives -16 as the reset and hold value, whenever
        the array size is held at zero. The RTL was written so.
      - DMA unit test (a new job's stream with no count, checked every
-       cycle for a ready burst), assertion ``pick_within_count`` on every
-       pick of every test
+       cycle for a ready burst), assertions ``total_less_follows`` on every
+       cycle from reset and ``pick_within_count`` on every pick of every
+       test
    * - WP2
      - The rule that formed the total less two bursts named a rounding
        adder that was not described. Built in bytes, or with -16 in place

@@ -2300,6 +2300,11 @@ clusters' stream tables, fill queues and drain engines, and the choice among
 them) is in a layout only in the units laid out alone and in the write
 engine.
 
+The write pick was rebuilt after these runs (*Finback-SpTA architecture*,
+"Write pick"). Its row above, the write engine's and the DMA whole's are
+those of the earlier pick, and none of the three has been laid out with the
+new one.
+
 
 Continuous integration
 ======================

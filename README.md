@@ -118,8 +118,8 @@ last run of `.ci/run`.
 | cover points hit, of those not excluded | all | 380 of 384 (4 known misses) | `make coverage` |
 | planted faults killed | all, at most two waived | 155 killed, 3 proved equivalent, 2 waived, of 160 | `make mutants` |
 | proofs passed | all | 25 of 25 tasks | `make formal` |
-| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -323 ps (the write pick's written counts) / +57.5 ps | `make synth` |
-| registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 318,144 / 1,520,173 | `make synth` |
+| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -214 ps (the read requests' command address, `u_rd_req`) / +63.1 ps | `make synth` |
+| registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 327,288 / 1,550,721 | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA, the DMA's 9 units, its write engine whole and the DMA whole at one cluster | `make pnr`, `make equiv` |
 | synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`) | `make gl-reset`, `make gl-smoke` |
 | `.ci/run` wall time on eight cores | about 30 minutes | 30 minutes | `.ci/run` |
@@ -136,10 +136,11 @@ Not built yet:
 
 Open:
 
-- Whole-block synthesis misses 533 MHz by 323 ps by its estimate, on the write pick's
-  written-count increment (`make synth` on commit a0985f4, whose RTL differs from this tree's in
-  check 16 of the configuration check and in the held-out bitvector fields). Of the two attempts the first was best (-114 ps, on a tile's fill-queue
-  offset), and release 1.0 missed by 84 ps.
+- Whole-block synthesis misses 533 MHz by 214 ps by its estimate, on the read requests' command
+  address (`u_rd_req`, `make synth` on commit 2015d74). The tree before the write pick was rebuilt
+  (*Finback-SpTA architecture*, "Write pick", commit a24e1a3) missed by 402 ps on the read request arbiter, the
+  rebuilt pick by 159 ps on its 40-bit address step, and the pick with that step cut into chunks by
+  the 214 ps above, its worst path outside the pick. Release 1.0 missed by 84 ps.
 - The DMA's gather-ready and drain port registers reach the clusters through a register and an
   inverter at -33 ps against the share of the cycle that the estimate gives a module's pin.
 - Copying the stream tables at job start saved about 6,700 registers (315,880 against 322,543 in
