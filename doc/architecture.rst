@@ -2270,9 +2270,11 @@ The request of class c for the next cycle is set when all of these hold in
 the current cycle:
 
 * the burst is ready and the stream's cluster runs a job of class c,
-* the stream is active and is neither loaded nor discarded in this cycle,
+* the stream is active, is neither loaded nor discarded in this cycle, and
+  its cluster takes no job start in this cycle,
 * its tile's drain engine has room and class c has a free staging buffer,
-* no request of class c is set,
+* no request of class c is set, and no request of the stream itself in
+  either class,
 * the stream's grant register and all its count carries are clear, and no
   address carry enters a chunk whose bits are all ones.
 
