@@ -287,8 +287,8 @@ module fb_dma_wr_pick
     `FB_ASSERT(burst_nonempty, burst_o[c].valid |-> burst_o[c].beats != '0)
   end
 
-  // The grant steps the low parts in the next cycle, and their carries step the high parts in the
-  // cycle after. The stream sits out both cycles while a count carry is pending.
+  // The grant steps the low parts in the next cycle, and each carry steps its chunk a cycle later.
+  // The stream requests nothing until its count and address are whole again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
