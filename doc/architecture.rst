@@ -2355,15 +2355,19 @@ The W rates hold with these margins:
 
 * W takes one beat a cycle, one 8-beat burst in 8 cycles. A class picks at
   most one burst in 2 cycles, 4 beats a cycle, and both classes 8.
-* A stream supplies 16 beats in 7 cycles at the least, over 2 beats a cycle,
-  and its tile's drain engine takes one word a cycle, a quarter beat. The
-  stream never holds back its engine.
+* A stream can supply 16 beats every 7 cycles, over 2 beats a cycle, and its
+  tile's drain engine takes one word a cycle, a quarter beat. The stream
+  never holds back its engine.
 * An engine holds two bursts, and the one behind the head takes 32 cycles
   to pop. A slot freed in cycle x is seen by the request register at the end
   of x, and with k streams of the class asking, round robin grants the
   engine's stream within 2 (k - 1) + 1 cycles. The W rate tests have at most
   eight streams in a class, so 15 cycles, and the engine never runs dry for
   the pick.
+* At 100 and 400 cycles of response latency the bursts in flight are bound
+  by each class's response queue of 64 entries (see `Fiber DMA`_), which the
+  pick does not touch. The pick still has to supply one burst in 8 cycles,
+  as above, for one class alone or for both.
 * The urgent class has its own requests, rule and arbiter, so a normal pick
   never delays an urgent one, and the urgent wait of the DMA unit test
   (``dma_urgent_aw_wait`` less ``dma_urgent_aw_wait_alone``, at most 18)
