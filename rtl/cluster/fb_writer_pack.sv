@@ -44,17 +44,28 @@ module fb_writer_pack
   logic [WORD_W-1:0] queue_data;
   logic accept;
   logic partial_push;
+  logic fresh_q;
+  logic at_cap_q;
+  logic at_cap_d;
+  logic pair_at_cap_q;
+  logic pair_at_cap_d;
+  logic [DATA_W-1:0] count_plus_one;
+  logic [DATA_W-1:0] count_plus_two;
 
   assign last_slot = wide_i ? (slot_q == 2'd1) : (slot_q == 2'd3);
   assign entry_ready_o = !last_slot || queue_ready;
   assign accept = entry_valid_i && entry_ready_o;
   assign partial_push = close_i && (slot_q != '0) && queue_ready;
-  assign at_cap_o = count_q == cap_i;
   assign whole_ready_o = queue_ready;
+
+  // The capacity flags are registered, compared a cycle ahead with each count the step can
+  // choose, to keep the compare off the step's path. Until the first entry after a reset or flush
+  // the count is zero and the flags come from the capacity alone, which changes at a job's start.
+  assign at_cap_o = fresh_q ? (cap_i == '0) : at_cap_q;
 
   // Whole words keep the count even, so a pair of entries fits unless the count's halves reach
   // the capacity's. This takes an equality in place of an adder.
-  assign pair_at_cap_o = count_q[DATA_W-1:1] == cap_i[DATA_W-1:1];
+  assign pair_at_cap_o = fresh_q ? (cap_i[DATA_W-1:1] == '0) : pair_at_cap_q;
 
   // place the entry, push the word once it is full
   always_comb begin
@@ -68,7 +79,7 @@ module fb_writer_pack
       end else begin
         word_d[slot_q*HALF_W+:HALF_W] = entry_data_i[HALF_W-1:0];
       end
-      count_d = count_q + 1'b1;
+      count_d = count_plus_one;
       slot_d  = slot_q + 1'b1;
       if (last_slot) begin
         queue_push = 1'b1;
@@ -82,7 +93,7 @@ module fb_writer_pack
     if (whole_valid_i) begin
       queue_push = 1'b1;
       queue_data = whole_data_i;
-      count_d = count_q + DATA_W'(2);
+      count_d = count_plus_two;
     end
     if (queue_push) begin
       word_d = '0;
@@ -103,6 +114,34 @@ module fb_writer_pack
       word_q  <= word_d;
       slot_q  <= slot_d;
       count_q <= count_d;
+    end
+  end
+
+  // capacity flags of the next cycle
+  assign count_plus_one = count_q + 1'b1;
+  assign count_plus_two = count_q + DATA_W'(2);
+
+  always_comb begin
+    at_cap_d = count_q == cap_i;
+    pair_at_cap_d = count_q[DATA_W-1:1] == cap_i[DATA_W-1:1];
+    if (whole_valid_i) begin
+      at_cap_d = count_plus_two == cap_i;
+      pair_at_cap_d = count_plus_two[DATA_W-1:1] == cap_i[DATA_W-1:1];
+    end else if (accept) begin
+      at_cap_d = count_plus_one == cap_i;
+      pair_at_cap_d = count_plus_one[DATA_W-1:1] == cap_i[DATA_W-1:1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b1;
+      at_cap_q <= 1'b0;
+      pair_at_cap_q <= 1'b0;
+    end else begin
+      fresh_q <= flush_i || (fresh_q && !accept && !whole_valid_i);
+      at_cap_q <= at_cap_d;
+      pair_at_cap_q <= pair_at_cap_d;
     end
   end
 
@@ -153,6 +192,9 @@ module fb_writer_pack
   `FB_ASSERT(whole_alone, whole_valid_i |-> !entry_valid_i && slot_q == '0 && !close_i)
   `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
   `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
+  `FB_ASSERT(fresh_count_zero, fresh_q |-> count_q == '0)
+  `FB_ASSERT(at_cap_ahead, at_cap_o == (count_q == cap_i))
+  `FB_ASSERT(pair_at_cap_ahead, pair_at_cap_o == (count_q[DATA_W-1:1] == cap_i[DATA_W-1:1]))
   `FB_ASSERT(appended_within_count, appended_q <= count_q)
 
 endmodule
