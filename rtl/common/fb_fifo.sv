@@ -59,8 +59,11 @@ module fb_fifo #(
       read_ptr_d = '0;
       count_d = '0;
     end
-    in_ready_d = count_d != FULL_COUNT;
   end
+
+  // The ready is formed from the registered count, with the push as a late select, to keep a
+  // push that depends on a grant off the count's adder.
+  assign in_ready_d = flush_i || pop || (push ? (count_q != FULL_COUNT - 1'b1) : in_ready_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
