@@ -441,4 +441,7 @@ module fb_writer
   `FB_ASSERT(step_when_running, step |-> state_q == STATE_RUN)
   `FB_ASSERT(final_count_exact, done_o |-> appended == count)
 
+  // the packers' capacity flags are formed a cycle ahead, so a running job keeps its capacities
+  `FB_ASSERT(cap_held_in_job, run && state_q != STATE_START |-> $stable(cap))
+
 endmodule

@@ -193,8 +193,9 @@ module fb_writer_pack
   `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
   `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
   `FB_ASSERT(fresh_count_zero, fresh_q |-> count_q == '0)
-  `FB_ASSERT(at_cap_ahead, at_cap_o == (count_q == cap_i))
-  `FB_ASSERT(pair_at_cap_ahead, pair_at_cap_o == (count_q[DATA_W-1:1] == cap_i[DATA_W-1:1]))
+  `FB_ASSERT(at_cap_ahead, fresh_q || $stable(cap_i) |-> at_cap_o == (count_q == cap_i))
+  `FB_ASSERT(pair_at_cap_ahead, fresh_q || $stable(cap_i)
+                                |-> pair_at_cap_o == (count_q[DATA_W-1:1] == cap_i[DATA_W-1:1]))
   `FB_ASSERT(appended_within_count, appended_q <= count_q)
 
 endmodule
