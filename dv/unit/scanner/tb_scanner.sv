@@ -2606,6 +2606,7 @@ module tb_scanner;
     case_writer("writer_slow_drain", WRITE_CRD_VAL, 1'b0, 1, 40);
     do_flush();
     case_bv_after_reset();
+    case_writer_cap_at_start();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_scanner: %0d errors", errors);
@@ -2643,6 +2644,68 @@ module tb_scanner;
     all_refs(1, refs);
     case_bv("bitvector_first_after_reset", SCAN_BITVECTOR, 64, refs);
     do_flush();
+  endtask
+
+  // Capacities differ from job to job and apply from each job's first cycle. A zero segment
+  // capacity stops the job before its first entry, and a coordinate capacity met exactly by the
+  // previous job's count must not carry over.
+  task automatic writer_cap_job(input string name, input int unsigned seg_cap,
+                                input int unsigned crd_cap, input fb_token_t crd_stream[$],
+                                input bit expect_overflow, input int unsigned max_cycles);
+    longint unsigned start;
+    for (int a = 0; a < 3; a++) begin
+      region_cfg[a][a+1] <= '{
+          kind: REGION_OUTPUT,
+          base: LINE_ADDR_W'(16 * a + 3),
+          size: LINE_SIZE_W'(8)
+      };
+    end
+    wr_in_q[0] = crd_stream;
+    wr_in_q[1] = crd_stream;
+    @(posedge clk);
+    wr_cfg <= '{
+        enable: 1'b1,
+        mode: WRITE_CRD_VAL,
+        val_wide: 1'b0,
+        seg: at(0, 1),
+        crd: at(1, 2),
+        val: at(2, 3),
+        seg_cap: seg_cap,
+        crd_cap: crd_cap,
+        val_cap: 1000,
+        mask: 1'b0,
+        dim: 0
+    };
+    start = cycle;
+    while (!wr_err.valid && !wr_done && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    if (expect_overflow && !(wr_err.valid && wr_err.code == SERR_OVERFLOW)) begin
+      $error("%s: error %0d (valid %0b), expected an overflow", name, wr_err.code, wr_err.valid);
+      errors++;
+    end
+    if (expect_overflow && cycle - start > max_cycles) begin
+      $error("%s: overflow after %0d cycles, expected at most %0d", name, cycle - start,
+             max_cycles);
+      errors++;
+    end
+    if (!expect_overflow && (wr_err.valid || !wr_done)) begin
+      $error("%s: error %0d (valid %0b), done %0b, expected done", name, wr_err.code, wr_err.valid,
+             wr_done);
+      errors++;
+    end
+    $display("case %s: error %0d (valid %0b) after %0d cycles", name, wr_err.code, wr_err.valid,
+             cycle - start);
+    do_flush();
+  endtask
+
+  task automatic case_writer_cap_at_start();
+    fb_token_t two[$];
+    two = {tok(CTL_DATA, 1), tok(CTL_DATA, 2), tok(CTL_S0), tok(CTL_DONE)};
+    writer_cap_job("writer_cap_two_fits", 1000, 2, two, 1'b0, 0);
+    writer_cap_job("writer_seg_cap_zero", 0, 1000, two, 1'b1, 2);
+    writer_cap_job("writer_cap_one_after_two", 1000, 1, two, 1'b1, 2000);
+    writer_cap_job("writer_cap_two_after_one", 1000, 2, two, 1'b0, 0);
   endtask
 
 endmodule
