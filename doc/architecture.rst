@@ -458,7 +458,12 @@ then the writer's port register on its way to the tile. The port takes the
 lowest array with a word first (segment, coordinate, value) and holds its
 append until the tile grants it. The writer keeps two counts of each array.
 The element count, which gives the segment entries and the capacity check,
-counts an element when the writer takes it. The count that the writer
+counts an element when the writer takes it. The capacity check reads a
+register, which is loaded with the compare of the capacity and the count of
+the next cycle. From a flush until the first element it reads the capacity
+alone, so a capacity loaded at a job's start applies from the job's first
+cycle. The capacity must not change between the first element and the next
+flush. The count that the writer
 reports to the DMA and the command processor counts an element only once the
 word that holds it has been appended to the region, so it includes the last,
 partly filled word only after that word's grant. Its register takes each
