@@ -118,18 +118,30 @@ module fb_writer_pack
   end
 
   // capacity flags of the next cycle
+  // The sums are compared bit by bit, with each bit's carry taken from the bits below it as
+  // the compare requires them, so that no carry chain lies between the count and the flags.
+  function automatic logic sum_equals(input logic [DATA_W-1:0] a, input logic [DATA_W-1:0] b,
+                                      input logic [DATA_W-1:0] sum);
+    logic [DATA_W-1:0] carry;
+    carry = '0;
+    carry[DATA_W-1:1] = (a[DATA_W-2:0] & b[DATA_W-2:0])
+        | ((a[DATA_W-2:0] | b[DATA_W-2:0]) & ~sum[DATA_W-2:0]);
+    return (a ^ b ^ sum) == carry;
+  endfunction
+
   assign count_plus_one = count_q + 1'b1;
   assign count_plus_two = count_q + DATA_W'(2);
 
+  // for the pair flag, bit 0 of the sum stands in for the capacity's
   always_comb begin
     at_cap_d = count_q == cap_i;
     pair_at_cap_d = count_q[DATA_W-1:1] == cap_i[DATA_W-1:1];
     if (whole_valid_i) begin
-      at_cap_d = count_plus_two == cap_i;
-      pair_at_cap_d = count_plus_two[DATA_W-1:1] == cap_i[DATA_W-1:1];
+      at_cap_d = sum_equals(count_q, DATA_W'(2), cap_i);
+      pair_at_cap_d = sum_equals(count_q, DATA_W'(2), {cap_i[DATA_W-1:1], count_q[0]});
     end else if (accept) begin
-      at_cap_d = count_plus_one == cap_i;
-      pair_at_cap_d = count_plus_one[DATA_W-1:1] == cap_i[DATA_W-1:1];
+      at_cap_d = sum_equals(count_q, DATA_W'(1), cap_i);
+      pair_at_cap_d = sum_equals(count_q, DATA_W'(1), {cap_i[DATA_W-1:1], !count_q[0]});
     end
   end
 
