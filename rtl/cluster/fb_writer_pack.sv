@@ -31,6 +31,8 @@ module fb_writer_pack
 );
 
   localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned COUNT_LOW_W = DATA_W / 2;
+  localparam int unsigned COUNT_HIGH_W = DATA_W - COUNT_LOW_W;
 
   logic [WORD_W-1:0] word_q;
   logic [WORD_W-1:0] word_d;
@@ -51,6 +53,11 @@ module fb_writer_pack
   logic pair_at_cap_d;
   logic [DATA_W-1:0] count_plus_one;
   logic [DATA_W-1:0] count_plus_two;
+  logic [COUNT_LOW_W:0] low_plus_one;
+  logic [COUNT_LOW_W:0] low_plus_two;
+  logic [COUNT_HIGH_W-1:0] high_next_q;
+  logic [COUNT_HIGH_W-1:0] high_next_d;
+  logic count_wrap;
 
   assign last_slot = wide_i ? (slot_q == 2'd1) : (slot_q == 2'd3);
   assign entry_ready_o = !last_slot || queue_ready;
@@ -72,6 +79,7 @@ module fb_writer_pack
     word_d = word_q;
     slot_d = slot_q;
     count_d = count_q;
+    count_wrap = 1'b0;
     queue_push = 1'b0;
     if (accept) begin
       if (wide_i) begin
@@ -80,7 +88,8 @@ module fb_writer_pack
         word_d[slot_q*HALF_W+:HALF_W] = entry_data_i[HALF_W-1:0];
       end
       count_d = count_plus_one;
-      slot_d  = slot_q + 1'b1;
+      count_wrap = low_plus_one[COUNT_LOW_W];
+      slot_d = slot_q + 1'b1;
       if (last_slot) begin
         queue_push = 1'b1;
         slot_d = '0;
@@ -94,6 +103,7 @@ module fb_writer_pack
       queue_push = 1'b1;
       queue_data = whole_data_i;
       count_d = count_plus_two;
+      count_wrap = low_plus_two[COUNT_LOW_W];
     end
     if (queue_push) begin
       word_d = '0;
@@ -105,15 +115,40 @@ module fb_writer_pack
     end
   end
 
+  // The count's upper half and that half plus one are both registered, so an increment is a
+  // carry chain of the lower half and a select.
+  assign low_plus_one = {1'b0, count_q[COUNT_LOW_W-1:0]} + 1'b1;
+  assign low_plus_two = {1'b0, count_q[COUNT_LOW_W-1:0]} + (COUNT_LOW_W + 1)'(2);
+  assign count_plus_one = {
+    low_plus_one[COUNT_LOW_W] ? high_next_q : count_q[DATA_W-1:COUNT_LOW_W],
+    low_plus_one[COUNT_LOW_W-1:0]
+  };
+  assign count_plus_two = {
+    low_plus_two[COUNT_LOW_W] ? high_next_q : count_q[DATA_W-1:COUNT_LOW_W],
+    low_plus_two[COUNT_LOW_W-1:0]
+  };
+
+  always_comb begin
+    high_next_d = high_next_q;
+    if (count_wrap) begin
+      high_next_d = high_next_q + 1'b1;
+    end
+    if (flush_i) begin
+      high_next_d = COUNT_HIGH_W'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_q  <= '0;
-      slot_q  <= '0;
+      word_q <= '0;
+      slot_q <= '0;
       count_q <= '0;
+      high_next_q <= COUNT_HIGH_W'(1);
     end else begin
-      word_q  <= word_d;
-      slot_q  <= slot_d;
+      word_q <= word_d;
+      slot_q <= slot_d;
       count_q <= count_d;
+      high_next_q <= high_next_d;
     end
   end
 
@@ -128,9 +163,6 @@ module fb_writer_pack
         | ((a[DATA_W-2:0] | b[DATA_W-2:0]) & ~sum[DATA_W-2:0]);
     return (a ^ b ^ sum) == carry;
   endfunction
-
-  assign count_plus_one = count_q + 1'b1;
-  assign count_plus_two = count_q + DATA_W'(2);
 
   // for the pair flag, bit 0 of the sum stands in for the capacity's
   always_comb begin
@@ -205,6 +237,7 @@ module fb_writer_pack
   `FB_ASSERT(close_without_entries, close_i |-> !entry_valid_i)
   `FB_ASSERT(entry_within_cap, accept |-> !at_cap_o)
   `FB_ASSERT(fresh_count_zero, fresh_q |-> count_q == '0)
+  `FB_ASSERT(high_next_exact, high_next_q == count_q[DATA_W-1:COUNT_LOW_W] + 1'b1)
   `FB_ASSERT(at_cap_ahead, fresh_q || $stable(cap_i) |-> at_cap_o == (count_q == cap_i))
   `FB_ASSERT(pair_at_cap_ahead, fresh_q || $stable(cap_i)
                                 |-> pair_at_cap_o == (count_q[DATA_W-1:1] == cap_i[DATA_W-1:1]))
