@@ -408,11 +408,15 @@ module tb_fb_props;
       rq_start_clusters[pick] = 1'b1;
     end
 
-    // few streams per job and the watched one always, so that long jobs reach
-    // the stream cap
+    // few streams per job and the watched one always, and in every other
+    // 1,024 cycles the watched one alone, so that it reaches the stream cap
+    // before the others fill the class
     for (int s = 0; s < DATA_STREAMS; s++) begin
       pick = $urandom_range(31);
       rq_kind[s] = (pick < 2 || s == 32'(rq_watch)) ? RD_FILL : (pick < 3 ? RD_GATHER : RD_OFF);
+      if (rq_cycle[10] && s != 32'(rq_watch)) begin
+        rq_kind[s] = RD_OFF;
+      end
       rq_tile[s] = TILE_SEL_W'($urandom());
       // a stream's rows arrive only while it has no beats left to request
       rq_row_take[s] = rst_n && u_rq.row_idle[s] && ($urandom_range(15) == 0);
@@ -804,6 +808,8 @@ module tb_fb_props;
         $error("merge node %0d: no watched coordinate came from both sides", i);
       end
     end
+    $display("read harness: %0d watched beats delivered, watched tag reused %0d times",
+             rd_watched_beats, rd_tag_reuses);
     if (rd_watched_beats < CYCLES / 20) begin
       $error("read harness: only %0d watched beats delivered", rd_watched_beats);
     end
