@@ -28,6 +28,7 @@ module fb_dma_read_props
     input logic                        r_last_i,
     // fill queues, job ends
     input logic      [ FILL_DESTS-1:0] fill_pop_i,
+    input logic      [ FILL_DESTS-1:0] fill_flush_i,
     input logic      [NUM_STREAMS-1:0] purge_i,
     input logic                        discard_i,
     input logic      [      JOB_W-1:0] discard_job_i,
@@ -157,7 +158,7 @@ module fb_dma_read_props
       .fill_push_o    (fill_push),
       .fill_entry_o   (fill_entry),
       .fill_pop_i     (fill_pop_i),
-      .fill_flush_i   ('0),
+      .fill_flush_i   (fill_flush_i),
       .cmd_rd_beat_o  (cmd_beat),
       .discard_i      (discard_i),
       .discard_job_i  (discard_job_i),
@@ -175,6 +176,7 @@ module fb_dma_read_props
   fb_class_e [NUM_TAGS-1:0]               cls_q;
   logic      [NUM_TAGS-1:0][STREAM_W-1:0] stream_q;
   logic      [NUM_TAGS-1:0][   JOB_W-1:0] job_q;
+  logic      [NUM_TAGS-1:0][  DEST_W-1:0] dest_q;
   logic      [NUM_TAGS-1:0]               command_q;
   logic      [NUM_TAGS-1:0][   SEQ_W-1:0] seq_q;
   logic      [NUM_TAGS-1:0][ BURST_W-1:0] beats_q;
@@ -221,6 +223,7 @@ module fb_dma_read_props
       cls_q          <= '0;
       stream_q       <= '0;
       job_q          <= '0;
+      dest_q         <= '0;
       command_q      <= '0;
       seq_q          <= '0;
       beats_q        <= '0;
@@ -243,6 +246,7 @@ module fb_dma_read_props
         cls_q[alloc.tag]       <= alloc.cls;
         stream_q[alloc.tag]    <= alloc.stream;
         job_q[alloc.tag]       <= alloc.job;
+        dest_q[alloc.tag]      <= alloc.dest;
         command_q[alloc.tag]   <= alloc.command;
         seq_q[alloc.tag]       <= watch_bursts_q;
         beats_q[alloc.tag]     <= alloc.beats;
@@ -263,10 +267,31 @@ module fb_dma_read_props
       queued_q <= '0;
     end else begin
       for (int d = 0; d < FILL_DESTS; d++) begin
-        queued_q[d] <= queued_q[d] + CREDIT_W'(fill_push[d]) - CREDIT_W'(fill_pop_i[d]);
+        if (fill_flush_i[d]) begin
+          queued_q[d] <= '0;
+        end else begin
+          queued_q[d] <= queued_q[d] + CREDIT_W'(fill_push[d]) - CREDIT_W'(fill_pop_i[d]);
+        end
       end
     end
   end
+
+  // finished bursts whose last beat has left the buffer
+  logic [NUM_TAGS-1:0] finished_past_q;
+  logic [NUM_TAGS-1:0] finished_older_q;
+  logic [NUM_TAGS-1:0] settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_past_q  <= '0;
+      finished_older_q <= '0;
+    end else begin
+      finished_past_q  <= finished_q;
+      finished_older_q <= finished_past_q;
+    end
+  end
+
+  assign settled = finished_q & finished_past_q & finished_older_q;
 
   // environment rules
   logic alloc_legal;
@@ -308,6 +333,15 @@ module fb_dma_read_props
     end
     for (int s = CMD_STREAM; s < NUM_STREAMS; s++) begin
       if (purge_i[s]) begin
+        end_legal = 1'b0;
+      end
+    end
+
+    // a fill queue is flushed only by the end of the job that owns it, so no
+    // live burst of another job delivers into it
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (held_q[t] && !command_q[t] && !discarded_d[t] && !settled[t] &&
+          32'(dest_q[t]) < FILL_DESTS && fill_flush_i[dest_q[t]]) begin
         end_legal = 1'b0;
       end
     end

@@ -143,7 +143,10 @@ module tb_fb_props;
   // read tag table and reorder buffer harness
   // bursts of a watched stream, of one other data stream whose job ends now
   // and then, and of both command streams, answered in random order between
-  // tags. An ending job purges the other stream.
+  // tags. The other job fills the tiles of every cluster but the watched
+  // one's, and its end purges its stream and flushes those fill queues, as
+  // the DMA flushes the ended job's clusters. A dropped beat has already
+  // spent its queue's credit, and only the flush gives it back.
   localparam int unsigned OTHER_STREAM = 3;
 
   logic                          rd_alloc_req;
@@ -158,6 +161,7 @@ module tb_fb_props;
   logic        [ AXI_DATA_W-1:0] rd_r_data;
   logic                          rd_r_last;
   logic        [ FILL_DESTS-1:0] rd_fill_pop;
+  logic        [ FILL_DESTS-1:0] rd_fill_flush;
   logic        [NUM_STREAMS-1:0] rd_purge;
   logic                          rd_discard;
   logic        [      JOB_W-1:0] rd_other_job;
@@ -186,6 +190,7 @@ module tb_fb_props;
       .r_resp_i      (2'b00),
       .r_last_i      (rd_r_last),
       .fill_pop_i    (rd_fill_pop),
+      .fill_flush_i  (rd_fill_flush),
       .purge_i       (rd_purge),
       .discard_i     (rd_discard),
       .discard_job_i (rd_other_job),
@@ -217,6 +222,9 @@ module tb_fb_props;
     rd_discard = rst_n && ($urandom_range(199) == 0);
     rd_purge = '0;
     rd_purge[OTHER_STREAM] = rd_discard;
+    for (int d = 0; d < FILL_DESTS; d++) begin
+      rd_fill_flush[d] = rd_discard && (d / NUM_TILES != 32'(rd_watch_dest) / NUM_TILES);
+    end
 
     rd_alloc_req = ($urandom_range(2) == 0);
     pick = $urandom_range(3);
@@ -236,7 +244,10 @@ module tb_fb_props;
       end
       1: begin
         rd_alloc_stream = STREAM_W'(OTHER_STREAM);
-        rd_alloc_dest = DEST_W'($urandom_range(FILL_DESTS - 1));
+        rd_alloc_dest = DEST_W'($urandom_range(FILL_DESTS - NUM_TILES - 1));
+        if (rd_alloc_dest / NUM_TILES >= rd_watch_dest / NUM_TILES) begin
+          rd_alloc_dest += DEST_W'(NUM_TILES);
+        end
         rd_alloc_job = rd_other_job;
       end
       default: begin
@@ -287,7 +298,8 @@ module tb_fb_props;
     end
 
     for (int d = 0; d < FILL_DESTS; d++) begin
-      rd_fill_pop[d] = rst_n && u_dma.queued_q[d] != '0 && ($urandom_range(1) == 0);
+      rd_fill_pop[d] = rst_n && !rd_fill_flush[d] && u_dma.queued_q[d] != '0 &&
+          ($urandom_range(1) == 0);
     end
   endtask
 
