@@ -458,7 +458,12 @@ then the writer's port register on its way to the tile. The port takes the
 lowest array with a word first (segment, coordinate, value) and holds its
 append until the tile grants it. The writer keeps two counts of each array.
 The element count, which gives the segment entries and the capacity check,
-counts an element when the writer takes it. The count that the writer
+counts an element when the writer takes it. The capacity check reads a
+register, which is loaded with the compare of the capacity and the count of
+the next cycle. From a flush until the first element it reads the capacity
+alone, so a capacity loaded at a job's start applies from the job's first
+cycle. The capacity must not change between the first element and the next
+flush. The count that the writer
 reports to the DMA and the command processor counts an element only once the
 word that holds it has been appended to the region, so it includes the last,
 partly filled word only after that word's grant. Its register takes each
@@ -1748,8 +1753,8 @@ them (codes 16 to 19), and a job that breaks one is rejected before it starts.
 
 A word granted in cycle g is held by the region from g + 1 and counted in
 the writer's count register in g + 1. The DMA's input register has it in
-g + 2, and the stream's array size and next burst, one register each, in
-g + 3 and g + 4. The earliest pick on that count is in g + 4, so the burst's
+g + 2, the stream's array size in g + 3, and its next burst and request
+registers in g + 4 (see `Write pick`_). The earliest pick on that count is in g + 4, so the burst's
 first pop reaches the drain port after g + 4. A burst that runs to its
 256-byte boundary is picked on the count alone, the level's last burst
 included. Only a burst that ends short of its boundary waits for the final
@@ -1790,7 +1795,8 @@ stream of the next job:
 * The writer's count and final flag read zero from E + 4, and the DMA's
   input register, which carries no job number, from E + 5.
 * A stream's array size, tail and final flag are held at zero while the
-  stream is not active and in the cycle of its load, and its next burst is
+  stream is not active and in the cycle of its load, its total less two
+  bursts at -16 (see `Write pick`_), and its next burst is
   computed and picked only while the stream is active. The discard clears
   the stream's active bit in E + 3.
 * A job started on the cluster in S = E + 1, the earliest, loads write
@@ -2090,18 +2096,13 @@ array, once the writer's count is final. The last beat of an array carries
 the strobes of the array's end, and its strobed-off bytes are driven as
 zero.
 
-Each class picks at most one burst a cycle, round robin over its write
-streams whose writer's count covers the burst's words, whose tile's drain
-engine has room, and while the class has a free staging buffer. The count
-covers only words already appended to the region, so every pop finds its
-word (see `Write drain`_). A pick in cycle p writes the stream's address
-and its count of picked beats at the end of p, and the stream's next-burst
-register takes them at the end of p + 1. The stream is therefore not picked
-in p + 1, whose next burst still shows the picked one, and from p + 2 its
-next burst is the one after it. One cycle of exclusion is enough, because
-the array size, the other input of the next burst, does not depend on the
-pick. The burst takes one of its class's 16 staging
-buffers of eight beats and joins the queue of its tile's drain engine.
+Each class picks at most one burst in two cycles, round robin over its
+write streams whose writer's count covers the burst's words, whose tile's
+drain engine has room, and while the class has a free staging buffer (see
+`Write pick`_). The count covers only words already appended to the region,
+so every pop finds its word (see `Write drain`_). The burst takes one of its
+class's 16 staging buffers of eight beats and joins the queue of its tile's
+drain engine.
 
 Each of the 16 tiles has its own drain engine, so streams in different
 tiles drain in parallel. An engine queues two bursts and sends pops for its
@@ -2176,7 +2177,9 @@ own register in its turn.
    * - Stage
      - Cycles
    * - Pick, buffer and drain engine queue
-     - 1, from the stream's burst being ready
+     - 1, from the stream's burst being ready, more while other streams of
+       its class are picked (a class requests in one cycle of two, round
+       robin)
    * - Pop on the drain port to word in the engine's response register
      - 5, more while other clients hold the tile (`Tile ports`_)
    * - Beat register to staging RAM
@@ -2210,6 +2213,195 @@ cycle is not written.
 The job's completion record waits for the write responses of its sent
 bursts, in order per ``AWID``, as it waits for its discarded reads. The
 clusters do not wait for them and are free from the cycle after the end.
+
+Write pick
+----------
+
+The write pick holds the state of the 32 write streams and chooses, for
+each class, the burst that goes to a drain engine and a staging buffer. Its
+requests into the two class arbiters are registers, and a grant changes the
+stream's state only in the next cycle, from a registered grant. No carry
+runs past the low bits of a count or an address in the cycle of a pick or
+in the cycle after it, and the high parts are held in chunks that each step
+on a registered carry, so no carry runs through more than one chunk in a
+cycle. Each stream holds these registers:
+
+.. list-table:: Write stream registers
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Bits
+     - Content
+   * - Active
+     - 1
+     - Set by the table load of an enabled stream, cleared by the discard
+       of its job
+   * - Address, low part and four chunks of the high part
+     - 3 and 4 x 10
+     - Beat address of the next burst. The low part is the beat within
+       the 256-byte block
+   * - Address carries
+     - 4
+     - A carry into each chunk not yet taken. The first is set when a burst
+       reaches its block boundary
+   * - Written count, low part and two chunks of the high part
+     - 4 and 2 x 13
+     - Beats picked from the array. This is the stream's only count of
+       picked beats
+   * - Count carries
+     - 2
+     - A carry into each chunk not yet taken. The first is set when the low
+       part wraps
+   * - Grant
+     - 1
+     - The stream was picked in the cycle before
+   * - Array size: final flag, total, tail
+     - 1, 30 and 5
+     - The array's beats, rounded up once the count is final, and its bytes
+       in the last beat
+   * - Total less two bursts
+     - 31
+     - The total less 16 beats, its top bit set for a total below 16. It
+       resets to -16 and is held at -16 while the total is held at zero
+   * - Next burst: beats, words, last, partial
+     - 4, 6, 1 and 1
+     - The burst worked out from the count and the array size, and whether
+       its last beat is strobed short
+   * - Request, one per class
+     - 2
+     - The next burst may be picked in this cycle
+
+The array size is registered from the writer's count (see `Write
+drain`_). With b the array's bytes and r = 1 when the count is final and
+b mod 32 is not 0, the total is floor(b / 32) + r and the total less two
+bursts is floor(b / 32) + r - 16, in 31-bit two's complement. Both adders
+take the same operand and the same carry-in r, with addends 0 and -16.
+While the total is held at zero, that is while the stream is not active and
+in the cycle of a load, the total less two bursts is held at -16, so a
+stream without a count never sees a long rest.
+
+Next burst
+~~~~~~~~~~
+
+Every cycle, each stream works out its next burst from its registers. The
+rest of the array is long when the total less two bursts is not negative and
+is at least the written count, which is one 30-bit compare of two registers.
+A long rest lets the burst run to its block boundary whatever the low bits
+say. Otherwise the rest is below 16 beats, and it equals the low four bits
+of the total less the low four bits of the count. The burst takes the rest
+or the beats to the block boundary, whichever is fewer. It is ready when it
+is not empty and either reaches the boundary or closes a final array, and it
+is the array's last when the count is final and the rest does not pass the
+boundary. Its word count, beats x 4 or (beats - 1) x 4 + ceil(tail / 8) for a
+last beat strobed short, is registered with it.
+
+The request of class c for the next cycle is set when all of these hold in
+the current cycle:
+
+* the burst is ready and the stream's cluster runs a job of class c,
+* the stream is active, is neither loaded nor discarded in this cycle, and
+  its cluster takes no job start in this cycle,
+* its tile's drain engine has room and class c has a free staging buffer,
+* no request of class c is set, and no request of the stream itself in
+  either class,
+* the stream's grant register and all its count carries are clear, and no
+  address carry enters a chunk whose bits are all ones.
+
+The engine room and the class room are one bit each, and a grant in cycle x
+takes an engine slot and a staging buffer that those bits show only from
+x + 1. An arbiter grants in every cycle in which it has a request, so the
+rule on class c's own requests holds the class out of x + 1 after a grant in
+x, and the grant in flight has all of the room reserved to itself. An engine
+serves one tile of one cluster, and a cluster runs a job of one class, so
+all streams that request one engine are in one class and the same rule
+reserves the engine's room. A registered request therefore always finds its
+engine's room and its class's buffer, and no later term clears it.
+
+Arbiters and selection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each class has a round-robin arbiter over the 32 requests, with a pointer
+held as a mask of the streams at or past it. The arbiter finds the lowest
+request among the masked requests and among all requests by a parallel
+prefix OR of five levels, and takes the masked result when any masked
+request is set. Its pointer moves past every grant, a grant of a discarded
+job included. The fields of the picked burst (engine, region, job, address,
+beats, words, tail and partial flag) are each an OR over the 32 streams of
+the field AND the grant, a tree of five levels, and the last beat's strobes
+are decoded from the selected tail. The discard of the job in the cycle of
+a pick is compared on every stream ahead of the selection, and the burst is
+then picked but not taken, as before.
+
+Grant to next pick
+~~~~~~~~~~~~~~~~~~
+
+A pick of stream s in cycle p goes through these cycles:
+
+.. list-table:: Write pick timing from a grant in cycle p
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - p
+     - The arbiter grants s and the burst leaves the pick. The grant
+       register of s is set at the end of p. Class c requested in p, so no
+       request of class c is set for p + 1
+   * - p + 1
+     - The low parts step by the burst's beats: the address low part modulo
+       8, with a carry when the burst reaches its boundary, and the count
+       low part modulo 16, with a carry when it wraps. The grant register
+       holds back the request of s for p + 2
+   * - p + 2
+     - The first chunk of each high part steps by its registered carry. The
+       next burst is worked out from the new low parts and the count's high
+       part, which is already right unless the count carry is set. The
+       request of s is set for p + 3 unless the count carry is set, the
+       address carry enters a chunk of all ones, or another stream of class
+       c requests in p + 2
+   * - p + 3
+     - Earliest next pick of s without a count carry. The address chunk
+       stepped at the end of p + 2, so the picked address is whole
+   * - p + 4
+     - Earliest next pick of s after a count carry
+
+A stream is therefore picked at most once in three cycles, and once in four
+after every 16 beats. A chunk of all ones passes its carry to the next
+chunk, which steps a cycle later, and the stream waits one cycle more for
+it. That happens once in 1,024 blocks of the address and once in 8,192
+wraps of the count. The first pick on a new count is unchanged, in g + 4
+for a word granted in g (see `Write drain`_). The table load of a stream
+writes its address, clears its count, carries and grant register, and
+overrides a step in flight, and the stream then requests nothing until its
+first count arrives.
+
+While the grant register or a carry is set, the stream's written count is
+below its picked beats, so a stream can hold its job open for up to three
+cycles after its last pick. The picked burst holds a staging buffer from
+the end of p and holds the job open for far longer.
+
+The W rates hold with these margins:
+
+* W takes one beat a cycle, one 8-beat burst in 8 cycles. A class picks at
+  most one burst in 2 cycles, 4 beats a cycle, and both classes 8.
+* A stream can supply 16 beats every 7 cycles, over 2 beats a cycle, and its
+  tile's drain engine takes one word a cycle, a quarter beat. The stream
+  never holds back its engine.
+* An engine holds two bursts, and the one behind the head takes 32 cycles
+  to pop. A slot freed in cycle x is seen by the request register at the end
+  of x, and with k streams of the class asking, round robin grants the
+  engine's stream within 2 (k - 1) + 1 cycles. The W rate tests have at most
+  eight streams in a class, so 15 cycles, and the engine never runs dry for
+  the pick.
+* At 100 and 400 cycles of response latency the bursts in flight are bound
+  by each class's response queue of 64 entries (see `Fiber DMA`_), which the
+  pick does not touch. The pick still has to supply one burst in 8 cycles,
+  as above, for one class alone or for both.
+* The urgent class has its own requests, rule and arbiter, so a normal pick
+  never delays an urgent one, and the urgent wait of the DMA unit test
+  (``dma_urgent_aw_wait`` less ``dma_urgent_aw_wait_alone``, at most 18)
+  keeps its pick latency on both sides.
 
 Stream tables
 -------------
@@ -2276,7 +2468,9 @@ boundaries`_) the steps are:
        (5), writer (2), array (2) and address (48)
 
 A stream takes part in the job from the cycle after its entry is loaded, and
-the job runs while the rest of its tables are copied. A gather row for a
+the job runs while the rest of its tables are copied. A write stream loaded
+at the end of L takes its first count into its array size at the end of
+L + 1, so it is picked in L + 3 at the earliest (see `Write pick`_). A gather row for a
 read stream not yet loaded waits in the DMA's gather input until the stream
 loads, at the end of C + 20 at the latest. The DMA counts the job busy and
 its writes not done from the start until the last entry of every cluster of
@@ -2304,10 +2498,10 @@ The urgent doorbell's first read is a command read that uses no table (see
 `Urgent doorbell to first read`_), and a job's first fill can be picked
 from C + 6 and granted from C + 7 (see `Fiber DMA`_).
 
-The entries are registers and not a RAM because the request arbiters
-compare and select all 64 read streams and all 32 write streams every
-cycle, to grant one burst a cycle. A RAM read a cycle would add a cycle to
-every grant.
+The entries are registers and not a RAM because the read request arbiters
+compare and select all 64 read streams every cycle, to grant one burst a
+cycle, and the write pick compares all 32 write streams every cycle for
+each class. A RAM read a cycle would add a cycle to every grant.
 
 Gather streams
 --------------
