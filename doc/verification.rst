@@ -1920,7 +1920,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 171 rows (M01 to M196; the numbers
+when that test fails. The table has 181 rows (M01 to M212; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -2036,6 +2036,46 @@ M58, M65 to M68, M70, M74, M76, M86, M88, M100 to M104 and M182, with M52 and
 M170 on the writer's port) were run again after the emit stage moved into
 ``fb_scanner_emit.sv``. Every line was still found, and all were killed.
 M171 and M172 were proved equivalent again.
+M80 and M84 (the read requests' urgent pick) and M156 (the valid bit of a
+drain engine's port register) left the table when those lines were rewritten
+for timing, because their text is found nowhere in their files. Rows M197 to
+M204 were drawn with ``draw.py --since a24e1a3`` over the lines changed for
+timing in the read requests (a fill picked one cycle before its grant), the
+DMA's gather, drain and fill ports and the cluster's gather front end (port
+registers held inverted) and the skid buffer (its register loaded whenever it
+is empty), four in control and four in datapath logic. None fell on the
+gather front end or the skid buffer. All eight run against the DMA unit test
+and were killed. M197, M202, M203 and M204 (a bit of the fill port not held
+inverted) fail the test's fill checks, M200 (the drain port's job not held
+inverted) fails its pop check and M201 (a fill granted with no live pick)
+fails its check of the AR boundary. M198 (the gather ready inverted) and
+M199 (a stream with no burst left asking for a fill) stop the test at its
+watchdogs on gather rows and on fills. The rows already in the table on
+these six files (M08, M50, M79, M89, M94, M99, M130 to M134, M154, M161,
+M176 and M178) still apply and were killed again.
+After the rebuilt write pick and the writer packer's capacity check were
+merged, M184 (the write pick's step sum) and M76 and M193 (the packer's
+capacity compares) left the table for the same reason. Rows M205 to M212
+were drawn with ``draw.py --since a24e1a3`` over the changed lines of the
+write pick, the writer packer and the FIFO, four in control and four in
+datapath logic, and none fell on the FIFO. The write pick's rows run against
+the DMA unit test and the packer's against the scanner unit test. M205 (a
+burst offered only when every stream requests), M209 (an address chunk
+stepped down) and M212 (the step cast to two bits, which drops a whole
+burst's carry) fail the test's checks of the written arrays. M207 (a
+discarded stream kept active) and M208 (the request registers loaded only in
+reset) stop the test at its watchdogs on an idle job and on its writes.
+M210 (the count's lower half stepped down) fails the scanner test's count
+checks. M206 (a stream marked as granted an urgent burst when it is loaded)
+is killed only by the pick's ``count_follows`` and ``addr_follows``
+assertions. It shows in the phase with write errors behind read errors,
+whose written arrays the DMA test does not compare, so with the assertions
+compiled out it would survive. M211 (the increment of 2 under a narrower
+cast) survived and is proved equivalent, because 2 fits the narrower cast and
+is zero-extended into the lower half's sum. The rows already in the table on
+the write pick, the writer, its packer and the FIFO (M58, M65 to M68, M70,
+M74, M85, M86, M88, M90, M95, M123, M185, M187, M188, M195 and M196) were
+run again and killed, and M171 and M172 were proved equivalent again.
 
 Layout
 ------
