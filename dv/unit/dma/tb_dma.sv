@@ -3231,6 +3231,46 @@ module tb_dma;
     $display("tb_dma: table copy done");
   endtask
 
+  // A write stream loaded in the cycle after an urgent burst is offered must start at its own
+  // base. Three normal jobs load their tables one after another while an urgent job writes.
+  task automatic phase_load_behind_urgent();
+    int unsigned b0;
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    for (int t = 0; t < NUM_TILES; t++) begin
+      add_write(10, 3, t, t, 4, t % 2, fb_array_e'(t / 2 + 1), 4, 5000, wb_base(22, 3, t));
+    end
+    @(negedge clk);
+    start_job(10, CLASS_URGENT, 4'b1000);
+    b0 = w_beats;
+    while (w_beats < b0 + 200) @(negedge clk);
+
+    for (int c = 0; c < 3; c++) begin
+      for (int t = 0; t < NUM_TILES; t++) begin
+        add_write(11 + c, c, t, t, 4, t % 2, fb_array_e'(t / 2 + 1), 4, 600, wb_base(23, c, t));
+      end
+      @(negedge clk);
+      start_job(11 + c, CLASS_NORMAL, 4'(1 << c));
+      repeat (c + 1) @(negedge clk);
+    end
+
+    for (int j = 10; j < 14; j++) wait_job(j, 1'b0);
+    for (int j = 10; j < 14; j++) check_writes(j);
+    end_jobs(10, 4);
+    lat_min = 100;
+    lat_max = 400;
+    awready_rate = 80;
+    wready_rate = 80;
+    writer_rate = 60;
+    drain_rate = 70;
+    $display("tb_dma: loads behind urgent writes done");
+  endtask
+
   initial begin
     cmd_entry_req = '0;
     cmd_desc_req = '0;
@@ -3275,6 +3315,7 @@ module tb_dma;
     phase_held_beat_discard();
     phase_table_copy();
     phase_entry_queue();
+    phase_load_behind_urgent();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
