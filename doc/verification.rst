@@ -2067,10 +2067,14 @@ discarded stream kept active) and M208 (the request registers loaded only in
 reset) stop the test at its watchdogs on an idle job and on its writes.
 M210 (the count's lower half stepped down) fails the scanner test's count
 checks. M206 (a stream marked as granted an urgent burst when it is loaded)
-is killed only by the pick's ``count_follows`` and ``addr_follows``
-assertions. It shows in the phase with write errors behind read errors,
-whose written arrays the DMA test does not compare, so with the assertions
-compiled out it would survive. M211 (the increment of 2 under a narrower
+was at first killed only by the pick's ``count_follows`` and ``addr_follows``
+assertions, in the phase with write errors behind read errors, whose written
+arrays the DMA test does not compare. The test now has a case,
+``phase_load_behind_urgent``, in which three normal jobs load their write
+tables one after another while an urgent job writes, and every array of the
+four jobs is compared. With M206 in place, a stream loaded in the cycle
+after an urgent burst is offered writes away from its base, and the case's
+own check fails. M211 (the increment of 2 under a narrower
 cast) survived and is proved equivalent, because 2 fits the narrower cast and
 is zero-extended into the lower half's sum. The rows already in the table on
 the write pick, the writer, its packer and the FIFO (M58, M65 to M68, M70,
