@@ -123,6 +123,19 @@ module fb_dma_rd_req
     return {bursts[READ_BEATS_W-BEAT_INDEX_W-1:0], rest[BEAT_INDEX_W-1:0]};
   endfunction
 
+  // bit i is set when any bit below i is set
+  function automatic logic [DATA_STREAMS-1:0] any_below(logic [DATA_STREAMS-1:0] bits);
+    logic [DATA_STREAMS-1:0] span;
+    span = bits;
+    for (int d = 1; d < DATA_STREAMS; d = d * 2) begin
+      span = span | (span << d);
+    end
+    return span << 1;
+  endfunction
+
+  // beats in a 4 KB page
+  localparam int unsigned PAGE_INDEX_W = 12 - BEAT_OFFSET_W;
+
   // data stream state
   logic [DATA_STREAMS-1:0] active_q;
   logic [DATA_STREAMS-1:0] active_d;
@@ -143,6 +156,12 @@ module fb_dma_rd_req
   logic [1:0][7:0] cmd_left_q;
   logic [1:0][7:0] cmd_left_d;
   logic [1:0] cmd_idle_q;
+  // A burst that ends on a 4 KB boundary leaves the carry into the page number for the next
+  // cycle, and the command's next burst waits for it. A 44-bit step after the burst length is
+  // too long a path for one cycle.
+  logic [1:0] cmd_carry_q;
+  logic [1:0] cmd_carry_d;
+  logic [1:0][PAGE_INDEX_W:0] cmd_page_step;
   // ring-entry reads wait in a slot of their own, so a descriptor burst waiting for a tag
   // never holds them up
   logic [1:0] entry_valid_q;
@@ -209,11 +228,24 @@ module fb_dma_rd_req
   logic [DATA_STREAMS-1:0][ROW_BEATS_W-1:0] row_rest;
   logic [DATA_STREAMS-1:0][BURST_W-1:0] row_burst;
   logic [DATA_STREAMS-1:0] want;
-  logic [DATA_STREAMS-1:0] arb_req;
+  logic [DATA_STREAMS-1:0] purge;
   logic [DATA_STREAMS-1:0] arb_gnt;
   logic [DATA_STREAMS-1:0] open_req;
   logic [DATA_STREAMS-1:0] open_gnt;
+  logic [DATA_STREAMS-1:0] open_mask;
   logic open_urgent;
+  logic open_any;
+
+  // round robin per class over one shared pointer, index fb_class_e
+  logic [DATA_STREAMS-1:0] arb_mask_q;
+  logic [DATA_STREAMS-1:0] arb_mask_d;
+  logic [1:0][DATA_STREAMS-1:0] class_req;
+  logic [1:0][DATA_STREAMS-1:0] class_masked;
+  logic [1:0][DATA_STREAMS-1:0] masked_below;
+  logic [1:0][DATA_STREAMS-1:0] plain_below;
+  logic [1:0][DATA_STREAMS-1:0] class_gnt;
+  logic [1:0][DATA_STREAMS-1:0] class_mask;
+  logic [1:0] masked_any;
   logic urgent_unpicked;
   logic any_urgent;
   logic any_data;
@@ -250,15 +282,18 @@ module fb_dma_rd_req
       stream_burst[s] = burst_q[s];
       // a burst granted in the discard cycle is still issued, and the tag table marks it
       want[s] = active_q[s] && (burst_q[s] != '0) && (count_q[s] != STREAM_CAP);
+      // job discard empties the order lists of every stream of the job
+      purge[s] = discard_i && active_q[s] && (stream_job[s] == discard_job_i);
     end
     for (int c = 0; c < 2; c++) begin
       cmd_burst[c] = burst_beats(cmd_addr_q[c][BEAT_INDEX_W-1:0], READ_BEATS_W'(cmd_left_q[c]));
     end
     // command streams have no stream cap, the front end's credit and slots bound their reads
-    cmd_req[CLASS_NORMAL] = (entry_valid_q[CLASS_NORMAL] || (cmd_left_q[CLASS_NORMAL] != '0)) &&
+    cmd_req[CLASS_NORMAL] = (entry_valid_q[CLASS_NORMAL] ||
+        ((cmd_left_q[CLASS_NORMAL] != '0) && !cmd_carry_q[CLASS_NORMAL])) &&
         normal_ok && !urgent_unpicked;
     cmd_req[CLASS_URGENT] = entry_valid_q[CLASS_URGENT] ? urgent_entry_ok :
-        ((cmd_left_q[CLASS_URGENT] != '0) && urgent_other_ok);
+        ((cmd_left_q[CLASS_URGENT] != '0) && !cmd_carry_q[CLASS_URGENT] && urgent_other_ok);
   end
 
   // The arbiter picks a fill in the cycle before its grant, so that neither the 64 requests nor
@@ -267,19 +302,29 @@ module fb_dma_rd_req
   // pick stays until it is granted, and a normal pick waits there for a normal tag, so that it
   // goes in the cycle the tag is freed as before. An urgent request with a tag replaces a normal
   // pick, and an urgent pick without a tag is picked again.
-  assign open_req = pick_valid_q ? (want & ~pick_q) : want;
-  assign open_urgent = |(open_req & stream_urgent) && urgent_other_ok;
-  assign arb_req = open_urgent ? (open_req & stream_urgent) : (open_req & ~stream_urgent);
+  // A held pick is zero when not valid, and a stream being purged is not picked.
+  assign open_req = want & ~pick_q & ~purge;
 
-  fb_rr_arb #(
-      .N(DATA_STREAMS)
-  ) u_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (arb_req),
-      .gnt_o (open_gnt),
-      .take_i(pick_load)
-  );
+  // Both classes are arbitrated side by side from prefix ORs, and the class is chosen at the end.
+  // The pointer moves one past the new pick, which is exactly the prefix OR below the grant.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      class_req[c] = open_req & ((fb_class_e'(c) == CLASS_URGENT) ? stream_urgent : ~stream_urgent);
+      class_masked[c] = class_req[c] & arb_mask_q;
+      masked_below[c] = any_below(class_masked[c]);
+      plain_below[c] = any_below(class_req[c]);
+      masked_any[c] = class_masked[c] != '0;
+      class_gnt[c] = masked_any[c] ? (class_masked[c] & ~masked_below[c]) :
+          (class_req[c] & ~plain_below[c]);
+      class_mask[c] = masked_any[c] ? masked_below[c] : plain_below[c];
+    end
+  end
+
+  assign open_urgent = (class_req[CLASS_URGENT] != '0) && urgent_other_ok;
+  assign open_any = open_urgent || (class_req[CLASS_NORMAL] != '0);
+  assign open_gnt = open_urgent ? class_gnt[CLASS_URGENT] : class_gnt[CLASS_NORMAL];
+  assign open_mask = open_urgent ? class_mask[CLASS_URGENT] : class_mask[CLASS_NORMAL];
+  assign arb_mask_d = (pick_load && open_any) ? open_mask : arb_mask_q;
 
   // the stream's state and burst do not change while it is held, so only its class's tags and a
   // discard are checked again
@@ -288,11 +333,11 @@ module fb_dma_rd_req
       (pick_urgent_q && !urgent_other_ok);
 
   always_comb begin
-    pick_valid_d = pick_valid_q && ((pick_q & purge_o[DATA_STREAMS-1:0]) == '0);
-    pick_d = pick_q;
+    pick_valid_d = pick_valid_q && ((pick_q & purge) == '0);
+    pick_d = pick_q & ~purge;
     pick_urgent_d = pick_urgent_q;
     if (pick_load) begin
-      pick_valid_d = (open_gnt != '0) && ((open_gnt & purge_o[DATA_STREAMS-1:0]) == '0);
+      pick_valid_d = open_any;
       pick_d = open_gnt;
       pick_urgent_d = open_urgent;
     end
@@ -395,10 +440,10 @@ module fb_dma_rd_req
     dst_d = dst_q;
     cmd_addr_d = cmd_addr_q;
     cmd_left_d = cmd_left_q;
+    cmd_carry_d = '0;
     entry_valid_d = entry_valid_q;
     entry_addr_d = entry_addr_q;
     count_d = count_q;
-    purge_o = '0;
 
     // issue
     for (int s = 0; s < DATA_STREAMS; s++) begin
@@ -416,11 +461,16 @@ module fb_dma_rd_req
       end
     end
     for (int c = 0; c < 2; c++) begin
+      cmd_page_step[c] = {1'b0, cmd_addr_q[c][PAGE_INDEX_W-1:0]} + (PAGE_INDEX_W + 1)'(cmd_burst[c]);
+      if (cmd_carry_q[c]) begin
+        cmd_addr_d[c][BEAT_ADDR_W-1:PAGE_INDEX_W] = cmd_addr_q[c][BEAT_ADDR_W-1:PAGE_INDEX_W] + 1'b1;
+      end
       if (grant && !sel_fill && (cmd_sel == fb_class_e'(c))) begin
         if (entry_valid_q[c]) begin
           entry_valid_d[c] = 1'b0;
         end else begin
-          cmd_addr_d[c] = addr_step(cmd_addr_q[c], cmd_burst[c]);
+          cmd_addr_d[c][PAGE_INDEX_W-1:0] = cmd_page_step[c][PAGE_INDEX_W-1:0];
+          cmd_carry_d[c] = cmd_page_step[c][PAGE_INDEX_W];
           cmd_left_d[c] = cmd_left_q[c] - 8'(cmd_burst[c]);
         end
       end
@@ -460,10 +510,9 @@ module fb_dma_rd_req
       end
     end
 
-    // job discard empties the order lists of every stream of the job
+    // job discard
     for (int s = 0; s < DATA_STREAMS; s++) begin
-      if (discard_i && active_q[s] && (stream_job[s] == discard_job_i)) begin
-        purge_o[s]  = 1'b1;
+      if (purge[s]) begin
         active_d[s] = 1'b0;
         burst_d[s]  = '0;
         rest_d[s]   = '0;
@@ -471,6 +520,8 @@ module fb_dma_rd_req
       end
     end
   end
+
+  assign purge_o = {2'b00, purge};
 
   // urgent ring-entry reads are the ones that may use the kept tags
   assign alloc_kept = alloc_entry && (cmd_sel == CLASS_URGENT);
@@ -549,6 +600,7 @@ module fb_dma_rd_req
       cmd_addr_q <= '0;
       cmd_left_q <= '0;
       cmd_idle_q <= '1;
+      cmd_carry_q <= '0;
       entry_valid_q <= '0;
       entry_addr_q <= '0;
       count_q <= '0;
@@ -568,6 +620,7 @@ module fb_dma_rd_req
       pick_valid_q <= 1'b0;
       pick_q <= '0;
       pick_urgent_q <= 1'b0;
+      arb_mask_q <= '1;
     end else begin
       active_q <= active_d;
       addr_q <= addr_d;
@@ -576,6 +629,7 @@ module fb_dma_rd_req
       dst_q <= dst_d;
       cmd_addr_q <= cmd_addr_d;
       cmd_left_q <= cmd_left_d;
+      cmd_carry_q <= cmd_carry_d;
       for (int c = 0; c < 2; c++) begin
         cmd_idle_q[c] <= cmd_left_d[c] == '0;
       end
@@ -598,6 +652,7 @@ module fb_dma_rd_req
       pick_valid_q <= pick_valid_d;
       pick_q <= pick_d;
       pick_urgent_q <= pick_urgent_d;
+      arb_mask_q <= arb_mask_d;
     end
   end
 
@@ -637,6 +692,13 @@ module fb_dma_rd_req
   `FB_ASSERT(entry_is_command, alloc_o.valid && alloc_o.entry |-> alloc_o.command)
   `FB_ASSERT_ONEHOT0(pick_onehot, pick_q)
   `FB_ASSERT(pick_still_wants, pick_valid_q |-> (pick_q & want) != '0)
+  `FB_ASSERT(pick_zero_unless_valid, pick_valid_q == (pick_q != '0))
+  `FB_ASSERT_ONEHOT0(open_onehot, open_gnt)
+  `FB_ASSERT(open_requested, (open_gnt & ~open_req) == '0)
+  `FB_ASSERT(open_when_request, open_any == (open_gnt != '0))
+  `FB_ASSERT(cmd_carry_waits, grant && !sel_fill && !alloc_entry |-> !cmd_carry_q[cmd_sel])
+  `FB_ASSERT(cmd_page_wraps, cmd_carry_d[0] |-> cmd_addr_d[0][PAGE_INDEX_W-1:0] == '0)
+  `FB_ASSERT(cmd_urgent_page_wraps, cmd_carry_d[1] |-> cmd_addr_d[1][PAGE_INDEX_W-1:0] == '0)
   `FB_ASSERT(pick_class, pick_valid_q |-> ((pick_q & stream_urgent) != '0) == pick_urgent_q)
   `FB_ASSERT(fill_class, arb_take && (arb_gnt != '0) |->
                             ((arb_gnt & stream_urgent) != '0) == (grant_cls == CLASS_URGENT))
@@ -657,6 +719,26 @@ module fb_dma_rd_req
              cmd_rd_req_i[1].valid && cmd_rd_req_i[1].entry |-> cmd_rd_req_i[1].beats == 8'd1)
 
 `ifdef FB_ASSERTIONS_ON
+  // a stream that keeps asking sees fewer picks of others than there are streams
+  localparam int unsigned WAIT_W = $clog2(DATA_STREAMS + 1);
+  logic [DATA_STREAMS-1:0] arb_req;
+  assign arb_req = open_urgent ? class_req[CLASS_URGENT] : class_req[CLASS_NORMAL];
+  for (genvar s = 0; s < DATA_STREAMS; s++) begin : gen_wait
+    logic [WAIT_W-1:0] passed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (!arb_req[s] || (open_gnt[s] && pick_load)) begin
+        passed_q <= '0;
+      end else if (pick_load && open_any && (passed_q != WAIT_W'(DATA_STREAMS))) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
+    `FB_ASSERT(bounded_wait, passed_q < WAIT_W'(DATA_STREAMS))
+  end
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : gen_stream_check
     if (s < DATA_STREAMS) begin : gen_capped
       `FB_ASSERT(stream_cap, count_q[s] <= STREAM_CAP)
