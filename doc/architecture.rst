@@ -2078,6 +2078,22 @@ urgent class first. Without the pick, the 64 requests and the round robin
 lay on the path into the stream state and the AR register, which missed
 even a period of 2,400 ps in synthesis.
 
+The pick register holds zero when it holds no pick, so the held stream is
+removed from the requests by a register alone. A stream whose job is being
+discarded in cycle p is not picked. The urgent and the normal requests are
+arbitrated side by side, each from prefix ORs of six levels, and the class
+is chosen from the two grants. Both share one pointer, which moves one past
+each new pick. The prefix OR below the grant is that pointer, so it is
+taken from the arbiter and not computed again from the grant.
+
+A command read steps the low seven bits of its beat address, the beats
+within a 4 KB page. A burst never crosses a 256-byte boundary, so only a
+burst that ends on a 4 KB boundary carries into the page number. The carry
+is added in the next cycle, and the command's next burst waits that one
+cycle. A ring-entry read or a new command is not held by it. A descriptor
+of up to 255 beats therefore loses at most one cycle per 16 bursts, against
+the eight cycles that each burst's beats take to return.
+
 Each tile has a fill queue of two beats, which sends the four words of a
 beat to the tile's fill port, lowest word first, one word a cycle while it
 holds a credit (see `Tile ports`_).

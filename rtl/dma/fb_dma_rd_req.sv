@@ -157,8 +157,8 @@ module fb_dma_rd_req
   logic [1:0][7:0] cmd_left_d;
   logic [1:0] cmd_idle_q;
   // A burst that ends on a 4 KB boundary leaves the carry into the page number for the next
-  // cycle, and the command's next burst waits for it. A 44-bit step after the burst length is
-  // too long a path for one cycle.
+  // cycle, and the command's next burst waits for it. The whole address step after the burst
+  // length is too long a path for one cycle.
   logic [1:0] cmd_carry_q;
   logic [1:0] cmd_carry_d;
   logic [1:0][PAGE_INDEX_W:0] cmd_page_step;
@@ -301,12 +301,13 @@ module fb_dma_rd_req
   // held stream is left out of the next pick, since its state still shows the granted burst. A
   // pick stays until it is granted, and a normal pick waits there for a normal tag, so that it
   // goes in the cycle the tag is freed as before. An urgent request with a tag replaces a normal
-  // pick, and an urgent pick without a tag is picked again.
-  // A held pick is zero when not valid, and a stream being purged is not picked.
+  // pick, and an urgent pick without a tag is picked again. The pick register is zero while it
+  // holds no pick, so it masks the requests without a select, and a stream being purged is not
+  // picked.
   assign open_req = want & ~pick_q & ~purge;
 
   // Both classes are arbitrated side by side from prefix ORs, and the class is chosen at the end.
-  // The pointer moves one past the new pick, which is exactly the prefix OR below the grant.
+  // The pointer moves one past the new pick, and that mask is the prefix OR below the grant.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       class_req[c] = open_req & ((fb_class_e'(c) == CLASS_URGENT) ? stream_urgent : ~stream_urgent);
