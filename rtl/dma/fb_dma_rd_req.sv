@@ -135,6 +135,17 @@ module fb_dma_rd_req
 
   // beats in a 4 KB page
   localparam int unsigned PAGE_INDEX_W = 12 - BEAT_OFFSET_W;
+  localparam int unsigned PAGE_W = BEAT_ADDR_W - PAGE_INDEX_W;
+
+  // increment with its carries from a prefix AND, since a plain add is built as a ripple
+  function automatic logic [PAGE_W-1:0] page_up(logic [PAGE_W-1:0] page);
+    logic [PAGE_W-1:0] ones;
+    ones = page;
+    for (int d = 1; d < PAGE_W; d = d * 2) begin
+      ones = ones & ~((~ones) << d);
+    end
+    return page ^ {ones[PAGE_W-2:0], 1'b1};
+  endfunction
 
   // data stream state
   logic [DATA_STREAMS-1:0] active_q;
@@ -302,15 +313,16 @@ module fb_dma_rd_req
   // pick stays until it is granted, and a normal pick waits there for a normal tag, so that it
   // goes in the cycle the tag is freed as before. An urgent request with a tag replaces a normal
   // pick, and an urgent pick without a tag is picked again. The pick register is zero while it
-  // holds no pick, so it masks the requests without a select, and a stream being purged is not
-  // picked.
-  assign open_req = want & ~pick_q & ~purge;
+  // holds no pick, so it masks the requests without a select.
+  assign open_req = want & ~pick_q;
 
   // Both classes are arbitrated side by side from prefix ORs, and the class is chosen at the end.
-  // The pointer moves one past the new pick, and that mask is the prefix OR below the grant.
+  // The pointer moves one past the new pick, and that mask is the prefix OR below the grant. A
+  // stream being purged is left out of the arbiter only, to keep the discard off the grant path.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      class_req[c] = open_req & ((fb_class_e'(c) == CLASS_URGENT) ? stream_urgent : ~stream_urgent);
+      class_req[c] = open_req & ~purge &
+          ((fb_class_e'(c) == CLASS_URGENT) ? stream_urgent : ~stream_urgent);
       class_masked[c] = class_req[c] & arb_mask_q;
       masked_below[c] = any_below(class_masked[c]);
       plain_below[c] = any_below(class_req[c]);
@@ -321,8 +333,8 @@ module fb_dma_rd_req
     end
   end
 
-  assign open_urgent = (class_req[CLASS_URGENT] != '0) && urgent_other_ok;
-  assign open_any = open_urgent || (class_req[CLASS_NORMAL] != '0);
+  assign open_urgent = ((open_req & stream_urgent) != '0) && urgent_other_ok;
+  assign open_any = open_urgent ? (class_req[CLASS_URGENT] != '0) : (class_req[CLASS_NORMAL] != '0);
   assign open_gnt = open_urgent ? class_gnt[CLASS_URGENT] : class_gnt[CLASS_NORMAL];
   assign open_mask = open_urgent ? class_mask[CLASS_URGENT] : class_mask[CLASS_NORMAL];
   assign arb_mask_d = (pick_load && open_any) ? open_mask : arb_mask_q;
@@ -464,7 +476,8 @@ module fb_dma_rd_req
     for (int c = 0; c < 2; c++) begin
       cmd_page_step[c] = {1'b0, cmd_addr_q[c][PAGE_INDEX_W-1:0]} + (PAGE_INDEX_W + 1)'(cmd_burst[c]);
       if (cmd_carry_q[c]) begin
-        cmd_addr_d[c][BEAT_ADDR_W-1:PAGE_INDEX_W] = cmd_addr_q[c][BEAT_ADDR_W-1:PAGE_INDEX_W] + 1'b1;
+        cmd_addr_d[c][BEAT_ADDR_W-1:PAGE_INDEX_W] =
+            page_up(cmd_addr_q[c][BEAT_ADDR_W-1:PAGE_INDEX_W]);
       end
       if (grant && !sel_fill && (cmd_sel == fb_class_e'(c))) begin
         if (entry_valid_q[c]) begin
@@ -700,6 +713,9 @@ module fb_dma_rd_req
   `FB_ASSERT(cmd_carry_waits, grant && !sel_fill && !alloc_entry |-> !cmd_carry_q[cmd_sel])
   `FB_ASSERT(cmd_page_wraps, cmd_carry_d[0] |-> cmd_addr_d[0][PAGE_INDEX_W-1:0] == '0)
   `FB_ASSERT(cmd_urgent_page_wraps, cmd_carry_d[1] |-> cmd_addr_d[1][PAGE_INDEX_W-1:0] == '0)
+  `FB_ASSERT(page_steps,
+             page_up(cmd_addr_q[0][BEAT_ADDR_W-1:PAGE_INDEX_W]) ==
+             cmd_addr_q[0][BEAT_ADDR_W-1:PAGE_INDEX_W] + 1'b1)
   `FB_ASSERT(pick_class, pick_valid_q |-> ((pick_q & stream_urgent) != '0) == pick_urgent_q)
   `FB_ASSERT(fill_class, arb_take && (arb_gnt != '0) |->
                             ((arb_gnt & stream_urgent) != '0) == (grant_cls == CLASS_URGENT))
