@@ -94,7 +94,8 @@ so a register that drives a cluster pin would reach it through an inverter,
 which costs the share of the cycle that the pin leaves. The registers of
 the DMA's fill and drain ports and gather ready, and of the gather front
 end's request, therefore hold the complement of the port, and their
-inverting outputs drive the pins.
+inverting outputs drive the pins. They reset to all ones, so every field of
+these ports, valid and ready included, reads zero in reset and after it.
 
 The command processor drives flush, start, job number and the configuration
 port from its own registers. Each cluster takes them into an input register
@@ -463,7 +464,9 @@ register, which is loaded with the compare of the capacity and the count of
 the next cycle. From a flush until the first element it reads the capacity
 alone, so a capacity loaded at a job's start applies from the job's first
 cycle. The capacity must not change between the first element and the next
-flush. The count that the writer
+flush. A mask word adds two entries, so a mask array is checked with the
+halves of the count and the capacity, and an odd capacity leaves its last
+entry unused. The count that the writer
 reports to the DMA and the command processor counts an element only once the
 word that holds it has been appended to the region, so it includes the last,
 partly filled word only after that word's grant. Its register takes each
@@ -2072,6 +2075,10 @@ The stream is left out of the pick in p + 1, because its state still shows
 the granted burst, so one stream is granted at most every second cycle, and
 a fill reaches AR one cycle after its stream asks. A normal pick waits in
 the register for a normal tag and is granted in the cycle the tag is freed.
+A stream asks only while it holds fewer than 16 tags, and an urgent stream
+only while its class can take a fill tag. A held pick is dropped when its
+stream's job is discarded, and a held urgent pick whose class can no longer
+take a tag is picked again.
 An urgent stream with a tag replaces a held normal pick, and while it is
 not yet picked no normal read is granted, so a freed tag still goes to the
 urgent class first. Without the pick, the 64 requests and the round robin
@@ -3156,7 +3163,7 @@ number of set bits, and emits the fiber in these stages:
    (BV_VALUE). One set bit leaves a cycle, and a word without a set bit
    left is popped. A word without set bits takes one cycle.
 #. **Fiber end.** When k reaches n the scanner emits S0 and drops the words
-   of the fiber still buffered or in flight.
+   of the fiber still buffered or in flight, one a cycle.
 
 Set bits past the n-th are never examined. A mask that holds more set bits
 than its segment pair gives is therefore not an error: the fiber carries its

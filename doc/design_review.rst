@@ -1432,3 +1432,97 @@ then checked against the RTL.
      - Both name the class rule and the round-robin wait.
      - DMA unit test (``dma_w_beats_per_cycle`` and the rates at 100 and
        400 cycles of response latency)
+
+Clock work
+==========
+
+After the write pick's review, its counts and addresses were cut into
+chunks, the read engine was given a fill pick a cycle ahead of its grant
+with prefix-OR round robins, the DMA's port registers into the clusters
+were held in the complement of their ports, and the writer's capacity check
+was registered. These changes were reviewed from the requirements, the
+architecture and the interface alone, after their RTL was written, and each
+case below was then checked against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 33 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CK1
+     - A normal fill pick held for a tag while its stream's job ends and
+       is discarded. Without a rule that drops it, the pick is granted when
+       a tag frees and issues a read of the ended job after its discard.
+     - high
+     - The RTL drops a held pick whose stream is purged in that cycle and
+       leaves a discarded stream out of the pick. The architecture now
+       states both.
+     - No directed test. The assertion ``pick_still_wants`` holds in every
+       DMA unit and top-level run
+   * - CK2
+     - Entry to the fill pick was not defined. A stream at its 16 tags, or
+       an urgent stream whose class cannot take a tag, could hold the pick
+       and block every normal fill.
+     - medium
+     - The RTL lets a stream ask only below 16 tags and an urgent stream
+       only while its class can take a fill tag, and picks a held urgent
+       pick again when its class cannot. The architecture now states it.
+     - No directed test. ``isolation`` and ``reads_64`` run with the
+       classes at their caps
+   * - CK3
+     - The round robin's pointer moves one past each new pick, so a normal
+       pick that an urgent request replaces loses its turn. An urgent
+       stream that asks in step with one normal stream's picks can keep
+       that stream from a grant.
+     - medium
+     - Not fixed. The pointer should move on a grant only. Listed in the
+       README's known issues.
+     - none
+   * - CK4
+     - The reset value of the complemented port registers was not given. A
+       register cleared to zero would show valid and ready high at the
+       cluster pins in reset.
+     - medium
+     - The registers reset to all ones, so the ports read zero. The
+       architecture now says so.
+     - top-level ``reset``, ``make gl-reset``
+   * - CK5
+     - The reason given for the complemented registers applies to other
+       cluster pins (tile credits and drain responses, the table port,
+       writer counts, status), which still leave their registers through an
+       inverter.
+     - low
+     - Not changed. No pair between top-level units is negative in
+       ``make synth``, and the README lists the remaining inverters.
+     - ``make synth`` crossing report
+   * - CK6
+     - A capacity check read as "count at capacity" lets a mask word, which
+       adds two entries, pass a capacity of 1 or 3 and write past its
+       array.
+     - medium
+     - The RTL checks mask words with the halves of the count and the
+       capacity, as before the change. The architecture now says so.
+     - scanner unit test (``writer_mask_overflow``,
+       ``writer_mask_overflow_odd_cap``)
+   * - CK7
+     - "Fiber end" said that a bitvector fiber's read-ahead words are
+       dropped, and the rates said that they leave one a cycle. A fiber
+       whose 16 set bits all lie in its first word at DIM 512 then emits
+       16 coordinates in about 20 cycles.
+     - medium
+     - The text now says one a cycle in both places. The stated bitvector
+       rates are for fibers with set bits in every word, which this case
+       is not, and the cost is listed in the README's known issues.
+     - none
+   * - CK8
+     - "A fill reaches AR one cycle after its stream asks" was ambiguous
+       after the added pick cycle, and the gather path's latency grew by
+       one cycle.
+     - low
+     - Not reworded. The fill latency figures of the test plan are
+       measured on this RTL.
+     - DMA unit test, top-level ``gather_measure``
