@@ -1920,7 +1920,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 181 rows (M01 to M212; the numbers
+when that test fails. The table has 184 rows (M01 to M215; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -2080,6 +2080,17 @@ is zero-extended into the lower half's sum. The rows already in the table on
 the write pick, the writer, its packer and the FIFO (M58, M65 to M68, M70,
 M74, M85, M86, M88, M90, M95, M123, M185, M187, M188, M195 and M196) were
 run again and killed, and M171 and M172 were proved equivalent again.
+Rows M213 to M215 were drawn with ``draw.py --since 34a5dd3`` over the read
+request lines that the fill pick's prefix-OR round robin and the command
+page carry added, and run against the DMA unit test. M213 (a held pick kept
+only when its stream is purged) and M214 (a normal command read asked only
+with an entry and beats both left) were killed. M215 (the burst added to
+the page index under a cast two bits narrower) survived and is proved
+equivalent, because a burst of at most 8 beats fits the narrower cast. Its
+proof cuts both sides to the next-state logic of the command's address and
+carry registers, which alone read the sum, and the same proof fails for a
+cast of three bits. The other rows on the read request unit were not run
+again after this change, other than in ``.ci/run``.
 
 Layout
 ------
@@ -2151,10 +2162,9 @@ The units below were laid out with ``make pnr UNIT=<module>`` and checked
 with ``make equiv UNIT=<module>`` on the RTL with the registered unit
 boundaries and the tile ports' queues, each with ``NUM_CORES=3``. The
 scanner and the writer, which hold the bitvector modes of release 1.1, were
-run with them, the scanner on commit 43b18bf, in which its emit stage stands
-in ``fb_scanner_emit``, and the writer on commit 5fb59eb, in which it takes
-the mask token's kind only from a valid input. The scanner's RTL is the
-same on 5fb59eb. The command processor and the merge-accumulator were run
+run with them on commit 34a5dd3, with the writer's registered capacity check
+and the FIFO's registered ready, and their RTL is the same on the tree that
+carries this table. The command processor and the merge-accumulator were run
 on commit 3558287 and the rest on its parent, whose RTL differs only in the
 value of the ID register, which none of them contains. Their RTL is the same
 on commit fb9ee76, apart from the macros' simulation models, which neither
@@ -2221,12 +2231,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_writer``
-     - 7,876
+     - 8,111
      - 0
-     - 998
+     - 1,015
      - 51%
-     - 473 / 51
-     - 981 / 13
+     - 500 / 52
+     - 1005 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
@@ -2257,12 +2267,12 @@ detailed route.
      - 0
      - equivalent
    * - ``fb_scanner``
-     - 19,921
+     - 19,936
      - 0
-     - 2,684
+     - 2,681
      - 49%
-     - 224 / 25
-     - 967 / 8
+     - 181 / 24
+     - 937 / 5
      - 0
      - equivalent
    * - ``fb_cluster_cfg``
@@ -2564,11 +2574,12 @@ simulator's runs of those tests see other timing than the Verilator runs.
 The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
 coverage``.
 
-``make gl-macros``, ``make gl-reset`` and ``make gl-smoke`` were last run, and
-passed, on the netlist of ``make synth NUM_CORES=4`` of the release's RTL,
-with 1,536,305 cells and 322,543 registers, which took 11 minutes of CPU
-time and 5.6 GB at its peak (``gl-reset`` 20 s and ``gl-smoke`` 26 s of wall
-time). The table below, with the runs of other tests by ``GL_TEST``, is from
+``make gl-reset`` and ``make gl-smoke`` were last run, and passed, on the
+netlist of ``make synth`` of commit 215ad2a, with 1,560,595 cells and
+327,792 registers. ``make gl-macros`` and the earlier runs passed on the
+netlist of ``make synth NUM_CORES=4`` of the release's RTL, with 1,536,305
+cells and 322,543 registers, which took 11 minutes of CPU time and 5.6 GB
+at its peak (``gl-reset`` 20 s and ``gl-smoke`` 26 s of wall time). The table below, with the runs of other tests by ``GL_TEST``, is from
 an earlier netlist of 1,521,370 cells, before the DMA's timing cuts and the
 write drain's count of appended words. The simulator builds and runs
 that netlist from X with the ASAP7 cell models and the macros' models. The
