@@ -6,9 +6,8 @@ a 256-bit AXI4 fiber DMA and a command processor with urgent and normal job clas
 descriptor in memory names a graph of primitives, its stream routes, the level formats and the
 tensor addresses, and the engine runs it from memory to memory.
 
-This tree is release 1.0 with fixes to the configuration check, the rule for streams without
-stops, the readies and the unit boundaries, and its ID register reads 0xFB5A0100
-(*Finback-SpTA interface*, "Register fields").
+This tree is release 1.1, which adds bitvector levels to release 1.0, and its ID register reads
+0xFB5A0101 (*Finback-SpTA interface*, "Register fields").
 
 ```
                AXI4-Lite                                   AXI4 256-bit
@@ -40,6 +39,10 @@ stops, the readies and the unit boundaries, and its ID register reads 0xFB5A0100
   rows, root once or once per token), level writer, intersect and union, repeater, coordinate
   dropper, value unit (BF16, INT16, FP32, INT32; multiply, add, max, min) and reducer with four
   interleaved FP32 accumulators and a fixed combine order.
+- Bitvector levels: a fiber stored as a mask of 64-bit words with the compressed level's segment
+  and value arrays, up to 65,536 wide. The scanner reads it in BITVECTOR and BV_VALUE modes, one
+  set bit a cycle, and the writer writes it in its mask mode. Configuration check 20 guards their
+  dimension.
 - Merge-accumulator with an eight-leaf merge tree in sorted mode, which adds equal coordinates in
   a fixed tree order and spills past eight fibers or 512 elements into a SPILL region, and a
   double-buffered dense mode for rows of up to 1024 columns. It serves row-wise SpMSpM and SpMM.
@@ -86,8 +89,10 @@ generator. Builds go to `build/` or to `BUILD=`.
 ## Measured results
 
 Each figure is printed by the target named, `make test` figures as `MEASURE` lines in the test
-summary. *Finback-SpTA test plan* lists every test, cover point, proof and planted fault, and the
-last run of `.ci/run`.
+summary. *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The
+coverage, proof and CI figures are from a run of `.ci/run` on commit a07b5e3, whose only
+failure, the props unit test's read harness, was fixed after it. Its planted-fault run is counted
+with the rows drawn after it, each run alone against its test.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -100,6 +105,10 @@ last run of `.ci/run`.
 | the same, worst of 17 doorbells against 56 held normal tags | at most 40 | 5 | `make test`, top-level `isolation` |
 | scanner coordinates per cycle, fibers of 16, second reader on the tile, consecutive refs / random refs with segments in another tile | at least 0.9 | 0.930 / 0.933 | `make test`, scanner unit test |
 | the same over fibers of 17 / 31 / 64 / 1,000, consecutive refs | at least 0.9 | 0.933 / 0.957 / 0.972 / 0.995 | `make test`, scanner unit test |
+| bitvector scanner coordinates per cycle, two set bits a word, second reader on the mask tile, DIM 512 / 4,096, BITVECTOR and BV_VALUE alike | at least 0.9 | 0.927 / 0.976 | `make test`, scanner unit test |
+| bitvector scanner words per cycle, words of one set bit or none, second reader on the tile | at least 0.45 | 0.496 | `make test`, scanner unit test |
+| bitvector scanner coordinates per cycle alone, all-ones fiber, first reads included | 1 | 0.996 | `make test`, scanner unit test |
+| mask writer coordinates / zero words per cycle / words per cycle while its region drains | 1 / 1 / 0.5 | 1.000 / 1.000 / 0.500 | `make test`, scanner unit test |
 | DMA read beats per cycle, fills into four tiles, 400-cycle latency | 1 | 1.00 | `make test`, DMA unit test |
 | W beats per cycle, four clusters writing back, B at 100 / 400 cycles | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
 | the same, urgent class alone / both classes, B at 400 cycles (the second ends on a tail of the test's streams, *Finback-SpTA test plan*) | 1 | 1.00 / 0.99 | `make test`, DMA unit test |
@@ -114,64 +123,63 @@ last run of `.ci/run`.
 | SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (estimate 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.812 / 0.795 / 0.804 | `make test`, top-level `spmm_measure` |
 | the same with C gathered, 400-cycle latency | | 0.877 / 0.885 / 0.890 | `make test`, top-level `spmm_measure_gather` |
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
-| lines / branches of `rtl/` covered | at least 90% | 99.3% / 99.0% | `make coverage` |
-| cover points hit, of those not excluded | all | 380 of 384 (4 known misses) | `make coverage` |
-| planted faults killed | all, at most two waived | 155 killed, 3 proved equivalent, 2 waived, of 160 | `make mutants` |
-| proofs passed | all | 25 of 25 tasks | `make formal` |
-| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -208 ps (a writer's element count) / +7.3 ps | `make synth` |
-| registers / cells of the whole block (322,543 / 1,536,305 before the stream tables were copied at job start) | | 326,894 / 1,557,367 | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA, the DMA's 9 units, its write engine whole and the DMA whole at one cluster | `make pnr`, `make equiv` |
-| synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`) | `make gl-reset`, `make gl-smoke` |
-| `.ci/run` wall time on eight cores | about 30 minutes | 30 minutes | `.ci/run` |
+| lines / branches of `rtl/` covered | at least 90% | 99.4% / 99.3% | `make coverage` |
+| cover points hit, of those not excluded | all | 412 of 412 | `make coverage` |
+| planted faults killed | all, at most two waived | 176 killed, 6 proved equivalent, 2 waived, of 184 | `make mutants` |
+| proofs passed | all | 27 of 27 tasks | `make formal` |
+| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -99 ps (the command processor's cycle counter) / +4.9 ps | `make synth` |
+| registers / cells of the whole block | | 327,792 / 1,560,595 | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA (the scanner and the writer on this tree's RTL, the rest on earlier RTL), the DMA's 9 units, its write engine whole and the DMA whole at one cluster (earlier RTL) | `make pnr`, `make equiv` |
+| synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`, netlist of commit 215ad2a) | `make gl-reset`, `make gl-smoke` |
+| `.ci/run` wall time on eight cores | about 30 minutes | 33 minutes, beside other runs | `.ci/run` |
 
 ## Known issues
 
 Not built yet:
 
-- Bitvector levels: specified and reviewed (review rows BV1 to BV18), and the scanner's and
-  writer's modes written with unit tests, but held out of this tree until their reference model,
-  top-level mappings, random draws, cover points, planted faults and layouts are done.
 - The other later features (multi-element and three-input intersection, the outer-product
   dataflow with spill to memory, FP8, SECDED on the level buffers): a later release.
 
 Open:
 
-- Whole-block synthesis misses 533 MHz by 208 ps by its estimate (`make synth` on commit
-  7a3dca1). The latest path is a writer's element count (`count_q` of the writer's pack unit),
-  whose equality with the capacity decides the writer's step, and the step in turn decides the
-  count's increment. The write pick's written counts and addresses, which set the miss before
-  the read engine picked its fills a cycle ahead, still miss the clock when synthesis is given
-  a longer period. With the write pick left out, synthesis names a path in a cluster from the
-  merge spill's request to a scanner's tag FIFO. Of the
-  two earlier attempts the first was best (-114 ps, on a tile's fill-queue offset), and release
-  1.0 missed by 84 ps.
-- No path between units is negative in `make synth` (worst +7.3 ps before repair and +5.4 ps in
-  the estimate), but most ports of a cluster still pass a gate. Only the DMA's fill,
-  drain and gather ready registers and the gather front end's request register hold the
-  complement of their port (*Finback-SpTA architecture*, "Unit boundaries"). The inputs of a
-  cluster from the command processor and the ring and most of its outputs leave their
-  registers through an inverter, or through the select of a FIFO's read or the merge of the
-  two command fronts' configuration ports.
-- The layouts and equivalence proofs (`make pnr`, `make equiv`) of the DMA's units, the DMA
-  whole and the cluster's units have not been repeated since the read engine's fill pick, the
-  inverted port registers and the skid register's load changed their RTL.
-- Copying the stream tables at job start saved about 6,700 registers (315,880 against 322,543 in
-  a synthesis of that change alone), not the 16,000 expected, because the array counts still
-  cross every cycle and the arbiters read every loaded entry every cycle, so no RAM holds them.
-- The DMA whole is laid out at one cluster only, and the write engine's BC hold slack is 13 ps
-  with a 25 ps hold margin in its repair (*Finback-SpTA test plan*, "Layout").
-- The gate-level runs (`make gl-reset`, `make gl-smoke`) have not been repeated on this tree's
-  netlist, and are zero-delay runs of the netlist of `make synth`.
+- Whole-block synthesis misses 533 MHz by 99 ps by its estimate, on the command processor's
+  32-bit cycle counter (`u_cmd_proc/u_regs/cycles_q`, `make synth` on commit 215ad2a, whose RTL
+  is this tree's). The tree before the write pick was rebuilt missed by 402 ps on the read
+  requests' arbiter, the rebuilt pick by 159 ps on its address step, the pick with its counts in
+  chunks by 214 ps on the read requests' command address, and with the fill pick, the
+  complemented port registers and the writer's registered capacity check by 155 ps on the fill
+  pick's round robin. Release 1.0 missed by 84 ps.
+- No pair of registers between top-level units is negative in `make synth` (worst +4.9 ps), but
+  the estimate's paths from the ring's ready registers to the clusters' `depart_ready_i` reach
+  -3.0 ps, and most ports of a cluster still leave their registers through an inverter, the read
+  select of a ring FIFO or the merge of the two command fronts' configuration ports. Only the
+  DMA's fill, drain and gather-ready registers and the gather front end's request register hold
+  the complement of their port.
+- The read engine's round robin moves its pointer at each pick, so a normal pick that an urgent
+  request replaces loses its turn (review row CK3).
+- The write pick takes at most one burst a class every two cycles and a stream's next burst
+  three or four cycles after its grant; the rates hold. Its counts in chunks were reviewed only
+  after their RTL was written (rows CK1 to CK8), and the rule that the streams of one drain engine
+  share a class is checked by assertions only.
+- The layouts and equivalence runs of the DMA's units, the DMA whole and the cluster's units
+  other than the scanner and the writer predate the rebuilt write pick, the read engine's fill
+  pick, the complemented port registers and the FIFO's registered ready, and were not repeated.
+- A bitvector fiber's words read ahead of its last set bit leave the word buffer one a cycle, and
+  a reference repeated at W = 1 reads its word again. No rate target covers either case.
+- `bv_spmspm` runs B's inner level in BV_VALUE, because the mapping leaves no scanner for a value
+  lookup; BITVECTOR runs at the top level in `bv_corner` and `bv_errors`. The abort in mid-fiber
+  of `bv_corner` is placed by timing, which the testbench cannot see inside the block.
+- A writer's capacity must not change between a job's first element and the next flush, and no
+  test reaches 65,536 elements, so the upper half of the writer's split count steps only under
+  its assertion.
+- Planted faults M198, M199, M207 and M208 are killed by the testbench's cycle watchdogs, and
+  M206's kill depends on the seed placing a table load after an urgent burst.
+- The props test's read harness would show a lost fill-queue credit only as low throughput.
+- Copying the stream tables at job start saved about 6,700 registers, not the 16,000 expected,
+  because the array counts still cross every cycle and the arbiters read every loaded entry.
 - The table copy is tested against an abort in mid-copy in the DMA unit test only, and the
   earliest end of a job without sinks (S + 24) and the urgent read bound with ARREADY waits are
   measured there only.
-- The cover point figure above predates `cover_urgent_rowwise`, `cover_doorbell_head` and the two
-  DECERR cases of `cover_faults`. Their own Verilator runs hit its four known misses, but
-  `make coverage` has not been run with them.
-- Planted fault M42 survives the scanner unit test on this tree, for a reason not traced, and is
-  run against the cluster unit test, which kills it.
-- Planted fault M174 is killed by an RTL assertion alone: the command processor's unit test does
-  not see the ready it breaks.
 - The proofs are bounded (read requests and tags 8 cycles, cluster ownership 11, merge node 15 and
   14, read path 11); full proofs did not converge and FP32 sums in the merge node are not proved.
 - Two planted faults are waived (M27, M96), each with its reason in `dv/mutants/mutants.tsv`.
@@ -181,9 +189,9 @@ Open:
   flight are tested in the DMA unit test only.
 - The simulator's runs of the directed top-level tests are outside CI (`make test-sim-top`).
 - Several tests (`abort_sweep`, `write_train`, `write_bw_400`, `closure_wdog_load`, some `cover_`
-  tests) take longer than the 3 minutes aimed at.
-- On a loaded machine the Verilator model of the top-level testbench can pass the Makefile's
-  1,800 s build limit, which fails every top-level test of that run.
+  and `bv_` tests) take longer than the 3 minutes aimed at.
+- The Verilator model of the top-level testbench built in 8 minutes 12 seconds on eight cores at a
+  load average of 32; it was not timed on an unloaded machine.
 - An urgent descriptor of 256 entries started just after normal fills took 56 tags loads at 0.40
   writes a cycle until normal tags free.
 - In sorted mode a coordinate held by k leaves of the merge tree takes about k cycles.
