@@ -1710,13 +1710,8 @@ Coverage results
 ----------------
 
 The figures below were printed by ``make coverage`` in the run of
-``.ci/run`` on this tree, which merged the data of 127 of its 129 Verilator
-runs (the 12 unit tests and 117 top-level tests). ``fb_props`` and
-``rand_seed6`` failed there. After their fixes (the props harness's table
-ports, and an abort chain's stall ended half a watchdog limit after the
-victim's end) both were run again with every test of the random regression
-in both simulators, and the report was run again on the merged data with
-those runs in place of the old ones. The table gives that second report.
+``.ci/run`` on commit 7b253ed, which merged the data of all 139 Verilator
+runs (the 12 unit tests and 127 top-level tests) and passed.
 
 .. list-table::
    :header-rows: 1
@@ -1726,61 +1721,37 @@ those runs in place of the old ones. The table gives that second report.
      - Lines
      - Branches
    * - ``rtl/cluster``
-     - 2,962 of 2,993 (99.0 %)
-     - 779 of 785 (99.2 %)
+     - 3,162 of 3,193 (99.0 %)
+     - 861 of 865 (99.5 %)
    * - ``rtl/cmd``
      - 799 of 802 (99.6 %)
      - 205 of 207 (99.0 %)
    * - ``rtl/common``
-     - 330 of 330 (100 %)
+     - 329 of 329 (100 %)
      - 125 of 126 (99.2 %)
    * - ``rtl/dma``
-     - 1,297 of 1,302 (99.6 %)
-     - 400 of 406 (98.5 %)
+     - 1,406 of 1,409 (99.8 %)
+     - 437 of 442 (98.9 %)
    * - ``rtl/models``
      - 31 of 31 (100 %)
      - 24 of 24 (100 %)
    * - ``rtl/top``
      - 27 of 27 (100 %)
      - 4 of 4 (100 %)
+   * - All of ``rtl/``
+     - 99.4 %
+     - 99.3 %
 
-380 of the 384 cover points that are not excluded were hit, and the other
-four were listed in ``dv/cov/known_misses.txt`` with their reasons. These
-four are now hit by directed cases, and ``dv/cov/known_misses.txt`` lists
-none. ``cover_faults`` adds DECERR on a normal descriptor read and on a
-summary write (``descriptor_read_x_decerr`` and ``summary_write_x_decerr``
-of ``cg_inject``), ``cover_urgent_rowwise`` runs row-wise jobs in the urgent
-class (``row_wise_x_urgent`` of ``cg_job``), and ``cover_doorbell_head``
-writes NQ_TAIL in cycles in which HEAD advances
-(``reg_doorbell_with_head``). Each point was read from the coverage data of
-that test's own Verilator run (``make build/test/vlt-top-NAME.result``).
-``make coverage`` was not run again with them, so the figures above still
-count the four as known misses.
-
-The figures of the release's last run follow.
-
-Every file reached 90 % of its lines and of its branches, with the branch
-exclusions of ``dv/cov/waivers.txt``, each with its reason. 383 of the 384
-cover points that are not excluded were hit. The seven directed tests
-``cover_faults``, ``cover_gather_decerr``, ``cover_smallest_normal``,
-``cover_deep_lead``, ``cover_urgent_cap``, ``cover_tile_crowd`` and
-``cover_tile_nine`` (see `Corner cases`_) hit the ten points that were known
-misses before them, and ``rob_holds_r`` moved to the exclusions with the
-reason given under `Cover points`_. The tile arbiter's collector prints the
-most clients requesting one tile at once: seven in ``cover_tile_crowd``,
-eight in the form of ``cover_tile_nine`` without ``+nine_fed``, and nine
-with it, in which writer 0 waited eight cycles.
-
-The point not hit, ``unrouted_input`` of ``cg_fault``, is sampled only by the
-random regression, whose draws in Verilator changed with this release's
-testbench and no longer include an enabled unit with an unrouted port. It
-failed the gate in that run and is now listed in
-``dv/cov/known_misses.txt``. The coverage report was run again on that run's
-merged data with the list, and passed.
-``cover_faults`` now also submits a job whose reducer 1 is enabled with its
-input unrouted (check 4) and samples this bin, so it no longer depends on
-the random draws and has left the list. Its Verilator run counts the bin
-once.
+Every file reached 90 % of its lines and of its branches, with the four
+branch exclusions of ``dv/cov/waivers.txt``, each with its reason. All 412
+cover points that are not excluded were hit, and the list of known misses
+is empty. The four points that only the random regression drew before
+(``reg_doorbell_with_head`` and the crosses ``descriptor_read_x_decerr``,
+``summary_write_x_decerr`` and ``row_wise_x_urgent``) are hit by the
+directed tests ``cover_doorbell_head``, ``cover_faults`` and
+``cover_urgent_rowwise`` in every run. The bitvector points
+``cg_bv_word``, ``cg_bv_dim`` and ``cg_bv_error`` are hit by the ``bv_``
+tests and the random regression.
 
 Sign-off runs
 =============

@@ -90,9 +90,8 @@ generator. Builds go to `build/` or to `BUILD=`.
 
 Each figure is printed by the target named, `make test` figures as `MEASURE` lines in the test
 summary. *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The
-coverage, proof and CI figures are from a run of `.ci/run` on commit a07b5e3, whose only
-failure, the props unit test's read harness, was fixed after it. Its planted-fault run is counted
-with the rows drawn after it, each run alone against its test.
+`make test`, coverage, planted-fault, proof and CI figures are from the run of `.ci/run` on
+commit 7b253ed, which passed.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -118,10 +117,10 @@ with the rows drawn after it, each run alone against its test.
 | read bursts in flight, normal fills, urgent fills and ring entries | 64 | 64 | `make test`, top-level `reads_64` |
 | merge output coordinates per cycle, eight full leaves | 1 | 1.000 | `make test`, merge-accumulator unit test |
 | merge dense-mode updates per cycle within a group | 1 | 0.998 | `make test`, merge-accumulator unit test |
-| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.923 / 0.929 | `make test`, top-level `gather_measure` |
-| gathered SDDMM multiplies per cycle, 10% masks, K = 64 / 32 (bound K / (K + 1): 0.985 / 0.970) | | 0.917 / 0.894 | `make test`, top-level `gather_measure` |
-| SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (estimate 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.812 / 0.795 / 0.804 | `make test`, top-level `spmm_measure` |
-| the same with C gathered, 400-cycle latency | | 0.877 / 0.885 / 0.890 | `make test`, top-level `spmm_measure_gather` |
+| gathered SpMM multiplies per cycle, BF16, K 4,096, 400-cycle latency, N = 64 / 512 | | 0.921 / 0.929 | `make test`, top-level `gather_measure` |
+| gathered SDDMM multiplies per cycle, 10% masks, K = 64 / 32 (bound K / (K + 1): 0.985 / 0.970) | | 0.917 / 0.895 | `make test`, top-level `gather_measure` |
+| SpMM multiplies per cycle, N = 64, C in the level buffer, B at 0.01% / 0.1% / 1% (estimate 0.798 / 0.799 / 0.802, *Finback-SpTA architecture*, "SpMM") | | 0.809 / 0.801 / 0.800 | `make test`, top-level `spmm_measure` |
+| the same with C gathered, 400-cycle latency | | 0.878 / 0.885 / 0.889 | `make test`, top-level `spmm_measure_gather` |
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
 | lines / branches of `rtl/` covered | at least 90% | 99.4% / 99.3% | `make coverage` |
 | cover points hit, of those not excluded | all | 412 of 412 | `make coverage` |
@@ -131,7 +130,7 @@ with the rows drawn after it, each run alone against its test.
 | registers / cells of the whole block | | 327,792 / 1,560,595 | `make synth` |
 | units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA (the scanner and the writer on this tree's RTL, the rest on earlier RTL), the DMA's 9 units, its write engine whole and the DMA whole at one cluster (earlier RTL) | `make pnr`, `make equiv` |
 | synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`, netlist of commit 215ad2a) | `make gl-reset`, `make gl-smoke` |
-| `.ci/run` wall time on eight cores | about 30 minutes | 33 minutes, beside other runs | `.ci/run` |
+| `.ci/run` wall time on eight cores | about 30 minutes | 21 minutes | `.ci/run` |
 
 ## Known issues
 
