@@ -9,5 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/fb_pkg.sv" -match "*ctl*"
 // the synchronized reset drives the asynchronous resets, and assertions sample it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/common/fb_rst_sync.sv"
 
-// the writer does not read its bitvector fields (mask and dim) yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/fb_writer.sv" -match "*'cfg_i'*"

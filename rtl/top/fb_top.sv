@@ -64,9 +64,7 @@ module fb_top
     input  logic [           1:0] m_axi_rresp_i,
     input  logic                  m_axi_rlast_i,
     input  logic                  m_axi_rvalid_i,
-    /* verilator lint_off SYNCASYNCNET */  // ready is gated by the synchronized reset, which the reset assertions sample
     output logic                  m_axi_rready_o,
-    /* verilator lint_on SYNCASYNCNET */
 
     output logic irq_o
 );
