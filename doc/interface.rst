@@ -194,6 +194,11 @@ clears, and they rise one edge after the release.
 Counting the rising edges of ``clk_i`` from the rise of ``rst_ni``, each port
 first takes a transfer as the table gives. A transfer offered on the slave
 from the rise of ``rst_ni`` is taken at the fourth edge and not at the third.
+These counts hold when ``rst_ni`` rises at least the recovery time of the
+synchronizer's first flop before the first edge. A rise inside that window
+may be taken one edge later, and then every edge count in this section and
+in `Reads`_ and `Writes`_ is one larger (release at edge 3, readies high
+after edge 4, first transfer at edge 5).
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +272,7 @@ address. An error response to a data burst is reported to the command
 processor in the first cycle after it in which the DMA reports no read
 error, whatever the pending-completion buffers of either class hold.
 ``BREADY`` is high after the third rising edge of ``clk_i`` from the rise
-of ``rst_ni``, except in a cycle in which such a report
+of ``rst_ni`` (see `Clock and reset`_), except in a cycle in which such a report
 waits behind a read error, and a read error is reported once per read
 burst, so ``BREADY`` is low for at most as many cycles in a row as read
 bursts report an error.
@@ -575,11 +580,14 @@ Software must not move TAIL past HEAD. Clearing CONTROL.enable stops further
 entry reads. Entries already read go on to completion.
 
 The completion ring is an array of 2^CQ_SIZE records of 32 bytes. The block
-writes the record of a job at CQ base + 32 x CQ_TAIL, waits for its write
-response, and then advances CQ_TAIL and sets the interrupt status bits in the
-same cycle. The ring is full when (CQ_TAIL + 1) mod 2^CQ_SIZE equals CQ_HEAD,
-and no record is written while it is full. Software reads records from
-CQ_HEAD onward and writes CQ_HEAD to release them.
+writes the record of a job at CQ base + 32 x CQ_TAIL and waits for its write
+response. For a response taken in cycle B (``BVALID`` and ``BREADY`` high),
+CQ_TAIL holds the advanced index from B + 2, INT_STATUS holds the record's
+interrupt bits one cycle later, from B + 3, and ``irq_o`` follows in B + 4.
+Software that sees an interrupt bit or ``irq_o`` therefore finds CQ_TAIL
+already past the record. The ring is full when (CQ_TAIL + 1) mod 2^CQ_SIZE
+equals CQ_HEAD, and no record is written while it is full. Software reads
+records from CQ_HEAD onward and writes CQ_HEAD to release them.
 
 Writes to BASE_LO, BASE_HI and SIZE of any ring are ignored while
 CONTROL.enable is set. With enable clear they take effect at once, also for a
@@ -999,7 +1007,8 @@ of the class on other clusters can start before it.
    with no entries, for example) ends in S + 24.
 #. **Completion.** When the job's discarded reads have all returned and
    its sent write bursts have their responses, the summary is written and its responses awaited, then the record is written
-   and its response awaited, and then CQ_TAIL advances and INT_STATUS is set.
+   and its response awaited, and then CQ_TAIL advances, and INT_STATUS is set
+   one cycle later (see `Rings`_).
 
 A job rejected before it started (STATUS_FETCH or STATUS_DESCRIPTOR) passes
 from the stage that failed directly to completion, without a summary. It
