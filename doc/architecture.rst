@@ -1908,8 +1908,9 @@ from its tag, by which the front end routes it to the fetcher or the loader.
 A job controller tracks up to one running and one loaded job per cluster,
 starts a loaded job in the cycle after its clusters are idle, and ends one
 job a cycle. The watchdogs run per running job. A completion engine takes
-ended jobs from the two pending buffers, urgent first, and writes summaries
-and records.
+one ended job at a time from the heads of the two pending buffers, urgent
+first among those whose reads and writes are done, and writes its summary
+and record before it takes the next.
 
 Ends and starts against the boundary latency
 --------------------------------------------

@@ -577,7 +577,9 @@ doorbell). While CONTROL.enable is set the block reads the entries from HEAD
 up to TAIL, up to four ahead of the loader, and advances HEAD as each entry's
 data arrives, so software may reuse a slot as soon as HEAD has passed it.
 Software must not move TAIL past HEAD. Clearing CONTROL.enable stops further
-entry reads. Entries already read go on to completion.
+entry reads. Entry reads requested before the clear, at most four a class,
+may still be presented on AR. Their entries, and those already read, go on
+to completion.
 
 The completion ring is an array of 2^CQ_SIZE records of 32 bytes. The block
 writes the record of a job at CQ base + 32 x CQ_TAIL and waits for its write
@@ -591,8 +593,12 @@ records from CQ_HEAD onward and writes CQ_HEAD to release them.
 
 Writes to BASE_LO, BASE_HI and SIZE of any ring are ignored while
 CONTROL.enable is set. With enable clear they take effect at once, also for a
-job that is still in the block, so software clears enable and waits until
-STATUS shows both classes idle before it moves a ring.
+job that is still in the block. A SIZE write drops the ring's unread
+entries, which get no record, and entries already read still run (see
+`Where requests meet`_). Unread entries keep their class busy, so to move a
+ring software clears enable, writes the SIZE of each submission ring that
+still holds unread entries, and waits until STATUS shows both classes idle
+before it writes the new placement.
 
 Memory layouts
 ==============
@@ -627,7 +633,7 @@ Ring entry
      - Not used by the block
    * - 5 to 7
      -
-     - Zero
+     - Zero, ignored
 
 Descriptor
 ----------
@@ -650,7 +656,7 @@ entries of 8 bytes each, so ``desc_len`` must be 32 + 8 x ``entries``.
    * -
      - [9:3]
      -
-     - Zero
+     - Zero, ignored
    * -
      - [11:10]
      - ``vtype``
@@ -679,7 +685,7 @@ entries of 8 bytes each, so ``desc_len`` must be 32 + 8 x ``entries``.
    * - 4 to 7
      -
      -
-     - Zero
+     - Zero, ignored
 
 .. list-table:: Descriptor entry
    :header-rows: 1
@@ -696,7 +702,7 @@ entries of 8 bytes each, so ``desc_len`` must be 32 + 8 x ``entries``.
    * -
      - [29:16]
      -
-     - Zero
+     - Zero, ignored
    * -
      - [31:30]
      - ``cluster``
@@ -730,9 +736,10 @@ The summary holds one 32-byte beat per logical cluster c, at summary address
 
 The counts of a disabled writer are zero. A summary is written for each job
 that started, whatever its status, and its counts are exact only for
-STATUS_OK. For another status a count is the writer's reported count of the
-cycle before the end (E - 1 for an end in E), which covers the elements
-whose words were appended to the level buffer by E - 2. Words appended from
+STATUS_OK (see also Cluster SINKS in `Unit registers`_). For another status
+a count is the writer's reported count of the cycle before the end (E - 1
+for an end in E), which covers the elements whose words were appended to
+the level buffer by E - 2. Words appended from
 E - 1 until the flush in E + 3 are not counted, so such a count can be a few
 words short of what the level buffer and memory hold.
 
@@ -787,7 +794,10 @@ Completion record
    * -
      - [15:12]
      - ``job``
-     - Job number. Zero for a job that never started
+     - Job number, 0 to 15, held by no other job from this job's
+       descriptor read until its record is published. Zero for a job that
+       never started (STATUS_FETCH and STATUS_DESCRIPTOR). A started job
+       can also have number 0, so only ``status`` tells the two apart
    * -
      - [31:16]
      - ``err_unit``
@@ -870,12 +880,18 @@ Error fields
 
 ``err_addr`` holds, for STATUS_FETCH, STATUS_READ and STATUS_WRITE, the
 address of the burst that received the first error response (for a summary
-write, the address of the failed summary beat). Otherwise it is zero.
+write, the address of the failed summary beat). When several bursts of a job
+fail, this is, for data reads and writes, the burst whose error response
+reaches the port first. The beats of a descriptor are taken in address
+order, so for a descriptor it is the lowest-addressed failing burst.
+``err_addr`` is zero for STATUS_OK, STATUS_STREAM, STATUS_OVERFLOW and
+STATUS_TIMEOUT.
 ``err_info`` holds, for STATUS_STREAM and STATUS_OVERFLOW reported by a
 writer, the read streams unit or another primitive, the stream error code
-in bits [2:0]. For
-STATUS_DESCRIPTOR and STATUS_FETCH, ``err_unit`` and ``err_info`` are
-diagnostic only and carry no value that software may rely on.
+in bits [2:0]. ``err_unit`` and ``err_info`` are zero for STATUS_READ,
+STATUS_WRITE and STATUS_TIMEOUT. For STATUS_DESCRIPTOR every error field,
+and for STATUS_FETCH ``err_unit`` and ``err_info``, are diagnostic only and
+carry no value that software may rely on.
 
 Stream error codes
 ------------------
@@ -958,7 +974,10 @@ of the class on other clusters can start before it.
    CONTROL.enable is cleared.
 #. **Descriptor read.** The header is read, then the entries in bursts. The
    header checks are made as soon as the header arrives, and a failed one
-   rejects the job with STATUS_DESCRIPTOR at once.
+   rejects the job with STATUS_DESCRIPTOR at once. A ``desc_len`` that no
+   descriptor can have (below 32, not 32 plus a multiple of 8, or above
+   32 + 8 x 4096) rejects the job from its ring entry with
+   STATUS_DESCRIPTOR, and the descriptor is not read.
 #. **Allocation.** The job takes the lowest-numbered run of ``clusters``
    consecutive clusters owned by its class whose shadow configuration is
    free. Runs do not wrap from cluster 3 to cluster 0. Logical cluster c is
@@ -1065,9 +1084,10 @@ beat of the job moves on the AXI master, and returns to 0 in any cycle in
 which one does, seeing that movement two cycles after it happens. It stops counting, and never ends the job, once all sinks of
 the job have seen done and its writes are done, so a finished job whose end is
 held (see `Completion and pending buffers`_) is never timed out. When the
-counter reaches WDOG_LIMIT the job ends with STATUS_TIMEOUT within four
-further cycles. The counter is compared with the register's current value in
-each cycle. WDOG_LIMIT must exceed the longest legal stall, which
+counter reaches or passes WDOG_LIMIT the job ends with STATUS_TIMEOUT within
+four further cycles. The counter is compared with the register's current
+value in each cycle, so a limit lowered below a running job's count ends
+that job. WDOG_LIMIT must exceed the longest legal stall, which
 *Finback-SpTA architecture* bounds.
 
 Completion and pending buffers
@@ -1078,8 +1098,12 @@ entry when it ends, and frees it when its record is published. A job whose
 class buffer is full cannot end: it keeps its clusters until an entry frees,
 while the other class is not held. After a fatal error entries free without
 a record (see `Fatal error`_). Records of one class are published in the
-order their jobs ended. When records of both classes are ready, the urgent
-one is written first.
+order their jobs ended. The completion engine takes one job at a time. When
+it is free, it takes the oldest ended urgent job if that job's reads and
+writes are done, and otherwise the oldest ended normal job on the same
+condition, and it writes that job's summary and record before it takes
+another. An urgent record can therefore wait behind a normal record that a
+full completion ring holds.
 
 A full completion ring holds record writing of both classes. Clusters are
 still freed at job end, and each class goes on ending jobs until its pending
@@ -1091,8 +1115,10 @@ Fatal error
 An error response to a record write sets STATUS.fatal and INT_STATUS.fatal,
 and stores the record's address in FATAL_ADDR. INT_STATUS.fatal is set again
 in every cycle until reset, so a write of 1 cannot clear it. CQ_TAIL does not
-advance. From then until reset no ring entry is read and no summary or record
-is written. Ring entries already read are still loaded and run. Every job
+advance. From then until reset no further ring entry read is requested and no
+summary or record is written. Entry reads requested before the fatal error,
+at most four a class, may still be presented on AR. Their entries, and those
+already read, are still loaded and run. Every job
 that ends, the failed one included, leaves its pending-completion buffer
 without a summary or record, so it frees its clusters and later jobs are not
 held. A class's busy bit in STATUS clears once these jobs are done, unless
@@ -1309,7 +1335,10 @@ region.
        5 to 7 are a descriptor error
    * - Cluster SINKS
      - [1:0]
-     - Bit w: writer w is a sink of the job
+     - Bit w: writer w is a sink of the job. Software sets the bit of every
+       enabled writer. A writer left out is waited for only when a write
+       stream drains one of its arrays. Otherwise the job can end before
+       it, and its summary counts are not specified, also for STATUS_OK
    * -
      - [2]
      - Gather sink: every routed DMA gather input is a sink of the job
@@ -1882,6 +1911,12 @@ Where requests meet
      - The record write may start from the cycle after the write
    * - Write to a ring's BASE_LO, BASE_HI or SIZE while CONTROL.enable is set
      - Ignored (OKAY response)
+   * - A ring's SIZE write and an entry read or a record write begun before
+       it, answered before, in or after the write's cycle
+     - HEAD and TAIL, or CQ_TAIL, read 0 after the write until entries of
+       the new ring are read or records are written into it. The earlier
+       entries still load and run, and the earlier record may still set its
+       interrupt bits, but neither moves an index of the new ring
    * - URGENT_CLUSTERS written while jobs of both classes run and wait
      - Takes effect from the next cycle for allocation and for the header
        check. Running and loaded jobs, and a job in the middle of its shadow
