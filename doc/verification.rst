@@ -1581,6 +1581,26 @@ Measured targets
        queue taken (``dma_normal_bursts_held``), its responses held for
        2,000 cycles (``dma_urgent_aw_wait_b_full``), has the same limit,
        and that job's writes must not be done before its last response
+   * - Write addresses of one class beside the other class's full
+       response queue
+     - the wait with the other class idle
+     - DMA unit test, once for each class. A job of the other class on
+       clusters 2 and 3 has 64 bursts waiting for responses held 4,000
+       cycles and more bursts staged. The wait from a one-burst array's
+       count becoming final to its first ``AWVALID``
+       (``dma_normal_aw_wait_urgent_full``,
+       ``dma_urgent_aw_wait_normal_full``) must be at most 2 cycles over
+       the same wait before that job starts
+       (``dma_normal_aw_wait_urgent_idle``,
+       ``dma_urgent_aw_wait_normal_idle``). Eight streams of 12 bursts on
+       clusters 0 and 1 must then write at 0.95 beats a cycle or more
+       (``dma_normal_w_beats_per_cycle_urgent_full``,
+       ``dma_urgent_w_beats_per_cycle_normal_full``), and a train of 64
+       bursts with DECERR on a one-beat burst, responses at 500 cycles,
+       must have 50 or more of its bursts in flight at the error
+       (``dma_normal_write_error_in_flight_urgent_full``,
+       ``dma_urgent_write_error_in_flight_normal_full``). Both must finish
+       before the first held response returns
    * - Gathered SpMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,

@@ -2492,22 +2492,23 @@ module tb_dma;
         ends_with_pops_out);
   endtask
 
-  // cycles from the urgent array's count turning final to its first address on AW
-  task automatic urgent_wait(input int job, input int key, output int unsigned wait_cycles);
+  // cycles from a one-burst array's count turning final to its first address on AW
+  task automatic aw_wait(input int job, input int key, input fb_class_e cls, input int c,
+                         output int unsigned wait_cycles);
     int unsigned since;
-    add_write(job, 3, 0, 1, 6, 0, ARRAY_VAL, 4, 64, wb_base(key, 3, 0));
+    add_write(job, c, 0, 1, 6, 0, ARRAY_VAL, 4, 64, wb_base(key, c, 0));
     since = aw_log.size();
-    start_job(job, CLASS_URGENT, 4'b1000);
+    start_job(job, cls, 4'(1 << c));
     wait_job(job, 1'b0);
     wait_cycles = 0;
     for (int k = since; k < aw_log.size(); k++) begin
-      if (aw_log[k].urgent && aw_log[k].addr == wb_base(key, 3, 0)) begin
+      if (aw_log[k].urgent == (cls == CLASS_URGENT) && aw_log[k].addr == wb_base(key, c, 0)) begin
         wait_cycles = aw_log[k].start - writers[writers.size()-1].final_cycle;
       end
     end
-    if (wait_cycles == 0) fail("urgent burst not seen on AW");
+    if (wait_cycles == 0) fail($sformatf("burst of job %0d not seen on AW", job));
     check_writes(job);
-    check_bursts(job, 1'b1, 0);
+    check_bursts(job, cls == CLASS_URGENT, 0);
   endtask
 
   task automatic phase_write_urgent();
@@ -2522,7 +2523,7 @@ module tb_dma;
     writer_rate = 100;
     drain_rate = 100;
     @(negedge clk);
-    urgent_wait(10, 7, alone);
+    aw_wait(10, 7, CLASS_URGENT, 3, alone);
     end_jobs(10, 1);
 
     // normal bursts of eight tiles on clusters 0 and 1 fill their staged queue
@@ -2536,7 +2537,7 @@ module tb_dma;
     start_job(2, CLASS_NORMAL, 4'b0010);
     b0 = w_beats;
     while (w_beats < b0 + 400) @(negedge clk);
-    urgent_wait(11, 9, loaded);
+    aw_wait(11, 9, CLASS_URGENT, 3, loaded);
     $display("MEASURE dma_urgent_aw_wait_alone=%0d", alone);
     $display("MEASURE dma_urgent_aw_wait=%0d", loaded);
     if (loaded > alone + 18) begin
@@ -2705,7 +2706,7 @@ module tb_dma;
     lat_min = 100;
     lat_max = 100;
     @(negedge clk);
-    urgent_wait(10, 85, alone);
+    aw_wait(10, 85, CLASS_URGENT, 3, alone);
     end_jobs(10, 1);
 
     // one normal job of exactly 64 bursts, all sent and all waiting for their responses
@@ -2730,7 +2731,7 @@ module tb_dma;
     end
     $display("MEASURE dma_normal_bursts_held=%0d", b_flight[0]);
     if (b_flight[0] != 64) fail($sformatf("%0d normal bursts await responses", b_flight[0]));
-    urgent_wait(11, 87, loaded);
+    aw_wait(11, 87, CLASS_URGENT, 3, loaded);
     $display("MEASURE dma_urgent_aw_wait_b_full=%0d", loaded);
     if (loaded > alone + 18) begin
       fail($sformatf("urgent address waited %0d cycles, %0d alone", loaded, alone));
@@ -3271,6 +3272,178 @@ module tb_dma;
     $display("tb_dma: loads behind urgent writes done");
   endtask
 
+  // One class's 64 response entries held for 4,000 cycles with more of its bursts staged behind
+  // them, while the other class writes on clusters 0 and 1: its first address, its W rate, and a
+  // DECERR on one burst of a train of 64 with responses at 500 cycles
+  task automatic held_class_writes(input fb_class_e held, input int key);
+    fb_class_e other;
+    string held_name;
+    string other_name;
+    int unsigned idle;
+    int unsigned loaded;
+    int unsigned quiet;
+    int unsigned since;
+    int unsigned held_from;
+    int unsigned since_err;
+    int unsigned first_aw;
+    int unsigned b0;
+    int unsigned c0;
+    int unsigned rate;
+    int train[$];
+    int in_flight;
+    int errors_seen;
+    longint unsigned err_addr;
+    other = (held == CLASS_URGENT) ? CLASS_NORMAL : CLASS_URGENT;
+    held_name = (held == CLASS_URGENT) ? "urgent" : "normal";
+    other_name = (held == CLASS_URGENT) ? "normal" : "urgent";
+    writers.delete();
+    lat_min = 100;
+    lat_max = 100;
+    awready_rate = 100;
+    wready_rate = 100;
+    writer_rate = 100;
+    drain_rate = 100;
+    since = cycle;
+    @(negedge clk);
+    aw_wait(1, key, other, 0, idle);
+    end_jobs(1, 1);
+
+    // job 2 on clusters 2 and 3, 128 bursts: 64 wait for their responses, more are staged
+    b_hold[int'(held)] = 4000;
+    for (int s = 0; s < 8; s++) begin
+      add_write(2, 2 + s / 4, s % 4, s % 4, 4, (s / 2) % 2, ARRAY_VAL - (s % 2), 4, 16 * 64,
+                wb_base(key + 1, 2 + s / 4, s % 4));
+    end
+    @(negedge clk);
+    start_job(2, held, 4'b1100);
+    while (!(awvalid && awid[0] == int'(held))) begin
+      @(negedge clk);
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: no %s address sent", held_name);
+    end
+    quiet = 0;
+    while (quiet < 100) begin
+      @(negedge clk);
+      quiet = (awvalid && awid[0] == int'(held)) ? 0 : quiet + 1;
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: %s addresses never stopped", held_name);
+    end
+    if (b_flight[int'(held)] != 64) begin
+      fail($sformatf("%0d %s bursts await responses, expected 64", b_flight[int'(held)], held_name
+           ));
+    end
+    if (!dut.u_wr.staged[int'(held)].valid) fail($sformatf("no %s burst staged", held_name));
+    held_from = cycle;
+
+    // the held class picks, stages and sends nothing, so the wait is the idle one
+    aw_wait(3, key + 2, other, 0, loaded);
+    $display("MEASURE dma_%s_aw_wait_%s_idle=%0d", other_name, held_name, idle);
+    $display("MEASURE dma_%s_aw_wait_%s_full=%0d", other_name, held_name, loaded);
+    if (loaded > idle + 2) begin
+      fail($sformatf(
+           "%s address waited %0d cycles beside full %s responses, %0d beside none",
+           other_name,
+           loaded,
+           held_name,
+           idle
+           ));
+    end
+    end_jobs(3, 1);
+
+    // job 4, eight streams of 12 bursts on clusters 0 and 1
+    for (int s = 0; s < 8; s++) begin
+      add_write(4, s / 4, s % 4, s % 4, 4, (s / 2) % 2, ARRAY_VAL - (s % 2), 4, 12 * 64, wb_base(
+                key + 3, s / 4, s % 4));
+    end
+    @(negedge clk);
+    b0 = w_beats;
+    start_job(4, other, 4'b0011);
+    while (w_beats == b0) begin
+      @(negedge clk);
+      if (cycle - since > PHASE_CYCLES) $fatal(1, "tb_dma: no %s W beat", other_name);
+    end
+    c0 = w_last_cycle;
+    b0 = w_beats - 1;
+    wait_job(4, 1'b0);
+    rate = rate_x100(w_beats - b0, w_last_cycle - c0 + 1);
+    report_rate($sformatf("dma_%s_w_beats_per_cycle_%s_full", other_name, held_name), rate);
+    if (b_last_cycle[int'(held)] >= held_from) begin
+      fail($sformatf("%s responses returned before the %s writes were done", held_name, other_name
+           ));
+    end
+    end_jobs(4, 1);
+
+    // job 5, a train of 64 bursts whose first lies in the DECERR window that earlier trains wrote
+    lat_min  = 500;
+    lat_max  = 500;
+    err_addr = B_DECERR_BASE + WINDOW_BYTES - 64'h20;
+    for (int b = 0; b < 8 * 64 * 4; b++) wmem.delete(err_addr + 64'(b));
+    add_write(5, 0, 0, 0, 4, 0, ARRAY_VAL, 4, 8 * 64, err_addr);
+    for (int s = 1; s < 8; s++) begin
+      add_write(5, s / 4, s % 4, s % 4, 4 + s / 4, (s / 2) % 2, ARRAY_VAL - (s % 2), 4,
+                (s == 7 ? 7 : 8) * 64, wb_base(key + 4, s / 4, s % 4));
+    end
+    @(negedge clk);
+    since_err = cycle;
+    first_aw  = aw_log.size();
+    start_job(5, other, 4'b0011);
+    while (count_errors(
+        5, DMA_ERR_WRITE, since_err
+    ) == 0) begin
+      @(negedge clk);
+      if (cycle - since_err > PHASE_CYCLES) $fatal(1, "tb_dma: no %s write error", other_name);
+    end
+    in_flight = b_flight[int'(other)];
+    $display("MEASURE dma_%s_write_error_in_flight_%s_full=%0d", other_name, held_name, in_flight);
+    if (in_flight < 50) begin
+      fail($sformatf(
+           "%0d %s bursts in flight at the error beside full %s responses",
+           in_flight,
+           other_name,
+           held_name
+           ));
+    end
+    if (b_last_cycle[int'(held)] >= held_from) begin
+      fail($sformatf("%s responses returned before the %s write error", held_name, other_name));
+    end
+    wait_train(5, int'(other));
+    errors_seen = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].cycle >= since_err && err_log[i].kind == DMA_ERR_WRITE) begin
+        errors_seen++;
+        if (err_log[i].job != 5 || err_log[i].addr != err_addr) begin
+          fail($sformatf(
+               "write error of job %0d at %h, expected job 5 at %h",
+               err_log[i].job,
+               err_log[i].addr,
+               err_addr
+               ));
+        end
+      end
+    end
+    if (errors_seen != 1) fail($sformatf("%0d write errors, expected 1", errors_seen));
+    job_aw(5, first_aw, train);
+    if (train.size() != 64) fail($sformatf("%0d bursts in the train, expected 64", train.size()));
+    end_jobs(5, 1);
+
+    b_hold[int'(held)] = 0;
+    wait_train(2, int'(held));
+    for (int j = 1; j <= 5; j++) check_writes(j);
+    check_bursts(2, held == CLASS_URGENT, since);
+    for (int j = 3; j <= 5; j++) check_bursts(j, other == CLASS_URGENT, since);
+    end_jobs(2, 1);
+    lat_min = 100;
+    lat_max = 400;
+    awready_rate = 80;
+    wready_rate = 80;
+    writer_rate = 60;
+    drain_rate = 70;
+    $display("tb_dma: %s writes beside full %s responses done", other_name, held_name);
+  endtask
+
+  task automatic phase_held_class();
+    held_class_writes(CLASS_URGENT, 91);
+    held_class_writes(CLASS_NORMAL, 96);
+  endtask
+
   initial begin
     cmd_entry_req = '0;
     cmd_desc_req = '0;
@@ -3316,6 +3489,7 @@ module tb_dma;
     phase_table_copy();
     phase_entry_queue();
     phase_load_behind_urgent();
+    phase_held_class();
 
     repeat (20) @(negedge clk);
     if (job_idle != '1) fail("a job is not idle at the end");
