@@ -2146,7 +2146,8 @@ order.
 
 Addresses are issued in the order that *Finback-SpTA interface*,
 "Priority", gives: an urgent command write, the head of the urgent staged
-queue, a normal command write, the head of the normal staged queue.
+queue, a normal command write, the head of the normal staged queue. A class
+whose response queue is full is passed over.
 An urgent burst is never queued behind normal bursts, because the classes
 have their own buffers, staged queues and picks, and urgent engines win the
 RAM's write port. It waits only for an address already on AW and for the
@@ -2162,9 +2163,9 @@ latency, one beat a cycle needs about 56 bursts of eight beats in flight (55
 at the memory in the DMA unit test, ``dma_w_bursts_in_flight_normal``). The
 64 entries keep W at one beat a cycle up to about 470 cycles, for one class
 alone or for both classes sharing W. The classes have their own queues, so
-an urgent address never waits for a normal response. The only way a normal
-response holds an urgent one is a write error waiting to be passed on, as
-described below.
+an address never waits for a response of the other class. The only way a
+response of one class holds the other's is a write error waiting to be
+passed on, as described below.
 
 An entry holds the burst's job and whether it is a command write in
 registers. Its beat address (43 bits) goes to the response address RAM, one

@@ -232,22 +232,27 @@ module fb_dma_wr
 
   assign aw_take = (!aw_valid_q || aw_ready_i) && (w_open_q < W_LIMIT) && w_queue_ready;
 
+  // a class with a full response queue is passed over, not waited for
   always_comb begin
+    logic [1:0] cmd_waiting;
+    for (int c = 0; c < 2; c++) begin
+      cmd_waiting[c] = cmd_valid_q && !cmd_issued_q && (cmd_cls_q == fb_class_e'(c));
+    end
     issue_command = 1'b0;
     issue_cls = CLASS_NORMAL;
     aw_issue = 1'b0;
-    if (cmd_valid_q && !cmd_issued_q && (cmd_cls_q == CLASS_URGENT)) begin
-      aw_issue = b_queue_ready[CLASS_URGENT];
+    if (cmd_waiting[CLASS_URGENT] && b_queue_ready[CLASS_URGENT]) begin
+      aw_issue = 1'b1;
       issue_command = 1'b1;
       issue_cls = CLASS_URGENT;
-    end else if (staged[CLASS_URGENT].valid) begin
-      aw_issue  = b_queue_ready[CLASS_URGENT];
+    end else if (staged[CLASS_URGENT].valid && b_queue_ready[CLASS_URGENT]) begin
+      aw_issue  = 1'b1;
       issue_cls = CLASS_URGENT;
-    end else if (cmd_valid_q && !cmd_issued_q) begin
-      aw_issue = b_queue_ready[CLASS_NORMAL];
+    end else if (cmd_waiting[CLASS_NORMAL] && b_queue_ready[CLASS_NORMAL]) begin
+      aw_issue = 1'b1;
       issue_command = 1'b1;
-    end else if (staged[CLASS_NORMAL].valid) begin
-      aw_issue = b_queue_ready[CLASS_NORMAL];
+    end else if (staged[CLASS_NORMAL].valid && b_queue_ready[CLASS_NORMAL]) begin
+      aw_issue = 1'b1;
     end
     aw_issue = aw_issue && aw_take;
   end
@@ -493,5 +498,9 @@ module fb_dma_wr
   `FB_ASSERT(
       aw_in_block,
       aw_valid_o |-> (32'(aw_addr_o[BURST_BYTES_W-1:BEAT_OFFSET_W]) + 32'(aw_len_o)) < BURST_BEATS)
+
+  for (genvar c = 0; c < 2; c++) begin : gen_issue_check
+    `FB_ASSERT(issue_with_room, aw_take && staged[c].valid && b_queue_ready[c] |-> aw_issue)
+  end
 
 endmodule
