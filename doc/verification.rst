@@ -1911,7 +1911,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 184 rows (M01 to M215; the numbers
+when that test fails. The table has 186 rows (M01 to M217; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -2082,6 +2082,17 @@ proof cuts both sides to the next-state logic of the command's address and
 carry registers, which alone read the sum, and the same proof fails for a
 cast of three bits. The other rows on the read request unit were not run
 again after this change, other than in ``.ci/run``.
+Rows M216 and M217 were drawn with ``draw.py --since main`` over the write
+engine's address pick, after it was changed to pass over a class whose
+response queue is full. Only these two of its changed lines take an operator
+of the list, both in control logic, because the draw skips the lines that
+begin with ``end else if``. Both run against the DMA unit test and were
+killed. M216 (a command write taken as one of the other class) fails the
+test's check of each command write response's class, and M217 (a command
+write issued whenever the urgent queue has room) fails its check of the
+command writes' bytes. The rows already in the table on the write engine,
+M120 and M121, still apply to their lines and were killed again. No row left
+the table.
 
 Layout
 ------
