@@ -1581,6 +1581,26 @@ Measured targets
        queue taken (``dma_normal_bursts_held``), its responses held for
        2,000 cycles (``dma_urgent_aw_wait_b_full``), has the same limit,
        and that job's writes must not be done before its last response
+   * - Write addresses of one class beside the other class's full
+       response queue
+     - the wait with the other class idle
+     - DMA unit test, once for each class. A job of the other class on
+       clusters 2 and 3 has 64 bursts waiting for responses held 4,000
+       cycles and more bursts staged. The wait from a one-burst array's
+       count becoming final to its first ``AWVALID``
+       (``dma_normal_aw_wait_urgent_full``,
+       ``dma_urgent_aw_wait_normal_full``) must be at most 2 cycles over
+       the same wait before that job starts
+       (``dma_normal_aw_wait_urgent_idle``,
+       ``dma_urgent_aw_wait_normal_idle``). Eight streams of 12 bursts on
+       clusters 0 and 1 must then write at 0.95 beats a cycle or more
+       (``dma_normal_w_beats_per_cycle_urgent_full``,
+       ``dma_urgent_w_beats_per_cycle_normal_full``), and a train of 64
+       bursts with DECERR on a one-beat burst, responses at 500 cycles,
+       must have 50 or more of its bursts in flight at the error
+       (``dma_normal_write_error_in_flight_urgent_full``,
+       ``dma_urgent_write_error_in_flight_normal_full``). Both must finish
+       before the first held response returns
    * - Gathered SpMM multiply rate
      - none
      - Top-level ``gather_measure`` (``gather_spmm_n64_mults_per_cycle``,
@@ -1891,7 +1911,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 184 rows (M01 to M215; the numbers
+when that test fails. The table has 186 rows (M01 to M217; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -2062,6 +2082,17 @@ proof cuts both sides to the next-state logic of the command's address and
 carry registers, which alone read the sum, and the same proof fails for a
 cast of three bits. The other rows on the read request unit were not run
 again after this change, other than in ``.ci/run``.
+Rows M216 and M217 were drawn with ``draw.py --since main`` over the write
+engine's address pick, after it was changed to pass over a class whose
+response queue is full. Only these two of its changed lines take an operator
+of the list, both in control logic, because the draw skips the lines that
+begin with ``end else if``. Both run against the DMA unit test and were
+killed. M216 (a command write taken as one of the other class) fails the
+test's check of each command write response's class, and M217 (a command
+write issued whenever the urgent queue has room) fails its check of the
+command writes' bytes. The rows already in the table on the write engine,
+M120 and M121, still apply to their lines and were killed again. No row left
+the table.
 
 Layout
 ------
