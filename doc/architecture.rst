@@ -1912,6 +1912,13 @@ one ended job at a time from the heads of the two pending buffers, urgent
 first among those whose reads and writes are done, and writes its summary
 and record before it takes the next.
 
+STATUS shows a class busy while HEAD differs from TAIL or while one of its
+jobs is held anywhere between its entry read and the publication of its
+record. Besides the front end, the job controller and the pending buffer,
+this counts the loader's load register and the job controller's end
+register, because each of them alone holds the job for the one cycle of
+its hand-over.
+
 Ends and starts against the boundary latency
 --------------------------------------------
 

@@ -652,6 +652,12 @@ Corner cases
        HEAD advances (``reg_doorbell_with_head``) in every round. Each
        descriptor fails its magic check, and each job must end with
        STATUS_DESCRIPTOR
+   * - STATUS busy bits while a job passes from one unit to the next
+     - Command processor unit test: one and then two jobs of each class,
+       and a job of each class rejected by the configuration check. STATUS
+       is read back to back until the records are published, and in every
+       cycle from an entry read to the publication of its record the busy
+       bit that a read would return must be set
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13

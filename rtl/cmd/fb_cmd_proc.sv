@@ -323,9 +323,11 @@ module fb_cmd_proc
       .class_busy_o  (pending_busy)
   );
 
+  // the load and end registers hold a job for the cycle between two units
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      class_busy[k] = front_busy[k] || jobs_busy[k] || pending_busy[k] ||
+      class_busy[k] = front_busy[k] || load_valid[k] || jobs_busy[k] ||
+          (end_valid && end_job.job.cls == fb_class_e'(k)) || pending_busy[k] ||
           ring_head[k] != ring_tail[k];
     end
   end

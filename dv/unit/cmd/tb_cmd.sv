@@ -522,6 +522,39 @@ module tb_cmd;
     end
   end
 
+  // A class counts as busy from the take of each of its entry reads until its record is
+  // published. class_busy_i is what a STATUS read sampled in that cycle returns.
+  logic busy_check = 1'b0;
+  int unsigned busy_base[2];
+  int unsigned busy_published[2];
+  int unsigned busy_gaps[2];
+  int unsigned busy_first_gap[2];
+  logic [RING_IDX_W-1:0] busy_tail;
+  logic [1:0] status_expect;
+
+  always @(negedge clk) begin
+    if (rst_n && busy_check) begin
+      if (dut.u_cpl.cq_tail_o != busy_tail) begin
+        busy_published[dut.u_cpl.class_q]++;
+        busy_tail = dut.u_cpl.cq_tail_o;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (entry_requests[k] - busy_base[k] > busy_published[k] &&
+            !dut.u_regs.class_busy_i[k]) begin
+          if (busy_gaps[k] == 0) begin
+            busy_first_gap[k] = cycle;
+          end
+          busy_gaps[k]++;
+        end
+      end
+      if (dut.u_regs.ar_held_q && dut.u_regs.ar_addr_q == REG_STATUS) begin
+        for (int k = 0; k < 2; k++) begin
+          status_expect[k] = entry_requests[k] - busy_base[k] > busy_published[k];
+        end
+      end
+    end
+  end
+
   // configuration writes of the measured load
   int unsigned load_writes;
   int unsigned first_write_cycle;
@@ -1101,6 +1134,41 @@ module tb_cmd;
   task automatic ring_normal(input desc_t desc, input logic [31:0] tag);
     put_entry(CLASS_NORMAL, normal_slot, desc, tag);
     normal_slot = (normal_slot + 1) % 16;
+  endtask
+
+  // STATUS polled as fast as the slave serves reads until the tail reaches the target
+  task automatic busy_arm();
+    busy_base = entry_requests;
+    busy_published = '{0, 0};
+    busy_gaps = '{0, 0};
+    busy_tail = dut.u_cpl.cq_tail_o;
+    status_expect = '0;
+    busy_check = 1'b1;
+  endtask
+
+  task automatic busy_poll(input int unsigned target, input string what);
+    logic [31:0] value;
+    int unsigned start;
+    start = cycle;
+    while (dut.u_cpl.cq_tail_o != RING_IDX_W'(target) && cycle - start < 20000) begin
+      reg_read(REG_STATUS, value);
+      if ((value[2:1] & status_expect) != status_expect) begin
+        fail($sformatf("%s: STATUS 0x%0h read while classes %b hold jobs", what, value,
+                       status_expect));
+      end
+    end
+    wait_tail(target);
+    busy_check = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (busy_gaps[k] != 0) begin
+        fail($sformatf("%s: class %0d not busy in %0d cycles while it held a job, first in cycle %0d",
+                       what, k, busy_gaps[k], busy_first_gap[k]));
+      end
+      if (busy_published[k] != entry_requests[k] - busy_base[k]) begin
+        fail($sformatf("%s: class %0d published %0d records of %0d entries read", what, k,
+                       busy_published[k], entry_requests[k] - busy_base[k]));
+      end
+    end
   endtask
 
   initial begin
@@ -1790,6 +1858,56 @@ module tb_cmd;
     no_dma_writes = 1'b0;
     early_end_check = 1'b0;
     run_cycles = 40;
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // the busy bits hold from the entry read to the publication of the record, through every
+    // hand-over between the units
+    $display("tb_cmd: cycle %0d: busy bits from entry read to record", cycle);
+    setup_rings();
+    normal_slot = 0;
+    urgent_slot = 0;
+    records = 0;
+    clear_records();
+    for (int n = 1; n <= 2; n++) begin
+      for (int d = 0; d < n; d++) begin
+        descs[d] = desc_default(48'h3_6000 + 48'(d * 48'h100), 1, 3);
+        write_desc(descs[d]);
+        ring_normal(descs[d], 32'hA00 + 32'(d));
+      end
+      busy_arm();
+      reg_write(REG_NQ_TAIL, 32'(normal_slot));
+      busy_poll((records + n) % 8, $sformatf("%0d normal jobs", n));
+      records += n;
+      for (int d = 0; d < n; d++) check_record(32'hA00 + 32'(d), STATUS_OK, CLASS_NORMAL);
+      clear_records();
+      for (int d = 0; d < n; d++) begin
+        descs[d] = desc_default(48'h3_6800 + 48'(d * 48'h100), 1, 3);
+        write_desc(descs[d]);
+        put_entry(CLASS_URGENT, urgent_slot % 8, descs[d], 32'hA10 + 32'(d));
+        urgent_slot++;
+      end
+      busy_arm();
+      reg_write(REG_UQ_TAIL, 32'(urgent_slot % 8));
+      busy_poll((records + n) % 8, $sformatf("%0d urgent jobs", n));
+      records += n;
+      for (int d = 0; d < n; d++) check_record(32'hA10 + 32'(d), STATUS_OK, CLASS_URGENT);
+      clear_records();
+    end
+    for (int d = 0; d < 2; d++) begin
+      descs[d] = desc_default(48'h3_7000 + 48'(d * 48'h100), 1, 4);
+      descs[d].bad_unit = 2;
+      write_desc(descs[d]);
+    end
+    ring_normal(descs[0], 32'hA20);
+    put_entry(CLASS_URGENT, urgent_slot % 8, descs[1], 32'hA21);
+    urgent_slot++;
+    busy_arm();
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    reg_write(REG_UQ_TAIL, 32'(urgent_slot % 8));
+    busy_poll((records + 2) % 8, "rejected jobs");
+    records += 2;
+    check_record(32'hA20, STATUS_DESCRIPTOR, CLASS_NORMAL);
+    check_record(32'hA21, STATUS_DESCRIPTOR, CLASS_URGENT);
     reg_write(REG_INT_STATUS, 32'hF);
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
