@@ -1919,6 +1919,17 @@ this counts the loader's load register and the job controller's end
 register, because each of them alone holds the job for the one cycle of
 its hand-over.
 
+The fetcher keeps its read index apart from HEAD, which advances as each
+entry arrives. A SIZE write clears both and takes the number of entry reads
+still in flight, counted apart from the ring's index mask. Those entries
+arrive first and load as usual, but HEAD of the new ring stays at 0 until
+its own entries arrive. In the same way the completion engine marks a record
+whose write was issued before a CQ_SIZE write, or in its cycle. Its
+response still sets the interrupt bits and frees the job, but CQ_TAIL of
+the new ring does not move, and a clear in the cycle of a response wins
+over the advance. FATAL_ADDR takes the address with which the failed record
+was issued.
+
 Ends and starts against the boundary latency
 --------------------------------------------
 

@@ -658,6 +658,20 @@ Corner cases
        is read back to back until the records are published, and in every
        cycle from an entry read to the publication of its record the busy
        bit that a read would return must be set
+   * - A SIZE write with CONTROL.enable clear while entry reads or a record
+       write of the ring are in flight
+     - Command processor unit test: NQ_SIZE written while four entry reads
+       wait 300 cycles for their data, and once for each arrival of an
+       entry from three cycles before the clear to four after it. The
+       entries must load and publish their records, NQ_HEAD and NQ_TAIL
+       must read 0, STATUS must go idle, and the entry of the next doorbell
+       must be read at index 0 and move NQ_HEAD to 1. CQ_SIZE written so that its clear lands from one cycle
+       before a record's issue to one cycle after it, and from three cycles
+       before the record's write response to one cycle after it. CQ_TAIL
+       must read 1 only when the record was issued after the clear, the
+       record must set INT_STATUS, and the next record must go to the slot
+       that CQ_TAIL names. A failed record write behind such a clear must
+       report its own slot in FATAL_ADDR
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13

@@ -53,6 +53,7 @@ module fb_cmd_cpl
   logic summary_err_q;
   logic [AXI_ADDR_W-1:0] summary_err_addr_q;
   logic [RING_IDX_W-1:0] tail_q;
+  logic stale_q;
   fb_cmd_wr_req_t req_q;
   logic fatal_q;
   logic [AXI_ADDR_W-1:0] fatal_addr_q;
@@ -140,6 +141,7 @@ module fb_cmd_cpl
       summary_err_q <= 1'b0;
       summary_err_addr_q <= '0;
       tail_q <= '0;
+      stale_q <= 1'b0;
       req_q <= '0;
       fatal_q <= 1'b0;
       fatal_addr_q <= '0;
@@ -151,9 +153,6 @@ module fb_cmd_cpl
       job_free_q <= 1'b0;
       if (req_take) begin
         req_q.valid <= 1'b0;
-      end
-      if (cq_clear_i) begin
-        tail_q <= '0;
       end
 
       unique case (state_q)
@@ -203,6 +202,7 @@ module fb_cmd_cpl
             req_q.addr <= record_addr;
             req_q.data <= record;
             req_q.strb <= '1;
+            stale_q <= 1'b0;
             state_q <= CPL_RECORD_WAIT;
           end
         end
@@ -211,10 +211,12 @@ module fb_cmd_cpl
           if (rsp_in) begin
             if (wr_rsp_i.err) begin
               fatal_q <= 1'b1;
-              fatal_addr_q <= record_addr;
+              fatal_addr_q <= req_q.addr;
               state_q <= CPL_FATAL;
             end else begin
-              tail_q <= (tail_q + 1'b1) & index_mask;
+              if (!stale_q) begin
+                tail_q <= (tail_q + 1'b1) & index_mask;
+              end
               int_set_q[INT_NORMAL_DONE] <= class_q == CLASS_NORMAL;
               int_set_q[INT_URGENT_DONE] <= class_q == CLASS_URGENT;
               int_set_q[INT_JOB_ERROR] <= record.status != STATUS_OK;
@@ -236,6 +238,12 @@ module fb_cmd_cpl
 
         default: state_q <= CPL_IDLE;
       endcase
+
+      // a clear wins over a publication, and the record in flight then belongs to the old ring
+      if (cq_clear_i) begin
+        tail_q  <= '0;
+        stale_q <= 1'b1;
+      end
     end
   end
 
@@ -264,6 +272,6 @@ module fb_cmd_cpl
   `FB_ASSERT(pending_room_n, pending_push[CLASS_NORMAL] |-> pending_in_ready[CLASS_NORMAL])
   `FB_ASSERT(rsp_expected, rsp_in |-> state_q == CPL_SUMMARY || state_q == CPL_RECORD_WAIT)
   `FB_ASSERT(rsp_class, rsp_in |-> wr_rsp_i.cls == class_q)
-  `FB_ASSERT(record_not_full, req_q.valid && state_q == CPL_RECORD_WAIT |-> !cq_full)
+  `FB_ASSERT(record_not_full, req_q.valid && state_q == CPL_RECORD_WAIT && !stale_q |-> !cq_full)
 
 endmodule

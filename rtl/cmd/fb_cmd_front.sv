@@ -95,6 +95,10 @@ module fb_cmd_front
   logic [RING_IDX_W-1:0] fetch_d;
   logic [SLOT_COUNT_W-1:0] ahead_q;
   logic [SLOT_COUNT_W-1:0] ahead_d;
+  logic [SLOT_COUNT_W-1:0] flight_q;
+  logic [SLOT_COUNT_W-1:0] flight_d;
+  logic [SLOT_COUNT_W-1:0] stale_q;
+  logic [SLOT_COUNT_W-1:0] stale_d;
   fb_cmd_rd_req_t entry_req_q;
   fb_cmd_rd_req_t entry_req_d;
 
@@ -221,8 +225,12 @@ module fb_cmd_front
       fetch_d = (fetch_q + 1'b1) & index_mask;
     end
     ahead_d = ahead_q + SLOT_COUNT_W'(fetch_go) - SLOT_COUNT_W'(fetched_pop);
+    flight_d = flight_q + SLOT_COUNT_W'(fetch_go) - SLOT_COUNT_W'(entry_in);
+    stale_d = stale_q - SLOT_COUNT_W'(entry_in && stale_q != '0);
+    // reads still in flight at a clear belong to the old ring and arrive first
     if (ring_clear_i) begin
       fetch_d = '0;
+      stale_d = flight_d;
     end
   end
 
@@ -287,7 +295,7 @@ module fb_cmd_front
     buffer_flush = 1'b0;
     fetched_pop = 1'b0;
 
-    if (entry_in) begin
+    if (entry_in && stale_q == '0) begin
       head_d = (head_q + 1'b1) & index_mask;
     end
 
@@ -468,6 +476,8 @@ module fb_cmd_front
       head_q <= '0;
       fetch_q <= '0;
       ahead_q <= '0;
+      flight_q <= '0;
+      stale_q <= '0;
       entry_req_q <= '0;
       job_q <= '0;
       err_q <= '0;
@@ -491,6 +501,8 @@ module fb_cmd_front
       head_q <= head_d;
       fetch_q <= fetch_d;
       ahead_q <= ahead_d;
+      flight_q <= flight_d;
+      stale_q <= stale_d;
       entry_req_q <= entry_req_d;
       job_q <= job_d;
       err_q <= err_d;
@@ -574,6 +586,8 @@ module fb_cmd_front
   `FB_ASSERT_STABLE(entry_req_stable, entry_req_q.valid, entry_take, entry_req_q)
   `FB_ASSERT(entry_expected, entry_in |-> ahead_q != '0)
   `FB_ASSERT(ahead_bound, 32'(ahead_q) <= ENTRY_SLOTS)
+  `FB_ASSERT(entry_in_flight, entry_in |-> flight_q != '0)
+  `FB_ASSERT(flight_bound, flight_q <= ahead_q && stale_q <= flight_q)
   `FB_ASSERT(desc_beat_while_loading, beat_in |-> state_q != FRONT_IDLE)
   `FB_ASSERT(buffer_room, buffer_push |-> 32'(buffer_count) < BUFFER_BEATS)
   `FB_ASSERT(beat_expected, beat_in |-> outstanding_q != '0)

@@ -243,6 +243,9 @@ module tb_cmd;
   int unsigned wr_tail;
   int unsigned records_written;
   int unsigned summaries_written;
+  int unsigned write_latency = WRITE_LATENCY;
+  int unsigned summary_take_cycle;
+  int unsigned record_take_cycle;
   logic [RING_IDX_W-1:0] tail_seen;
   logic [NUM_JOBS-1:0] discarded;
 
@@ -264,6 +267,7 @@ module tb_cmd;
         fb_record_t record;
         record = fb_record_t'(wr_req.data);
         records_written++;
+        record_take_cycle = cycle;
         if (wr_head != wr_tail) begin
           fail("record written before the summary's write response");
         end
@@ -274,13 +278,14 @@ module tb_cmd;
         end
       end else begin
         summaries_written++;
+        summary_take_cycle = cycle;
       end
       if (!write_error[beat_index(wr_req.addr)]) begin
         mem[beat_index(wr_req.addr)] = wr_req.data;
       end
       wr_addr_q[wr_tail%QUEUE_DEPTH] = wr_req.addr;
       wr_cls_q[wr_tail%QUEUE_DEPTH]  = wr_req.cls;
-      wr_due_q[wr_tail%QUEUE_DEPTH]  = cycle + WRITE_LATENCY;
+      wr_due_q[wr_tail%QUEUE_DEPTH]  = cycle + write_latency;
       wr_tail++;
     end
     if (wr_head != wr_tail && wr_due_q[wr_head%QUEUE_DEPTH] <= cycle) begin
@@ -291,10 +296,12 @@ module tb_cmd;
     end
   end
 
-  // the tail moves only once every write has its response
+  // the tail moves only once every write has its response, or to 0 at a CQ_SIZE write
+  int unsigned cq_clear_cycle;
+
   always @(posedge clk) begin
     if (rst_n && dut.u_cpl.cq_tail_o != tail_seen) begin
-      if (wr_head != wr_tail) begin
+      if (wr_head != wr_tail && !(dut.u_cpl.cq_tail_o == '0 && cycle - cq_clear_cycle <= 1)) begin
         fail("completion tail moved before the record's write response");
       end
       tail_seen <= dut.u_cpl.cq_tail_o;
@@ -552,6 +559,23 @@ module tb_cmd;
           status_expect[k] = entry_requests[k] - busy_base[k] > busy_published[k];
         end
       end
+    end
+  end
+
+  // cycles of the ring clears, of the entries reaching the front end and of the record's issue
+  // and response, as the units see them
+  int unsigned nq_clear_cycle;
+  int unsigned nq_entry_cycle;
+  int unsigned record_issue_cycle;
+  int unsigned record_rsp_cycle;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (dut.g_front[CLASS_NORMAL].u_front.ring_clear_i) nq_clear_cycle = cycle;
+      if (dut.g_front[CLASS_NORMAL].u_front.entry_in) nq_entry_cycle = cycle;
+      if (dut.u_cpl.cq_clear_i) cq_clear_cycle = cycle;
+      if (dut.u_cpl.state_q == 3'd2) record_issue_cycle = cycle;
+      if (dut.u_cpl.state_q == 3'd3 && wr_rsp.valid) record_rsp_cycle = cycle;
     end
   end
 
@@ -1134,6 +1158,141 @@ module tb_cmd;
   task automatic ring_normal(input desc_t desc, input logic [31:0] tag);
     put_entry(CLASS_NORMAL, normal_slot, desc, tag);
     normal_slot = (normal_slot + 1) % 16;
+  endtask
+
+  // a ring's SIZE write whose clear reaches the units in the given cycle
+  task automatic size_write_at(input logic [15:0] addr, input int unsigned clear_cycle);
+    if (cycle + 2 > clear_cycle) begin
+      fail($sformatf("SIZE write for a clear in cycle %0d planned too late", clear_cycle));
+    end
+    while (cycle + 2 < clear_cycle) begin
+      @(negedge clk);
+    end
+    reg_write(addr, 32'd3);
+  endtask
+
+  // one entry that reaches the front end the given number of cycles after NQ_SIZE's clear
+  task automatic nq_size_round(input int after_clear);
+    desc_t desc;
+    logic [31:0] tag;
+    int unsigned base;
+    int unsigned take;
+    desc = desc_default(48'h3_9000 + 48'(after_clear + 8) * 48'h100, 1, 3);
+    tag = 32'hB20 + 32'(after_clear + 8);
+    write_desc(desc);
+    reg_write(REG_CONTROL, 32'd0);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_write(REG_CONTROL, 32'd1);
+    put_entry(CLASS_NORMAL, 0, desc, tag);
+    base = entry_requests[CLASS_NORMAL];
+    read_latency = 60;
+    reg_write(REG_NQ_TAIL, 32'd1);
+    while (entry_requests[CLASS_NORMAL] == base) begin
+      @(negedge clk);
+    end
+    take = cycle - 1;
+    read_latency = READ_LATENCY;
+    reg_write(REG_CONTROL, 32'd0);
+    // the beat leaves the stand-in after the latency and the boundary register
+    size_write_at(REG_NQ_SIZE, take + 62 - after_clear);
+    wait_tail((records + 1) % 8);
+    records += 1;
+    check_record(tag, STATUS_OK, CLASS_NORMAL);
+    if (int'(nq_entry_cycle) - int'(nq_clear_cycle) != after_clear) begin
+      fail($sformatf("entry arrived %0d cycles after the clear, planned %0d",
+                     int'(nq_entry_cycle) - int'(nq_clear_cycle), after_clear));
+    end
+    reg_expect(REG_NQ_HEAD, 32'd0);
+    reg_expect(REG_NQ_TAIL, 32'd0);
+    repeat (80) @(negedge clk);
+    reg_expect(REG_STATUS, 32'd0);
+
+    // the first entry of the new ring moves HEAD
+    desc = desc_default(48'h3_9F00, 1, 3);
+    write_desc(desc);
+    put_entry(CLASS_NORMAL, 0, desc, tag + 32'h100);
+    reg_write(REG_CONTROL, 32'd1);
+    reg_write(REG_NQ_TAIL, 32'd1);
+    wait_tail((records + 1) % 8);
+    records += 1;
+    check_record(tag + 32'h100, STATUS_OK, CLASS_NORMAL);
+    reg_expect(REG_NQ_HEAD, 32'd1);
+  endtask
+
+  // CQ_SIZE's clear reaches the completion engine at the given offset from the record's issue,
+  // or from its write response, while the record of the second of two jobs is written
+  task automatic cq_size_round(input logic at_response, input int offset,
+                               input logic fail_write = 1'b0);
+    desc_t desc;
+    int unsigned base;
+    int unsigned clear_at;
+    int unsigned slot;
+    reg_write(REG_CONTROL, 32'd0);
+    reg_write(REG_CQ_SIZE, 32'd3);
+    reg_write(REG_CONTROL, 32'd1);
+    tail_seen = '0;
+    records = 0;
+    clear_records();
+    desc = desc_default(48'h3_A000, 1, 3);
+    write_desc(desc);
+    ring_normal(desc, 32'hB40);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    wait_tail(1, 20000, 1'b0);
+    records = 1;
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    write_latency = 40;
+    write_error[beat_index(CQ_BASE+48'd32)] = fail_write;
+    desc = desc_default(48'h3_A800, 1, 3);
+    write_desc(desc);
+    ring_normal(desc, 32'hB41);
+    base = summaries_written;
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    while (summaries_written == base) begin
+      @(negedge clk);
+    end
+    reg_write(REG_CONTROL, 32'd0);
+    base = records_written;
+    if (!at_response) begin
+      // the summary's response in T + 41, the record issued in the next cycle
+      clear_at = summary_take_cycle + write_latency + 2 + offset;
+    end else begin
+      while (records_written == base) begin
+        @(negedge clk);
+      end
+      clear_at = record_take_cycle + write_latency + 1 + offset;
+    end
+    size_write_at(REG_CQ_SIZE, clear_at);
+    while (records_written == base || wr_head != wr_tail) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    write_latency = WRITE_LATENCY;
+    write_error[beat_index(CQ_BASE+48'd32)] = 1'b0;
+    $display("tb_cmd: CQ_SIZE clear in cycle %0d, record issued in %0d, response in %0d",
+             cq_clear_cycle, record_issue_cycle, record_rsp_cycle);
+    if (cq_clear_cycle != clear_at) begin
+      fail($sformatf("CQ_SIZE clear in cycle %0d, planned %0d", cq_clear_cycle, clear_at));
+    end
+    if (fail_write) begin
+      reg_expect(REG_STATUS, 32'd1);
+      reg_expect(REG_FATAL_ADDR_LO, CQ_BASE[31:0] + 32'd32);
+      reg_expect(REG_CQ_TAIL, 32'd0);
+      return;
+    end
+
+    // a record issued before the clear stays in the old ring and moves no index of the new one
+    slot = (cq_clear_cycle >= record_issue_cycle) ? 0 : 1;
+    reg_expect(REG_CQ_TAIL, 32'(slot));
+    reg_expect(REG_INT_STATUS, 32'h1);
+    check_record_at(1 - slot, 32'hB41, STATUS_OK);
+    reg_write(REG_CONTROL, 32'd1);
+    desc = desc_default(48'h3_B000, 1, 3);
+    write_desc(desc);
+    ring_normal(desc, 32'hB42);
+    reg_write(REG_NQ_TAIL, 32'(normal_slot));
+    wait_tail(slot + 1, 20000, 1'b0);
+    check_record_at(slot, 32'hB42, STATUS_OK);
   endtask
 
   // STATUS polled as fast as the slave serves reads until the tail reaches the target
@@ -1909,6 +2068,76 @@ module tb_cmd;
     check_record(32'hA20, STATUS_DESCRIPTOR, CLASS_NORMAL);
     check_record(32'hA21, STATUS_DESCRIPTOR, CLASS_URGENT);
     reg_write(REG_INT_STATUS, 32'hF);
+
+    // a SIZE write with enable clear clears HEAD and TAIL, or CQ_TAIL, for good, while entries
+    // read and records written before it are still in flight
+    $display("tb_cmd: cycle %0d: NQ_SIZE written while four entry reads are in flight", cycle);
+    setup_rings();
+    normal_slot = 0;
+    records = 0;
+    clear_records();
+    reg_write(REG_CONTROL, 32'd0);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_write(REG_CONTROL, 32'd1);
+    for (int d = 0; d < 4; d++) begin
+      descs[d] = desc_default(48'h3_8000 + 48'(d * 48'h100), 1, 3);
+      write_desc(descs[d]);
+      put_entry(CLASS_NORMAL, d, descs[d], 32'hB00 + 32'(d));
+    end
+    base_requests = entry_requests[CLASS_NORMAL];
+    read_latency = 300;
+    reg_write(REG_NQ_TAIL, 32'd4);
+    while (entry_requests[CLASS_NORMAL] - base_requests < 4) begin
+      @(negedge clk);
+    end
+    read_latency = READ_LATENCY;
+    reg_write(REG_CONTROL, 32'd0);
+    repeat (20) @(negedge clk);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_expect(REG_NQ_HEAD, 32'd0);
+    reg_expect(REG_NQ_TAIL, 32'd0);
+    wait_tail((records + 4) % 8);
+    records += 4;
+    for (int d = 0; d < 4; d++) check_record(32'hB00 + 32'(d), STATUS_OK, CLASS_NORMAL);
+    reg_expect(REG_NQ_HEAD, 32'd0);
+    reg_expect(REG_NQ_TAIL, 32'd0);
+    repeat (80) @(negedge clk);
+    reg_expect(REG_STATUS, 32'd0);
+    desc = desc_default(48'h3_8800, 1, 3);
+    write_desc(desc);
+    put_entry(CLASS_NORMAL, 0, desc, 32'hB10);
+    entry_log.delete();
+    reg_write(REG_CONTROL, 32'd1);
+    reg_write(REG_NQ_TAIL, 32'd1);
+    wait_tail((records + 1) % 8);
+    records += 1;
+    check_record(32'hB10, STATUS_OK, CLASS_NORMAL);
+    if (entry_log.size() != 1 || entry_log[0] != NQ_BASE) begin
+      fail("the first entry of the new ring was not read at index 0");
+    end
+    reg_expect(REG_NQ_HEAD, 32'd1);
+
+    $display("tb_cmd: cycle %0d: an entry reaching the front end around NQ_SIZE's clear", cycle);
+    for (int after_clear = -3; after_clear <= 4; after_clear++) begin
+      nq_size_round(after_clear);
+    end
+
+    $display("tb_cmd: cycle %0d: CQ_SIZE written around a record's issue and response", cycle);
+    setup_rings();
+    normal_slot = 0;
+    for (int offset = -1; offset <= 1; offset++) begin
+      cq_size_round(1'b0, offset);
+    end
+    for (int offset = -3; offset <= 1; offset++) begin
+      cq_size_round(1'b1, offset);
+    end
+    reg_write(REG_INT_STATUS, 32'hF);
+
+    // a failed record write names its own slot, also after the ring was cleared under it
+    $display("tb_cmd: cycle %0d: a failed record write behind a CQ_SIZE write", cycle);
+    cq_size_round(1'b1, -2, 1'b1);
+    apply_reset();
+    rst_n = 1'b1;
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
     if (errors == 0) begin
