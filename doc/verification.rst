@@ -672,6 +672,12 @@ Corner cases
        record must set INT_STATUS, and the next record must go to the slot
        that CQ_TAIL names. A failed record write behind such a clear must
        report its own slot in FATAL_ADDR
+   * - A descriptor read error on a beat after the first of its burst
+     - Command processor unit test: SLVERR on beat 5 of the first burst of
+       a descriptor at 0x4C3200, on beat 2 of the second burst of one at
+       0x4C3460, whose first burst is five beats long, and on the second
+       beat of a one-burst descriptor at 0x4C3760. Each record must give
+       STATUS_FETCH with the burst's address in ``err_addr``
    * - Every descriptor check, fetch error, data read and write error and
        summary write error
      - Top-level ``desc_err`` and ``axi_err``. ``desc_err`` reaches check 13

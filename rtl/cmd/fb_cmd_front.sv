@@ -113,6 +113,11 @@ module fb_cmd_front
   logic [OUT_W-1:0] outstanding_d;
   logic [AXI_ADDR_W-1:0] rx_addr_q;
   logic [AXI_ADDR_W-1:0] rx_addr_d;
+  logic rx_first_q;
+  logic rx_first_d;
+  logic [2:0] rx_offset_q;
+  logic [2:0] rx_offset_d;
+  logic [AXI_ADDR_W-1:0] rx_burst;
   logic header_valid_q;
   logic header_valid_d;
   logic [AXI_DATA_W-1:0] header_q;
@@ -209,6 +214,9 @@ module fb_cmd_front
 
   assign entry = fb_desc_entry_t'(buffer_data[64*lane_q+:64]);
 
+  // the first burst starts at the descriptor, every later one on a 256-byte boundary
+  assign rx_burst = {rx_addr_q[AXI_ADDR_W-1:8], rx_first_q ? rx_offset_q : 3'd0, 5'd0};
+
   // ring entries, read as soon as TAIL passes them, one a cycle
   always_comb begin
     fetch_d = fetch_q;
@@ -280,6 +288,8 @@ module fb_cmd_front
     issue_left_d = issue_left_q;
     outstanding_d = outstanding_q;
     rx_addr_d = rx_addr_q;
+    rx_first_d = rx_first_q;
+    rx_offset_d = rx_offset_q;
     header_valid_d = header_valid_q;
     header_d = header_q;
     entries_d = entries_q;
@@ -323,9 +333,12 @@ module fb_cmd_front
     // descriptor beats
     if (beat_in) begin
       rx_addr_d = rx_addr_q + AXI_ADDR_W'(BEAT_BYTES);
+      if (rx_addr_q[7:5] == 3'd7) begin
+        rx_first_d = 1'b0;
+      end
       if (state_q != FRONT_DRAIN) begin
         if (rd_beat_i.err) begin
-          err_d   = front_err(STATUS_FETCH, FETCH_ERR_DESC, rx_addr_q);
+          err_d   = front_err(STATUS_FETCH, FETCH_ERR_DESC, rx_burst);
           state_d = FRONT_DRAIN;
         end else if (!header_valid_q) begin
           header_valid_d = 1'b1;
@@ -349,6 +362,8 @@ module fb_cmd_front
           header_valid_d = 1'b0;
           issue_addr_d = fetched.desc_addr;
           rx_addr_d = fetched.desc_addr;
+          rx_first_d = 1'b1;
+          rx_offset_d = fetched.desc_addr[7:5];
           issue_left_d = DESC_BEATS_W'((32'(fetched.desc_len) + 32'd31) >> 5);
           entries_d = ENTRY_COUNT_W'((fetched.desc_len - 16'(DESC_HEADER_BYTES)) >> 3);
           if (fetched.err) begin
@@ -486,6 +501,8 @@ module fb_cmd_front
       issue_left_q <= '0;
       outstanding_q <= '0;
       rx_addr_q <= '0;
+      rx_first_q <= 1'b0;
+      rx_offset_q <= '0;
       header_valid_q <= 1'b0;
       header_q <= '0;
       entries_q <= '0;
@@ -511,6 +528,8 @@ module fb_cmd_front
       issue_left_q <= issue_left_d;
       outstanding_q <= outstanding_d;
       rx_addr_q <= rx_addr_d;
+      rx_first_q <= rx_first_d;
+      rx_offset_q <= rx_offset_d;
       header_valid_q <= header_valid_d;
       header_q <= header_d;
       entries_q <= entries_d;

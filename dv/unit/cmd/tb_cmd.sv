@@ -1160,6 +1160,18 @@ module tb_cmd;
     normal_slot = (normal_slot + 1) % 16;
   endtask
 
+  // err_addr of the record with the given tag
+  function automatic logic [47:0] record_err_addr(input logic [31:0] tag);
+    fb_record_t record;
+    for (int s = 0; s < 8; s++) begin
+      record = fb_record_t'(mem[beat_index(CQ_BASE+48'(32*s))]);
+      if (record.tag == tag) begin
+        return {record.err_addr_hi[15:0], record.err_addr_lo};
+      end
+    end
+    return '1;
+  endfunction
+
   // a ring's SIZE write whose clear reaches the units in the given cycle
   task automatic size_write_at(input logic [15:0] addr, input int unsigned clear_cycle);
     if (cycle + 2 > clear_cycle) begin
@@ -1576,7 +1588,7 @@ module tb_cmd;
       fail("entry fetch error address");
     end
     record = fb_record_t'(mem[beat_index(CQ_BASE+48'(32*((records+1)%8)))]);
-    if ({record.err_addr_hi[15:0], record.err_addr_lo} != 48'h1_9040) begin
+    if ({record.err_addr_hi[15:0], record.err_addr_lo} != 48'h1_9000) begin
       fail("descriptor fetch error address");
     end
     records += 2;
@@ -2138,6 +2150,46 @@ module tb_cmd;
     cq_size_round(1'b1, -2, 1'b1);
     apply_reset();
     rst_n = 1'b1;
+
+    // a descriptor read error is reported with the address of its burst, not of its beat
+    $display("tb_cmd: cycle %0d: descriptor read errors inside a burst", cycle);
+    setup_rings();
+    normal_slot = 0;
+    records = 0;
+    clear_records();
+    begin
+      logic [47:0] error_beat[3];
+      logic [47:0] error_burst[3];
+      // 60 entries at 0x4C3200: two bursts of eight beats, SLVERR on beat 5 of the first
+      descs[0] = desc_default(48'h4C_3200, 1, 60);
+      error_beat[0] = 48'h4C_32A0;
+      error_burst[0] = 48'h4C_3200;
+      // 60 entries at 0x4C3460: bursts of five, eight and three beats, an error in the second
+      descs[1] = desc_default(48'h4C_3460, 1, 60);
+      error_beat[1] = 48'h4C_3540;
+      error_burst[1] = 48'h4C_3500;
+      // four entries at 0x4C3760: one burst of two beats, an error on the second
+      descs[2] = desc_default(48'h4C_3760, 1, 4);
+      error_beat[2] = 48'h4C_3780;
+      error_burst[2] = 48'h4C_3760;
+      for (int d = 0; d < 3; d++) begin
+        write_desc(descs[d]);
+        read_error[beat_index(error_beat[d])] = 1'b1;
+        ring_normal(descs[d], 32'hC00 + 32'(d));
+      end
+      reg_write(REG_NQ_TAIL, 32'(normal_slot));
+      wait_tail((records + 3) % 8);
+      records += 3;
+      for (int d = 0; d < 3; d++) begin
+        check_record(32'hC00 + 32'(d), STATUS_FETCH, CLASS_NORMAL);
+        if (record_err_addr(32'hC00 + 32'(d)) != error_burst[d]) begin
+          fail($sformatf("descriptor read error at 0x%0h reported at 0x%0h, expected its burst 0x%0h",
+                         error_beat[d], record_err_addr(32'hC00 + 32'(d)), error_burst[d]));
+        end
+        read_error[beat_index(error_beat[d])] = 1'b0;
+      end
+    end
+    reg_write(REG_INT_STATUS, 32'hF);
 
     $display("tb_cmd: urgent doorbell to entry request %0d cycles", urgent_latency);
     if (errors == 0) begin
