@@ -5,9 +5,8 @@ module fb_cmd_proc
   import fb_cmd_pkg::*;
 (
     input logic clk_i,
-    /* verilator lint_off SYNCASYNCNET */  // also gates the register slave's ready outputs
+    // synchronized reset, which also clears the register slave's ready registers
     input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
 
     // register slave
     input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
