@@ -1937,7 +1937,7 @@ Planted faults
 
 ``make mutants`` applies each active row of the planted-fault table to its
 own copy of the tree and runs the unit test named in the row. A row is killed
-when that test fails. The table has 186 rows (M01 to M217; the numbers
+when that test fails. The table has 190 rows (M01 to M221; the numbers
 missing left the table when their lines went away), drawn at several times
 across the units. A fault that no test kills gets a new test case with expected
 values from the specification, or an equivalence proof. At most two rows may
@@ -2119,6 +2119,27 @@ write issued whenever the urgent queue has room) fails its check of the
 command writes' bytes. The rows already in the table on the write engine,
 M120 and M121, still apply to their lines and were killed again. No row left
 the table.
+Rows M218 to M221 were drawn with ``draw.py --since 18e3aea`` over the
+command processor's lines changed for the busy bits, the SIZE writes with
+reads and records in flight, and the burst address of a descriptor read
+error. Six rows were asked for, but the only datapath line among them is
+the completion tail's advance, which moved into the test of the record's
+mark, so three rows are in control and one in datapath logic. M221 plants
+the same fault on that line as M97. All four run against the command
+processor unit test and were killed. M218 (the first-burst flag cleared on
+every beat but the last of a block) fails the new case of descriptor read
+errors, at the one-burst descriptor at 0x4C3760. M219 (the front end's busy
+ANDed with its load register) and M220 (the end register counted for the
+other class) fail the busy-bit case at a single job. M221 fails the first
+job's CQ_TAIL check. The rows already in the table on the front end, the
+completion engine and the processor (M02, M07, M87, M91, M97 and M173)
+still find their lines and were killed again. No row left the table. The
+lines that count the front end's entry reads in flight and mark a record
+issued before a clear carry none of the operators or names that the draw
+takes. Two copies of the tree outside the table, one taking the count of
+reads in flight before the arrival in the clear's cycle and one that never
+marks the record, fail the SIZE-write cases (NQ_HEAD left at 0 by the next
+entry of the new ring, and CQ_TAIL read as 1).
 
 Layout
 ------
