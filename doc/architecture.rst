@@ -1923,7 +1923,10 @@ The fetcher keeps its read index apart from HEAD, which advances as each
 entry arrives. A SIZE write clears both and takes the number of entry reads
 still in flight, counted apart from the ring's index mask. Those entries
 arrive first and load as usual, but HEAD of the new ring stays at 0 until
-its own entries arrive. In the same way the completion engine marks a record
+its own entries arrive. Each entry read keeps the address it was issued
+with in a queue of four, and an entry that fails reports that address,
+because the ring's base and index may be written while its read is in
+flight. In the same way the completion engine marks a record
 whose write was issued before a CQ_SIZE write, or in its cycle. Its
 response still sets the interrupt bits and frees the job, but CQ_TAIL of
 the new ring does not move, and a clear in the cycle of a response wins

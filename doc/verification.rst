@@ -671,7 +671,9 @@ Corner cases
        must read 1 only when the record was issued after the clear, the
        record must set INT_STATUS, and the next record must go to the slot
        that CQ_TAIL names. A failed record write behind such a clear must
-       report its own slot in FATAL_ADDR
+       report its own slot in FATAL_ADDR. An entry read in flight across
+       NQ_SIZE and NQ_BASE writes and answered with SLVERR must report its
+       own address in ``err_addr``
    * - A descriptor read error on a beat after the first of its burst
      - Command processor unit test: SLVERR on beat 5 of the first burst of
        a descriptor at 0x4C3200, on beat 2 of the second burst of one at

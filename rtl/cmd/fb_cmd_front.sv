@@ -99,6 +99,8 @@ module fb_cmd_front
   logic [SLOT_COUNT_W-1:0] flight_d;
   logic [SLOT_COUNT_W-1:0] stale_q;
   logic [SLOT_COUNT_W-1:0] stale_d;
+  logic entry_addr_valid;
+  logic [AXI_ADDR_W-6:0] entry_addr;
   fb_cmd_rd_req_t entry_req_q;
   fb_cmd_rd_req_t entry_req_d;
 
@@ -251,7 +253,7 @@ module fb_cmd_front
     fetched_in.tag = ring_entry.tag;
     fetched_in.desc_addr = desc_addr;
     fetched_in.desc_len = desc_len;
-    fetched_in.entry_addr = ring_cfg_i.base + AXI_ADDR_W'({head_q, 5'd0});
+    fetched_in.entry_addr = {entry_addr, 5'd0};
   end
 
   // first cluster of the job that reports a shadow error
@@ -578,6 +580,28 @@ module fb_cmd_front
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Each entry keeps the address it was read from, because the ring's base and index may be
+  // written while its read is in flight.
+  fb_fifo #(
+      .WIDTH(AXI_ADDR_W - 5),
+      .DEPTH(ENTRY_SLOTS)
+  ) u_entry_addr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (entry_take),
+      .in_data_i  (entry_req_q.addr[AXI_ADDR_W-1:5]),
+      /* verilator lint_off PINCONNECTEMPTY */  // room is kept by the read-ahead count
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_valid_o(entry_addr_valid),
+      .out_data_o (entry_addr),
+      .out_ready_i(entry_in),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   logic [NUM_CLUSTERS-1:0] write_valids;
 
   always_comb begin
@@ -605,7 +629,7 @@ module fb_cmd_front
   `FB_ASSERT_STABLE(entry_req_stable, entry_req_q.valid, entry_take, entry_req_q)
   `FB_ASSERT(entry_expected, entry_in |-> ahead_q != '0)
   `FB_ASSERT(ahead_bound, 32'(ahead_q) <= ENTRY_SLOTS)
-  `FB_ASSERT(entry_in_flight, entry_in |-> flight_q != '0)
+  `FB_ASSERT(entry_in_flight, entry_in |-> flight_q != '0 && entry_addr_valid)
   `FB_ASSERT(flight_bound, flight_q <= ahead_q && stale_q <= flight_q)
   `FB_ASSERT(desc_beat_while_loading, beat_in |-> state_q != FRONT_IDLE)
   `FB_ASSERT(buffer_room, buffer_push |-> 32'(buffer_count) < BUFFER_BEATS)

@@ -2129,6 +2129,55 @@ module tb_cmd;
     end
     reg_expect(REG_NQ_HEAD, 32'd1);
 
+    // an entry read in flight across SIZE and BASE writes reports the address it was read from
+    $display("tb_cmd: cycle %0d: a failed entry read behind NQ_SIZE and NQ_BASE writes", cycle);
+    setup_rings();
+    normal_slot = 0;
+    records = 0;
+    clear_records();
+    reg_write(REG_CONTROL, 32'd0);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_write(REG_CONTROL, 32'd1);
+    for (int d = 0; d < 3; d++) begin
+      descs[d] = desc_default(48'h3_8000 + 48'(d * 48'h100), 1, 3);
+      write_desc(descs[d]);
+      put_entry(CLASS_NORMAL, d, descs[d], 32'hB40 + 32'(d));
+    end
+    read_error[beat_index(NQ_BASE+48'd64)] = 1'b1;
+    base_requests = entry_requests[CLASS_NORMAL];
+    read_latency = 300;
+    reg_write(REG_NQ_TAIL, 32'd3);
+    while (entry_requests[CLASS_NORMAL] - base_requests < 3) begin
+      @(negedge clk);
+    end
+    read_latency = READ_LATENCY;
+    reg_write(REG_CONTROL, 32'd0);
+    repeat (20) @(negedge clk);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_write(REG_NQ_BASE_LO, NQ_BASE[31:0] + 32'h400);
+    wait_tail(3);
+    records = 3;
+    check_record(32'hB40, STATUS_OK, CLASS_NORMAL);
+    check_record(32'hB41, STATUS_OK, CLASS_NORMAL);
+    fetch_slot = 8;
+    for (int r = 0; r < 3; r++) begin
+      record = fb_record_t'(mem[beat_index(CQ_BASE+48'(32*r))]);
+      if (record.status == STATUS_FETCH) fetch_slot = r;
+    end
+    if (fetch_slot == 8) begin
+      fail("no STATUS_FETCH record for the entry read behind a SIZE write");
+    end
+    record = fb_record_t'(mem[beat_index(CQ_BASE+48'(32*fetch_slot))]);
+    if ({record.err_addr_hi[15:0], record.err_addr_lo} != NQ_BASE + 48'd64) begin
+      fail($sformatf("entry read behind a SIZE write reported err_addr %h, expected %h",
+                     {record.err_addr_hi[15:0], record.err_addr_lo}, NQ_BASE + 48'd64));
+    end
+    reg_expect(REG_NQ_HEAD, 32'd0);
+    reg_expect(REG_NQ_TAIL, 32'd0);
+    read_error[beat_index(NQ_BASE+48'd64)] = 1'b0;
+    reg_write(REG_NQ_BASE_LO, NQ_BASE[31:0]);
+    reg_write(REG_INT_STATUS, 32'hF);
+
     $display("tb_cmd: cycle %0d: an entry reaching the front end around NQ_SIZE's clear", cycle);
     for (int after_clear = -3; after_clear <= 4; after_clear++) begin
       nq_size_round(after_clear);
