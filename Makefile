@@ -8,11 +8,19 @@ SIM_F := rtl/fb_top.f
 SYN_F := rtl/fb_top_asap7.f
 SYN_SDC := syn/fb_top.sdc
 SYN_OUT := $(BUILD)/syn
-# top-level units whose paths between each other are reported
 # seed of synthesis; every run of one tree with one seed gives the same netlist
 SYN_SEED ?= 0
+# top-level units whose paths between each other are reported
 SYN_UNITS := u_cmd_proc u_dma g_cluster[0].u_cluster g_cluster[1].u_cluster g_cluster[2].u_cluster \
   g_cluster[3].u_cluster u_ring
+# modules laid out alone with make pnr; make synth checks the synchronized reset at every instance
+# of them against the reset budget that their layouts assume
+LAYOUT_UNITS := fb_isect fb_repeat fb_crd_drop fb_value_unit fb_reducer fb_writer fb_xbar fb_ring_stop \
+  fb_lb_tile fb_scanner fb_cluster_cfg fb_merge_acc fb_cmd_proc fb_dma_fill fb_dma_wr_drain fb_dma_tags \
+  fb_dma_wr_resp fb_dma_rob fb_dma_wr_stage fb_dma_gather fb_dma_rd_req fb_dma_wr_pick fb_dma_wr fb_dma
+RESET_SOURCE := u_rst_sync
+RESET_BUDGET := pnr/reset_budget.tcl
+SYN_RESET_SDC := syn/fb_top_reset.sdc
 RAM_MODELS := $(wildcard rtl/asap7/fakeram*.sv rtl/asap7/fakeregfile*.sv)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) \

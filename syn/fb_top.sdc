@@ -16,9 +16,10 @@ set_input_delay -max $io_max -clock clk [get_ports rst_ni]
 set_input_delay -min $io_min -clock clk [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
-# Before placement the synchronized reset is one unbuffered net to every reset pin, so its
-# recovery and removal would be timed against a tree that does not exist yet. These reports
-# cover data pins only, and the layouts time the reset pins once they have built the tree.
+# The synchronized reset stays untimed while the block is built. Timed, it let synthesis join
+# registered copies of one value in different units, such as the DMA's copy of the array counts
+# with the command processor's. make synth times recovery at every reset pin after the build
+# (fb_top_reset.sdc), and the unit layouts time recovery and removal behind each rst_ni.
 set_false_path -to [all_registers -async_pins]
 
 set_load 2 [all_outputs]
