@@ -55,9 +55,9 @@ ifeq ($(UNIT),fb_dma_wr_stage)
 endif
 export MACRO_PLACE_HALO ?= 2 2
 
-# Repair meets hold on global-route wires, and detailed route took up to 22 ps of it at BC from the
-# write data of the write engine's staging register files, so these two units keep 25 ps in hand.
-ifneq ($(filter $(UNIT),fb_dma fb_dma_wr),)
+# Repair meets hold on global-route wires, and detailed route took up to 22 ps of it from the inputs
+# of the staging register files, so the units that hold them keep 25 ps in hand.
+ifneq ($(filter $(UNIT),fb_dma fb_dma_wr fb_dma_wr_stage),)
   export HOLD_SLACK_MARGIN = 25
 endif
 
