@@ -55,13 +55,6 @@ ifeq ($(UNIT),fb_dma_wr_stage)
 endif
 export MACRO_PLACE_HALO ?= 2 2
 
-# The reorder buffer's route was left with one end-of-line keep-out on M5 between the wires of two
-# neighbouring pins of an edge register file, which no further round moved. Only the router takes
-# this seed, so everything before detailed route stays as it is.
-ifeq ($(UNIT),fb_dma_rob)
-  export OR_SEED = 1
-endif
-
 # Repair meets hold on global-route wires, and detailed route took up to 22 ps of it from the inputs
 # of the staging register files, so the units that hold them keep 25 ps in hand.
 ifneq ($(filter $(UNIT),fb_dma fb_dma_wr fb_dma_wr_stage),)
