@@ -1183,6 +1183,35 @@ module tb_cmd;
     reg_write(addr, 32'd3);
   endtask
 
+  // entries of a ring of eight read at 300 cycles of latency, and NQ_SIZE written with enable
+  // clear while all their reads are in flight
+  task automatic size_write_behind_entries(input int unsigned count, input logic [31:0] tag_base);
+    desc_t desc;
+    int unsigned base;
+    setup_rings();
+    normal_slot = 0;
+    records = 0;
+    clear_records();
+    reg_write(REG_CONTROL, 32'd0);
+    reg_write(REG_NQ_SIZE, 32'd3);
+    reg_write(REG_CONTROL, 32'd1);
+    for (int d = 0; d < int'(count); d++) begin
+      desc = desc_default(48'h3_8000 + 48'(d * 48'h100), 1, 3);
+      write_desc(desc);
+      put_entry(CLASS_NORMAL, d, desc, tag_base + 32'(d));
+    end
+    base = entry_requests[CLASS_NORMAL];
+    read_latency = 300;
+    reg_write(REG_NQ_TAIL, count);
+    while (entry_requests[CLASS_NORMAL] - base < count) begin
+      @(negedge clk);
+    end
+    read_latency = READ_LATENCY;
+    reg_write(REG_CONTROL, 32'd0);
+    repeat (20) @(negedge clk);
+    reg_write(REG_NQ_SIZE, 32'd3);
+  endtask
+
   // one entry that reaches the front end the given number of cycles after NQ_SIZE's clear
   task automatic nq_size_round(input int after_clear);
     desc_t desc;
@@ -2084,28 +2113,7 @@ module tb_cmd;
     // a SIZE write with enable clear clears HEAD and TAIL, or CQ_TAIL, for good, while entries
     // read and records written before it are still in flight
     $display("tb_cmd: cycle %0d: NQ_SIZE written while four entry reads are in flight", cycle);
-    setup_rings();
-    normal_slot = 0;
-    records = 0;
-    clear_records();
-    reg_write(REG_CONTROL, 32'd0);
-    reg_write(REG_NQ_SIZE, 32'd3);
-    reg_write(REG_CONTROL, 32'd1);
-    for (int d = 0; d < 4; d++) begin
-      descs[d] = desc_default(48'h3_8000 + 48'(d * 48'h100), 1, 3);
-      write_desc(descs[d]);
-      put_entry(CLASS_NORMAL, d, descs[d], 32'hB00 + 32'(d));
-    end
-    base_requests = entry_requests[CLASS_NORMAL];
-    read_latency = 300;
-    reg_write(REG_NQ_TAIL, 32'd4);
-    while (entry_requests[CLASS_NORMAL] - base_requests < 4) begin
-      @(negedge clk);
-    end
-    read_latency = READ_LATENCY;
-    reg_write(REG_CONTROL, 32'd0);
-    repeat (20) @(negedge clk);
-    reg_write(REG_NQ_SIZE, 32'd3);
+    size_write_behind_entries(4, 32'hB00);
     reg_expect(REG_NQ_HEAD, 32'd0);
     reg_expect(REG_NQ_TAIL, 32'd0);
     wait_tail((records + 4) % 8);
@@ -2131,29 +2139,8 @@ module tb_cmd;
 
     // an entry read in flight across SIZE and BASE writes reports the address it was read from
     $display("tb_cmd: cycle %0d: a failed entry read behind NQ_SIZE and NQ_BASE writes", cycle);
-    setup_rings();
-    normal_slot = 0;
-    records = 0;
-    clear_records();
-    reg_write(REG_CONTROL, 32'd0);
-    reg_write(REG_NQ_SIZE, 32'd3);
-    reg_write(REG_CONTROL, 32'd1);
-    for (int d = 0; d < 3; d++) begin
-      descs[d] = desc_default(48'h3_8000 + 48'(d * 48'h100), 1, 3);
-      write_desc(descs[d]);
-      put_entry(CLASS_NORMAL, d, descs[d], 32'hB40 + 32'(d));
-    end
     read_error[beat_index(NQ_BASE+48'd64)] = 1'b1;
-    base_requests = entry_requests[CLASS_NORMAL];
-    read_latency = 300;
-    reg_write(REG_NQ_TAIL, 32'd3);
-    while (entry_requests[CLASS_NORMAL] - base_requests < 3) begin
-      @(negedge clk);
-    end
-    read_latency = READ_LATENCY;
-    reg_write(REG_CONTROL, 32'd0);
-    repeat (20) @(negedge clk);
-    reg_write(REG_NQ_SIZE, 32'd3);
+    size_write_behind_entries(3, 32'hB40);
     reg_write(REG_NQ_BASE_LO, NQ_BASE[31:0] + 32'h400);
     wait_tail(3);
     records = 3;
