@@ -59,6 +59,22 @@ if {[info exists ::env(VERILOG_DEFINES)]} {
 }
 read_rtl -top $top {*}$include_args {*}$define_args {*}$sources
 read_sdc $sdc_file
+
+# instances of the modules laid out alone, named before the build, for the reset budget
+set reset_instances {}
+if {[info exists ::env(RESET_UNITS)]} {
+  foreach cell [get_cells -quiet -hierarchical *] {
+    if {![get_property $cell is_hierarchical]} {
+      continue
+    }
+    set module [get_property $cell ref_name]
+    foreach unit $::env(RESET_UNITS) {
+      if {$module eq $unit || [string match "${unit}__*" $module]} {
+        lappend reset_instances [get_full_name $cell] $unit
+      }
+    }
+  }
+}
 # a fixed seed, 0 unless SYNTH_SEED is given, so that every run of a tree draws its gates alike
 set seed [expr {[info exists ::env(SYNTH_SEED)] ? $::env(SYNTH_SEED) : 0}]
 synthesize -seed $seed -stages $out_dir/stages
@@ -103,6 +119,69 @@ if {[info exists ::env(SYNTH_UNITS)] && [llength $::env(SYNTH_UNITS)] > 0} {
     if {[llength $cells] > 0 && [llength $others] > 0} {
       report_checks -from $others -to $cells -path_count 100 > $out_dir/crossing/into_$number.txt
     }
+  }
+  close $index
+}
+
+# Reset budget: the reset pins are untimed during the build, so their recovery is timed here, after
+# the crossing reports. Paths are reported by the net at the reset pins, because all pins of one net
+# have one arrival and one fan-in, and each laid-out instance lists the nets at its reset pins.
+if {[llength $reset_instances] > 0} {
+  source $::env(RESET_BUDGET)
+  read_sdc $::env(RESET_SDC)
+  file mkdir $out_dir/reset
+  set async [all_registers -async_pins]
+  report_checks -to $async -path_count 1 > $out_dir/reset/block.txt
+
+  set nets_of [dict create]
+  foreach {path unit} $reset_instances {
+    dict set nets_of $path {}
+  }
+  set pins_of_net [dict create]
+  foreach pin $async {
+    set net [get_full_name [get_nets -of_objects $pin]]
+    dict lappend pins_of_net $net $pin
+    set name [get_full_name $pin]
+    set cut [string first "/" $name]
+    while {$cut > 0} {
+      set prefix [string range $name 0 [expr {$cut - 1}]]
+      if {[dict exists $nets_of $prefix]} {
+        set count 0
+        if {[dict exists $nets_of $prefix $net]} {
+          set count [dict get $nets_of $prefix $net]
+        }
+        dict set nets_of $prefix $net [expr {$count + 1}]
+      }
+      set cut [string first "/" $name [expr {$cut + 1}]]
+    }
+  }
+
+  set index [open $out_dir/reset/nets.txt w]
+  set number 0
+  set net_number [dict create]
+  dict for {net pins} $pins_of_net {
+    incr number
+    dict set net_number $net $number
+    set sources {}
+    foreach start [get_fanin -to $pins -startpoints_only] {
+      lappend sources [get_full_name $start]
+    }
+    # a net without startpoints is tied, such as the unused set pins
+    if {[llength $sources] > 0} {
+      report_checks -to $pins -path_count 1 > $out_dir/reset/net_$number.txt
+    }
+    puts $index [join [list $number $net [llength $pins] [join [lsort -unique $sources] " "]] "\t"]
+  }
+  close $index
+
+  set index [open $out_dir/reset/instances.txt w]
+  puts $index [join [list budget $reset_arrival_min $reset_arrival_max] "\t"]
+  foreach {path unit} $reset_instances {
+    set counts {}
+    dict for {net count} [dict get $nets_of $path] {
+      lappend counts "[dict get $net_number $net]:$count"
+    }
+    puts $index [join [list $path $unit [join $counts " "]] "\t"]
   }
   close $index
 }

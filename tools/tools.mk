@@ -15,10 +15,15 @@ sim_run_random = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --two-state=random:
 elab_run = $(GATESYN) lint --rules chip --no-latches --top fb_top $(addprefix --ours ,$(RAM_MODELS)) -f $(SYN_F)
 
 # synthesis of the whole block at the slow corner, with the paths between the units of $(SYN_UNITS)
-synth_run = set -o pipefail; rm -f $(SYN_OUT)/units.txt $(SYN_OUT)/crossing.txt && rm -rf $(SYN_OUT)/crossing && \
-  NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) SYNTH_UNITS='$(SYN_UNITS)' $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) fb_top $(SYN_LIBS) && \
+# and the synchronized reset at every instance of $(LAYOUT_UNITS)
+synth_run = set -o pipefail; rm -f $(SYN_OUT)/units.txt $(SYN_OUT)/crossing.txt $(SYN_OUT)/reset.txt && \
+  rm -rf $(SYN_OUT)/crossing $(SYN_OUT)/reset && \
+  NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) SYNTH_UNITS='$(SYN_UNITS)' RESET_UNITS='$(LAYOUT_UNITS)' \
+  RESET_BUDGET=$(RESET_BUDGET) RESET_SDC=$(SYN_RESET_SDC) \
+  $(GATESYN) tools/synth.tcl $(SYN_F) $(SYN_OUT) $(SYN_SDC) fb_top $(SYN_LIBS) && \
   $(PYTHON) tools/unit_area.py $(SYN_OUT)/cell_usage.txt --top fb_top | tee $(SYN_OUT)/units.txt && \
-  $(PYTHON) tools/crossing.py $(SYN_OUT) --top fb_top --output $(SYN_OUT)/crossing.txt
+  $(PYTHON) tools/crossing.py $(SYN_OUT) --top fb_top --output $(SYN_OUT)/crossing.txt && \
+  $(PYTHON) tools/reset_budget.py $(SYN_OUT) --source $(RESET_SOURCE) --output $(SYN_OUT)/reset.txt
 
 # synthesis of one unit for layout, with the defines of a reduced layout: $(1) unit, $(2) output folder
 synth_unit_run = NUM_CORES=$(NUM_CORES) SYNTH_SEED=$(SYN_SEED) VERILOG_DEFINES='$(VERILOG_DEFINES)' $(GATESYN) tools/synth.tcl $(SYN_F) $(2) $(PNR_SDC) $(1) $(SYN_LIBS)
