@@ -2089,12 +2089,15 @@ to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
    * - Input delay
      - 375.2 ps maximum, 100 ps minimum
    * - Output delay
-     - 375.2 ps maximum, 20 ps minimum, 2 fF load
+     - 375.2 ps maximum, -80 ps minimum, 2 fF load
+   * - Reset input (``rst_ni``)
+     - 750.4 ps maximum, 0 ps minimum, from clock tree synthesis on
    * - Corners
      - WC (SS, 0.63 V, 100 C) for repair, WC and BC (FF, 0.77 V, 25 C)
        reported
    * - Repair margin
-     - 0 ps, with 25 ps of hold for the write engine and the DMA whole
+     - 0 ps, with 25 ps of hold for the write engine, its staging and the
+       DMA whole
    * - Core utilization
      - 45% at the floorplan (30% for the level-buffer tile, 35% for the
        units with register files), placement density 0.60
@@ -2105,49 +2108,95 @@ to the RTL within a budget of 900 s (``EQUIV_BUDGET``).
        ``pnr/regfile_place.tcl`` with rows 6 um off their sides
        (``MACRO_ROWS_HALO_X``)
 
-The minimum input delay stands for a neighbouring unit that launches from the
-same clock tree. Up to placement only the data pins are timed. The reset
-input has no delay until clock tree synthesis, because placement has not
-buffered it yet, and from then on it has the delays of a data input
-(``pnr/reset_timing.tcl``). ``pnr/final_checks.tcl`` writes the worst setup
-and hold slack of each corner and the number of signal nets without wires.
+Units meet at registered boundaries. An output leaves a register of one unit
+and the input meets a register of the next, which launches from the same
+clock tree after its own insertion delay and clock-to-output time. Every data
+input is therefore laid out as changing no earlier than 100 ps after the
+clock, and every output is held to the same figure. Its minimum output delay
+of -80 ps, with the 20 ps hold uncertainty added, asks each output to arrive
+at least 100 ps after the clock at both corners, so the hold closure of the
+receiving unit rests on a figure that the layout of the sending unit shows.
+The maximum delays are not paired in this way, because ``make synth`` times
+the paths between units whole.
+
+The synchronized reset leaves the synchronizer (``u_rst_sync``), a register
+of the top that no unit layout contains, and reaches the ``rst_ni`` of every
+unit through the top and the clusters. ``pnr/reset_budget.tcl`` bounds its
+arrival at every unit's ``rst_ni``. It changes no earlier than the clock edge
+(0 ps), since it leaves a register on the same clock, and no later than 0.4
+of the period (750.4 ps). ``pnr/reset_timing.tcl`` gives the two as the input
+delays of ``rst_ni`` from clock tree synthesis on, because placement buffers
+the reset net first, so every layout times recovery and removal at its reset
+pins against the budget. Up to placement only the data pins are timed.
+``pnr/final_checks.tcl`` writes the worst setup and hold slack of each
+corner, recovery and removal included, and the number of signal nets
+without wires.
+
+``make synth`` checks the other side of the budget. The whole-block
+synthesis leaves the reset pins untimed while it builds (``syn/fb_top.sdc``),
+because timed, the reset let it join registered copies of one value in
+different units. It then times their recovery from the synchronizer's
+register (``syn/fb_top_reset.sdc``), with wires estimated from the area and
+the reset net counted as buffered, and writes ``build/syn/reset.txt`` with a
+row for each instance of the modules laid out alone (``LAYOUT_UNITS`` in the
+Makefile). The run fails unless every such instance has its reset pins
+reached from that one register, with an arrival within the budget's
+maximum, and recovery is met at every reset pin of the block. The arrival
+at a unit's own reset pins bounds that at its ``rst_ni`` from above.
+Synthesis times no minimum delay, so the minimum rests on the reset leaving
+a register on the same clock. The slack of the whole-block estimate, its
+path reports and the reports of paths between units cover data paths only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``make synth`` on commit 1c787a8
+     - Result
+   * - Instances of laid-out units checked
+     - 134, of 24 modules
+   * - Reset pins reached from ``u_rst_sync/sync_q[1]``
+     - all, on one net of 136,077 reset pins
+   * - Latest arrival at the reset pins of a unit
+     - 595.6 ps, budget 750.4 ps
+   * - Worst recovery slack of the block
+     - 1153.5 ps
+   * - Check
+     - pass
+
+Registers outside the laid-out units (the cluster's control, tables and
+gather front ends, the ring and the top's own registers) have their recovery
+in this check and their removal in no run.
 
 The platform's LEF puts all 212 signal pins of ``fakeregfile_128x64`` on one
 33.6 um edge, one every 0.144 um on M4, and ends the macro's M4 supply pins
-0.024 um inside them. The macro placer set these macros in pairs with their
-pin edges facing each other across 10 to 16 um, and the router left
-violations at those edges, most of them shorts to the supply pins and
-spacing on M4 (44 on the command processor with a 5 um halo, 472 on its RTL
-before the registered unit boundaries).
+0.024 um inside them. Placed in pairs with their pin edges facing each other
+across 10 to 16 um, as the macro placer sets them, these macros left shorts
+to the supply pins and spacing faults on M4 at those edges.
 ``pnr/regfile_place.tcl`` therefore places the register files itself, in a
 column along the left and one along the right edge of the core, each with
 its pin edge turned towards the core. Further columns stand 20 um inward
 where a column is full. The pins are put on M4 tracks, and their outer edge
-on an M5 track. An M5 track along the inner edge had the router drop access
-vias there, which reached the supply pins (672 violations on the
-merge-accumulator). The macro placer gives fixed macros no halo, so rows
-keep 6 um off the macros' sides instead, and no cell, rail or rail via sits
-in front of the pins.
+on an M5 track, because with an M5 track along the inner edge the router
+dropped access vias that reached the supply pins. The macro placer gives
+fixed macros no halo, so rows keep 6 um off the macros' sides instead, and
+no cell, rail or rail via sits in front of the pins.
 
-The units below were laid out with ``make pnr UNIT=<module>`` and checked
-with ``make equiv UNIT=<module>`` on the RTL with the registered unit
-boundaries and the tile ports' queues, each with ``NUM_CORES=3``. The
-scanner and the writer, which hold the bitvector modes of release 1.1, were
-run with them on commit 34a5dd3, with the writer's registered capacity check
-and the FIFO's registered ready, and their RTL is the same on the tree that
-carries this table. The command processor and the merge-accumulator were run
-on commit 3558287 and the rest on its parent, whose RTL differs only in the
-value of the ID register, which none of them contains. Their RTL is the same
-on commit fb9ee76, apart from the macros' simulation models, which neither
-synthesis nor equivalence reads. Cells are standard cells with tap cells,
-without fill. Slack is the worst over all paths at the corner, in ps, after
-detailed route.
+Every unit below was laid out with ``make pnr UNIT=<module> NUM_CORES=2``
+and checked with ``make equiv UNIT=<module>`` on the commit of its row.
+Commit 156db4b carries the paired minimum delays and the reset budget, and
+0a59e59 adds the staging's hold margin. Their RTL is that of commit d41a283.
+Cells are standard cells with tap cells, without fill. Slack is the worst
+over all paths at the corner, in ps, after detailed route. Each run took 51 s
+to 7.5 minutes of wall time on the shared machine, synthesis included, and
+at most 2.3 GB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 9 7 9 8 13 13 6 13
+   :widths: 20 8 8 6 8 6 11 11 5 11
 
    * - Unit
+     - Commit
      - Cells
      - Macros
      - Area (um2)
@@ -2157,138 +2206,152 @@ detailed route.
      - DRC
      - Equivalence
    * - ``fb_isect``
-     - 3,343
+     - 156db4b
+     - 3,436
      - 0
-     - 438
+     - 444
      - 51%
-     - 702 / 40
-     - 1018 / 13
+     - 669 / 22
+     - 922 / 12
      - 0
      - equivalent
    * - ``fb_repeat``
-     - 1,391
+     - 156db4b
+     - 1,426
      - 0
-     - 180
-     - 51%
-     - 932 / 48
-     - 1030 / 13
+     - 186
+     - 52%
+     - 810 / 24
+     - 956 / 9
      - 0
      - equivalent
    * - ``fb_crd_drop``
-     - 1,586
+     - 156db4b
+     - 1,663
      - 0
-     - 203
-     - 52%
-     - 960 / 46
-     - 1033 / 13
+     - 212
+     - 53%
+     - 860 / 26
+     - 980 / 8
      - 0
      - equivalent
    * - ``fb_value_unit``
-     - 9,466
+     - 156db4b
+     - 9,608
      - 0
-     - 1,114
-     - 48%
-     - 222 / 42
-     - 1020 / 9
+     - 1,124
+     - 49%
+     - 279 / 25
+     - 866 / 7
      - 0
      - equivalent
    * - ``fb_reducer``
-     - 12,140
+     - 156db4b
+     - 12,445
      - 0
-     - 1,442
+     - 1,460
      - 48%
-     - 400 / 46
-     - 1029 / 11
+     - 386 / 43
+     - 891 / 9
      - 0
      - equivalent
    * - ``fb_writer``
+     - 156db4b
      - 8,111
      - 0
-     - 1,015
+     - 1,018
      - 51%
-     - 500 / 52
-     - 1005 / 13
+     - 519 / 20
+     - 865 / 13
      - 0
      - equivalent
    * - ``fb_xbar``
-     - 63,647
+     - 156db4b
+     - 63,655
      - 0
-     - 6,097
+     - 6,098
      - 56%
-     - 605 / 40
-     - 1022 / 13
+     - 503 / 41
+     - 816 / 13
      - 0
      - equivalent
    * - ``fb_ring_stop``
-     - 3,770
+     - 156db4b
+     - 3,804
      - 0
-     - 421
+     - 423
      - 61%
-     - 832 / 42
-     - 959 / 13
+     - 838 / 38
+     - 966 / 13
      - 0
      - equivalent
    * - ``fb_lb_tile``
-     - 22,277
+     - 156db4b
+     - 22,069
      - 4
-     - 15,220
+     - 15,254
      - 31%
-     - 102 / 45
-     - 609 / 14
+     - 122 / 50
+     - 636 / 13
      - 0
      - equivalent
    * - ``fb_scanner``
-     - 19,936
+     - 156db4b
+     - 20,023
      - 0
-     - 2,681
+     - 2,689
      - 49%
-     - 181 / 24
-     - 937 / 5
+     - 181 / 26
+     - 873 / 9
      - 0
      - equivalent
    * - ``fb_cluster_cfg``
-     - 40,404
+     - 156db4b
+     - 41,267
      - 0
-     - 5,685
+     - 5,827
      - 52%
-     - 395 / 41
-     - 1046 / 5
+     - 349 / 48
+     - 705 / 10
      - 0
      - equivalent
    * - ``fb_merge_acc``
-     - 72,899
+     - 156db4b
+     - 70,047
      - 8
-     - 11,384
-     - 39%
-     - 104 / 41
-     - 877 / 10
+     - 11,113
+     - 38%
+     - 181 / 39
+     - 689 / 8
      - 0
      - equivalent
    * - ``fb_cmd_proc``
-     - 62,985
+     - c4470b8
+     - 64,342
      - 8
-     - 10,534
-     - 43%
-     - 401 / 41
-     - 796 / 9
+     - 10,904
+     - 44%
+     - 418 / 44
+     - 757 / 7
      - 0
      - equivalent
 
-Every unit above routed with no unrouted net.
+Every unit above routed with no unrouted net. The command processor was laid
+out on commit c4470b8, which has the layout settings of 0a59e59 and newer
+RTL of the command processor and the write engine. The RTL of every other
+unit laid out alone is the same there.
 
-The DMA is laid out by its units in the same way, with ``NUM_CORES=3`` on
-the RTL of the read request registers, the reorder buffer read a cycle after
-the delivery choice and the write responses in ``fb_dma_wr_resp``. The
-reorder buffer, the staging and the write responses hold 16, 8 and 1
-``fakeregfile_128x64`` macros, placed in edge columns by
-``pnr/regfile_place.tcl``, and the first two use 15% and 20% core
-utilization so that the columns fit. The read requests, the gather rows and
-the staging take every stream-table entry as a port (about 13,100 pins for
-the first two and 5,000 for the staging) and place pins on every track of
-M4 to M7, and the gather rows use 10% core utilization so that the die's
-edge takes all its pins. The write engine (``fb_dma_wr``) and the DMA whole
-(``fb_dma``) are laid out as well, which puts the logic between the units
-into a layout. The write engine is laid out at full size.
+The DMA is laid out by its units in the same way. The reorder buffer, the
+staging and the write responses hold 16, 8 and 1 ``fakeregfile_128x64``
+macros, placed in edge columns by ``pnr/regfile_place.tcl``, and the first
+two use 15% and 20% core utilization so that the columns fit. The read
+requests, the gather rows and the staging take every stream-table entry as
+a port (about 13,100 pins for the first two and 5,000 for the staging) and
+place pins on every track of M4 to M7, and the gather rows use 10% core
+utilization so that the die's edge takes all its pins. The write engine
+(``fb_dma_wr``) and the DMA whole (``fb_dma``) are laid out as well, which
+puts the logic between the units into a layout. The write engine is laid
+out at full size.
 
 The DMA whole is laid out with one cluster, because at four clusters it
 takes 16,503 pins and about 185,000 cells before layout. The define
@@ -2303,29 +2366,21 @@ read streams, the tags, the reorder buffer, four tile fill queues, and the
 write engine with 8 write streams, the write pick, the staging, four drain
 engines and the write responses. The reorder buffer, the staging and the
 write responses do not depend on the cluster count, so all 25 register files
-are placed. Only the cluster-indexed state and ports shrink, to 5,496 pins.
-The write engine at full size has 4,766 pins. Both place pins on M4 to M7
-and use the register files' 35% core utilization.
+are placed. Only the cluster-indexed state and ports shrink. Both the DMA
+whole and the write engine place pins on M4 to M7 and use the register
+files' 35% core utilization.
 
-In their first runs both routed with no DRC violation but missed hold at BC
-by 2.1 ps (write engine) and 3.2 ps (DMA). The failing path runs from a
-staging register to the write data of a staging register file, whose library
-hold time is 50 ps at both corners. Repair meets hold at both corners on the
-wires of global route, and detailed route then took 11 to 22 ps from that
-path, so a hold margin of 10 ps still left it 0.4 ps and 4.8 ps short.
-These two units therefore repair with a hold margin of 25 ps
-(``HOLD_SLACK_MARGIN``), and their worst hold slack at BC, 3 ps and 9 ps, is
-again into a staging register file. Hold repair after clock tree synthesis
-stops at its buffer limit in both (about 23,000 buffers), and the repair
-after global route adds 24,210 more to the write engine and 20,373 to the
-DMA. Most of the cells that layout adds to those of synthesis (97,352 for the
-write engine, 89,493 for the DMA) are therefore hold buffers.
+Repair meets hold on the wires of global route, and detailed route takes up
+to 22 ps of it at the inputs of the staging register files, whose library
+hold time is 50 ps. The write engine, its staging and the DMA whole
+therefore repair with a hold margin of 25 ps (``HOLD_SLACK_MARGIN``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 9 7 9 8 13 13 6 13
+   :widths: 20 8 8 6 8 6 11 11 5 11
 
    * - Unit
+     - Commit
      - Cells
      - Macros
      - Area (um2)
@@ -2335,131 +2390,129 @@ write engine, 89,493 for the DMA) are therefore hold buffers.
      - DRC
      - Equivalence
    * - ``fb_dma_fill``
-     - 2,531
+     - 156db4b
+     - 2,614
      - 0
-     - 326
+     - 332
      - 53%
-     - 940 / 41
-     - 1015 / 10
+     - 719 / 39
+     - 915 / 7
      - 0
      - equivalent
    * - ``fb_dma_wr_drain``
-     - 3,186
+     - 156db4b
+     - 3,228
      - 0
-     - 478
+     - 481
      - 52%
-     - 999 / 23
-     - 1229 / 13
+     - 925 / 18
+     - 1011 / 5
      - 0
      - equivalent
    * - ``fb_dma_tags``
-     - 32,171
+     - 156db4b
+     - 33,245
      - 0
-     - 4,481
+     - 4,506
      - 52%
-     - 318 / 21
-     - 740 / 15
+     - 311 / 22
+     - 710 / 15
      - 0
      - equivalent
    * - ``fb_dma_wr_resp``
-     - 3,922
+     - 156db4b
+     - 3,801
      - 1
-     - 782
+     - 779
      - 38%
-     - 626 / 17
-     - 920 / 13
+     - 678 / 20
+     - 967 / 13
      - 0
      - equivalent
    * - ``fb_dma_rob``
-     - 16,326
+     - 156db4b
+     - 16,570
      - 16
-     - 5,875
+     - 5,871
      - 17%
-     - 180 / 48
-     - 674 / 16
-     - 0
+     - 139 / 22
+     - 651 / 16
+     - 2
      - equivalent
    * - ``fb_dma_wr_stage``
-     - 30,665
+     - 0a59e59
+     - 33,661
      - 8
-     - 5,643
-     - 26%
-     - 298 / 51
-     - 728 / 13
+     - 5,871
+     - 27%
+     - 350 / 36
+     - 734 / 14
      - 0
      - equivalent
    * - ``fb_dma_gather``
-     - 17,196
+     - 156db4b
+     - 14,679
      - 0
-     - 1,670
-     - 18%
-     - 859 / 40
-     - 1016 / 17
+     - 1,460
+     - 16%
+     - 725 / 15
+     - 918 / 16
      - 0
      - equivalent
    * - ``fb_dma_rd_req``
-     - 77,593
+     - 156db4b
+     - 64,640
      - 0
-     - 8,009
-     - 63%
-     - 79 / 34
-     - 631 / 14
+     - 6,916
+     - 61%
+     - 273 / 35
+     - 768 / 13
      - 0
      - equivalent
    * - ``fb_dma_wr_pick``
-     - 46,574
+     - 156db4b
+     - 40,795
      - 0
-     - 5,221
-     - 55%
-     - 145 / 29
-     - 626 / 16
+     - 4,848
+     - 51%
+     - 326 / 46
+     - 752 / 16
      - 0
      - equivalent
    * - ``fb_dma_wr``
-     - 155,250
+     - c4470b8
+     - 159,481
      - 9
-     - 21,654
+     - 22,085
      - 45%
-     - 255 / 57
-     - 804 / 13
+     - 265 / 56
+     - 703 / 10
      - 0
      - equivalent
    * - ``fb_dma`` (one cluster)
-     - 141,592
+     - c4470b8
+     - 143,637
      - 25
-     - 24,175
+     - 24,464
      - 42%
-     - 356 / 50
-     - 944 / 11
+     - 199 / 70
+     - 635 / 13
      - 0
      - equivalent
 
-The write responses were laid out again with ``NUM_CORES=2`` after the
-watchdog stopped counting a write response as progress, which took one
-output off the unit. Every DMA unit above routed with no unrouted net. The read request state,
-the write pick and the write engine, each past 40,000 cells, were laid out
-whole rather than at a reduced size.
+Every DMA unit above routed with no unrouted net. The write engine and the
+DMA whole were laid out on commit c4470b8, as the command processor was. The
+reorder buffer (``fb_dma_rob``) fails ``pnr/check.py``: it meets setup and
+hold at both corners, but its route ends with one end-of-line keep-out on M5
+between the wires of two neighbouring pins on the inner edge of a register
+file, which the router reports twice. A run with the router's seed 1
+(``OR_SEED``) left 13 violations and no timing, so the configuration keeps
+the default seed and the row gives the run before it.
 
-The write engine and the DMA whole were laid out with ``NUM_CORES=3`` by
-``make pnr UNIT=fb_dma_wr`` and ``make pnr UNIT=fb_dma``, and checked with
-``make equiv`` for each, on commit 31ebb2e. Its DMA RTL is that of this tree,
-with the registered readies, the reorder buffer's and write pick's cuts, the
-command read slices and the stream tables copied at job start. The tree
-differs from that commit only in package fields of the scanner and writer
-and in the ID value, which the DMA does not read. On the release's DMA RTL
-(commit 6f102cd) the two units also routed clean and were proved equal, with
-163,047 and 157,402 cells and a BC hold slack of 3 and 9 ps. Each run took
-9 to 15 minutes of wall time on the shared machine, synthesis included, and
-at most 2.5 GB. The DMA is not laid out at
-four clusters. What it has only for more than one cluster (the other
-clusters' stream tables, fill queues and drain engines, and the choice among
-them) is in a layout only in the units laid out alone and in the write
-engine.
-
-The write pick was rebuilt after these runs (*Finback-SpTA architecture*,
-"Write pick"). Its row above, the write engine's and the DMA whole's are
-those of the earlier pick, and none of the three has been laid out with the
-new one.
+The DMA is not laid out at four clusters. What it has only for more than one
+cluster (the other clusters' stream tables, fill queues and drain engines,
+and the choice among them) is in a layout only in the units laid out alone
+and in the write engine.
 
 
 Continuous integration
