@@ -481,7 +481,7 @@ Corner cases
        coordinate. Merge-accumulator: both modes. Cluster: gather
        input 0, driven by the testbench, which must report SERR_STOP as the
        read streams unit and request at most the rows of its two references
-
+   * - EMPTY references from a union at the dropper, a reducer, a repeater,
        the writers and gather input 1
      - Top-level ``closure_union_empty`` on element-wise add operands whose
        rows differ: a repeater whose reference input is C's row positions
