@@ -71,6 +71,7 @@ module fb_axi_mem
     logic [1:0]  resp;
     bit          on_read;
     bit          on_write;
+    bit          one_beat;
   } err_range_t;
 
   typedef struct {
@@ -93,6 +94,9 @@ module fb_axi_mem
   bit          wr_lat_own;
   int unsigned wr_lat_min;
   int unsigned wr_lat_max;
+  // write latency of one AWID, from set_write_latency_id
+  bit          wr_lat_id_own[2];
+  int unsigned wr_lat_id[2];
   int unsigned bp_percent = 20;
   int unsigned gap_percent = 15;
   bit          backpressure = 1;
@@ -100,6 +104,10 @@ module fb_axi_mem
   slow_range_t slow_ranges[$];
   longint unsigned write_stall_until;
   longint unsigned read_stall_until;
+  // bursts held by their address until released: reads before R, writes before B
+  bit              read_holds[logic [47:0]];
+  bit              write_holds[logic [47:0]];
+  bit              write_id_holds[2];
 
   // counters
   longint unsigned cycle;
@@ -156,7 +164,49 @@ module fb_axi_mem
     e.resp = resp;
     e.on_read = on_read;
     e.on_write = on_write;
+    e.one_beat = 0;
     err_ranges.push_back(e);
+  endfunction
+
+  // only the read beats inside the range get the response, the rest of their burst is OKAY
+  function automatic void add_beat_err_range(logic [47:0] lo, logic [47:0] hi, logic [1:0] resp);
+    err_range_t e;
+    e.lo = lo;
+    e.hi = hi;
+    e.resp = resp;
+    e.on_read = 1;
+    e.on_write = 0;
+    e.one_beat = 1;
+    err_ranges.push_back(e);
+  endfunction
+
+  function automatic void set_write_latency_id(int id, int unsigned cycles);
+    wr_lat_id_own[id] = 1;
+    wr_lat_id[id] = cycles;
+  endfunction
+
+  function automatic void hold_read(logic [47:0] addr);
+    read_holds[addr] = 1;
+  endfunction
+
+  function automatic void release_read(logic [47:0] addr);
+    read_holds.delete(addr);
+  endfunction
+
+  function automatic void hold_write(logic [47:0] addr);
+    write_holds[addr] = 1;
+  endfunction
+
+  function automatic void release_write(logic [47:0] addr);
+    write_holds.delete(addr);
+  endfunction
+
+  function automatic void hold_writes_id(int id);
+    write_id_holds[id] = 1;
+  endfunction
+
+  function automatic void release_writes_id(int id);
+    write_id_holds[id] = 0;
   endfunction
 
   function automatic void add_slow_range(logic [47:0] lo, logic [47:0] hi, int unsigned extra);
@@ -170,6 +220,10 @@ module fb_axi_mem
   function automatic void clear_ranges();
     err_ranges.delete();
     slow_ranges.delete();
+    read_holds.delete();
+    write_holds.delete();
+    wr_lat_id_own = '{0, 0};
+    write_id_holds = '{0, 0};
   endfunction
 
   function automatic void stall_writes(int unsigned cycles);
@@ -212,8 +266,17 @@ module fb_axi_mem
 
   function automatic logic [1:0] range_resp(logic [47:0] addr, int unsigned bytes, bit is_write);
     foreach (err_ranges[i]) begin
-      if ((is_write ? err_ranges[i].on_write : err_ranges[i].on_read) &&
+      if ((is_write ? err_ranges[i].on_write : err_ranges[i].on_read) && !err_ranges[i].one_beat &&
           addr <= err_ranges[i].hi && addr + bytes - 1 >= err_ranges[i].lo) begin
+        return err_ranges[i].resp;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function automatic logic [1:0] beat_resp(logic [47:0] addr);
+    foreach (err_ranges[i]) begin
+      if (err_ranges[i].one_beat && addr <= err_ranges[i].hi && addr + 31 >= err_ranges[i].lo) begin
         return err_ranges[i].resp;
       end
     end
@@ -232,12 +295,16 @@ module fb_axi_mem
   endfunction
 
   // the oldest burst of every ID is eligible once due; one is drawn among them
-  function automatic int pick(ref burst_t q[$]);
+  function automatic int pick(ref burst_t q[$], input bit is_write);
     int cand[$];
     bit seen[logic [AXI_ID_W-1:0]];
     foreach (q[i]) begin
       if (seen.exists(q[i].id)) continue;
       seen[q[i].id] = 1;
+      if (is_write ? write_holds.exists(q[i].addr) || write_id_holds[q[i].id[0]] :
+          read_holds.exists(q[i].addr)) begin
+        continue;
+      end
       if (q[i].due <= cycle) cand.push_back(i);
     end
     if (cand.size() == 0) return -1;
@@ -307,7 +374,7 @@ module fb_axi_mem
       end
       if (!rvalid_o || rready_i) begin
         if (!rd_active) begin
-          automatic int k = pick(rd_pending);
+          automatic int k = pick(rd_pending, 0);
           if (k >= 0) begin
             rd_cur = rd_pending[k];
             rd_pending.delete(k);
@@ -317,10 +384,11 @@ module fb_axi_mem
         end
         if (rd_active && !draw_gap()) begin
           automatic logic [47:0] a = rd_cur.addr + rd_beat * 32;
+          automatic logic [1:0] resp = (rd_cur.resp == RESP_OKAY) ? beat_resp(a) : rd_cur.resp;
           rvalid_o <= 1'b1;
           rid_o <= rd_cur.id;
-          rresp_o <= rd_cur.resp;
-          rdata_o <= (rd_cur.resp == RESP_OKAY) ? fb_mem_pkg::store.rd_beat(a) : '0;
+          rresp_o <= resp;
+          rdata_o <= (resp == RESP_OKAY) ? fb_mem_pkg::store.rd_beat(a) : '0;
           rlast_o <= (rd_beat + 1 == rd_cur.beats);
         end else begin
           rvalid_o <= 1'b0;
@@ -384,7 +452,8 @@ module fb_axi_mem
         end
         if (w_count == aw_q[0].beats) begin
           automatic burst_t b = aw_q.pop_front();
-          b.due = cycle + draw_latency(b.addr, b.beats * 32, 1);
+          if (wr_lat_id_own[b.id[0]]) b.due = cycle + wr_lat_id[b.id[0]];
+          else b.due = cycle + draw_latency(b.addr, b.beats * 32, 1);
           b_pending.push_back(b);
           w_count = 0;
         end
@@ -395,7 +464,7 @@ module fb_axi_mem
       if (bvalid_o && bready_i) b_count++;
       if (aw_count - b_count > wr_outstanding_max) wr_outstanding_max = int'(aw_count - b_count);
       if (!bvalid_o || bready_i) begin
-        automatic int k = pick(b_pending);
+        automatic int k = pick(b_pending, 1);
         if (k >= 0 && !draw_gap()) begin
           bvalid_o <= 1'b1;
           bid_o <= b_pending[k].id;
