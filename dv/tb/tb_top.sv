@@ -1076,6 +1076,7 @@ module tb_top;
   `include "tb_stopfree.svh"
   `include "tb_cfg_wr.svh"
   `include "tb_bv.svh"
+  `include "tb_port_rules.svh"
 
   function automatic void register_tests();
     case_test                  exact_case = new(1, 0);
@@ -1163,6 +1164,10 @@ module tb_top;
     bv_kernel_test             bv_kernel = new();
     bv_errors_test             bv_errors = new();
     bv_corner_test             bv_corner = new();
+    write_queues_test          write_queues = new();
+    status_busy_test           status_busy = new();
+    ring_size_test             ring_size = new();
+    fetch_err_addr_test        fetch_err_addr = new();
     string                     plain_cases[] = '{"smoke", "random", "zero", "empty_fibers", "max_coord",
                                                  "elementwise", "rowwise", "subnormal"};
 
@@ -1255,6 +1260,10 @@ module tb_top;
     tests["bv_kernel"] = bv_kernel;
     tests["bv_errors"] = bv_errors;
     tests["bv_corner"] = bv_corner;
+    tests["write_queues"] = write_queues;
+    tests["status_busy"] = status_busy;
+    tests["ring_size"] = ring_size;
+    tests["fetch_err_addr"] = fetch_err_addr;
   endfunction
 
   initial begin
