@@ -19,7 +19,9 @@ The top-level testbench is class-based SystemVerilog and runs in Verilator
 * an AXI4-Lite driver for registers and doorbells, and an interrupt monitor
 * an AXI4 memory model over a sparse memory, with read and write latency
   drawn from 100 to 400 cycles, random backpressure on all readies, error
-  responses on chosen address ranges, and a count of reads in flight
+  responses on chosen address ranges or on single read beats, a write
+  latency for each ``AWID``, reads and write responses held by address or
+  by ``AWID`` until the test lets them go, and a count of reads in flight
 * job classes that build descriptors, place arrays in tiles and regions, and
   write ring entries
 * stream monitors bound to all primitive outputs and a crossbar monitor in
@@ -616,6 +618,22 @@ Corner cases
      - DMA unit test: each write error's address exactly once and no other,
        and at least one cycle in which a write error waited behind a read
        error (``dma_write_error_held_cycles``)
+   * - Urgent write responses held while a normal job writes
+     - Top-level ``write_queues``: an urgent SpMM job at N = 512 on cluster
+       2 writes while every response of ``AWID`` 1 is held, so 64 urgent
+       bursts wait and later urgent bursts stay staged. 500 cycles later a
+       normal SpMM job on cluster 0 writes with responses after 40 cycles.
+       While 64 urgent bursts wait, the normal class must send 16 or more
+       addresses and 128 or more W beats. The urgent responses are let go
+       once the normal class has sent 32 bursts or 8,000 cycles after its
+       doorbell, an urgent address must follow a response to the full
+       queue within four cycles, and both jobs are compared with the model
+   * - One beat of a descriptor burst answered with an error
+     - Top-level ``fetch_err_addr``: a descriptor at 0x4C3200 with SLVERR on
+       beat 5 of its first burst, on beat 3 of its second burst and on beat
+       0. Each job must end with STATUS_FETCH and ``err_addr`` equal to the
+       address on AR of the burst that holds the beat. A clean job at the
+       same descriptor address follows
    * - Record write error with three jobs running and entries read ahead
        (R4-12)
      - Command processor unit test: every cluster frees, no further entry
@@ -1214,6 +1232,29 @@ memory layouts with the same values.
        error: STATUS.fatal, INT_STATUS.fatal set again after a W1C,
        FATAL_ADDR, CQ_TAIL held, no entry read and no write until reset, then
        reset and two jobs checked against the model
+   * - ``status_busy``
+     - STATUS read every second cycle, from the doorbell until 40 cycles
+       after the last record's write response, for one and for two jobs
+       without entries of each class, a job of each class rejected at the
+       check (an entry for logical cluster 1 of a one-cluster job), a
+       normal job rejected by a configuration check, and a small job of
+       each class together. Each group runs twice, the reads one cycle
+       apart. A read whose address handshake is at edge A must show a
+       class busy when every cycle from A - 2 to A + 2 lies after one of
+       the class's entry reads on AR and not after the write response of
+       as many of its records. STATUS reads 0 once the records are taken
+   * - ``ring_size``
+     - NQ_SIZE written with CONTROL.enable clear while the four entry reads
+       of a doorbell are held, and written zero to four cycles after the R
+       beat of the first of them. HEAD and TAIL must read 0 from the write
+       on, the four jobs must publish their records, normal busy must be
+       clear afterwards, and after enable is set again a doorbell of two
+       entries must read entries 0 and 1 alone and leave HEAD at 2. CQ_SIZE
+       written with enable clear three to zero cycles before the write
+       response of a held record. CQ_HEAD and CQ_TAIL must read 0 after the
+       write, the record must lie in its slot of the old ring, and the next
+       record must go to slot 0 and leave CQ_TAIL at 1. Each case starts
+       from reset with both indices at 2
    * - ``reg_reset``
      - Reset with normal and urgent jobs running and reads in flight. Every
        ready and valid output low in reset and until the synchronized
