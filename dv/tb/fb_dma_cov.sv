@@ -41,7 +41,7 @@ module fb_dma_tags_cov
         if (stream_held.exists(tag_stream[rx_tag_i])) stream_held[tag_stream[rx_tag_i]]--;
       end
       if (alloc_i.valid) begin
-        int unsigned s = int'(alloc_i.stream);
+        automatic int unsigned s = int'(alloc_i.stream);
         if (tag_held[alloc_i.tag]) begin
           class_held[tag_class[alloc_i.tag]]--;
           if (stream_held.exists(tag_stream[alloc_i.tag])) stream_held[tag_stream[alloc_i.tag]]--;
