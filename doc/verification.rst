@@ -2272,12 +2272,12 @@ path reports and the reports of paths between units cover data paths only.
    :header-rows: 1
    :widths: 50 50
 
-   * - ``make synth`` on commit 1c787a8
+   * - ``make synth`` on commit 766abf1
      - Result
    * - Instances of laid-out units checked
      - 134, of 24 modules
    * - Reset pins reached from ``u_rst_sync/sync_q[1]``
-     - all, on one net of 136,077 reset pins
+     - all, on one net of 136,114 reset pins
    * - Latest arrival at the reset pins of a unit
      - 595.6 ps, budget 750.4 ps
    * - Worst recovery slack of the block
@@ -2627,8 +2627,10 @@ reorder buffer (``fb_dma_rob``) fails ``pnr/check.py``: it meets setup and
 hold at both corners, but its route ends with one end-of-line keep-out on M5
 between the wires of two neighbouring pins on the inner edge of a register
 file, which the router reports twice. A run with the router's seed 1
-(``OR_SEED``) left 13 violations and no timing, so the configuration keeps
-the default seed and the row gives the run before it.
+(``OR_SEED``) left 13 violations and no timing, and one on commit 766abf1
+with 14% core utilization (``CORE_UTILIZATION=14`` on the make command line)
+left 41, so the configuration keeps the default seed and 15%, and the row
+gives the first run.
 
 The DMA is not laid out at four clusters. What it has only for more than one
 cluster (the other clusters' stream tables, fill queues and drain engines,
