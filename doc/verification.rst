@@ -1799,8 +1799,8 @@ Coverage results
 ----------------
 
 The figures below were printed by ``make coverage`` in the run of
-``.ci/run`` on commit 7b253ed, which merged the data of all 139 Verilator
-runs (the 12 unit tests and 127 top-level tests) and passed.
+``.ci/run`` on commit 14f81e1, which merged the data of all 143 Verilator
+runs (the 12 unit tests and 131 top-level tests) and passed.
 
 .. list-table::
    :header-rows: 1
@@ -1813,13 +1813,13 @@ runs (the 12 unit tests and 127 top-level tests) and passed.
      - 3,162 of 3,193 (99.0 %)
      - 861 of 865 (99.5 %)
    * - ``rtl/cmd``
-     - 799 of 802 (99.6 %)
-     - 205 of 207 (99.0 %)
+     - 821 of 824 (99.6 %)
+     - 209 of 211 (99.1 %)
    * - ``rtl/common``
      - 329 of 329 (100 %)
      - 125 of 126 (99.2 %)
    * - ``rtl/dma``
-     - 1,406 of 1,409 (99.8 %)
+     - 1,409 of 1,412 (99.8 %)
      - 437 of 442 (98.9 %)
    * - ``rtl/models``
      - 31 of 31 (100 %)
@@ -2722,8 +2722,8 @@ The whole suite runs with ``make -k -j8 test-full lint elab mutants formal
 coverage``.
 
 ``make gl-reset`` and ``make gl-smoke`` were last run, and passed, on the
-netlist of ``make synth`` of commit 215ad2a, with 1,560,595 cells and
-327,792 registers. ``make gl-macros`` and the earlier runs passed on the
+netlist of ``make synth`` of commit 766abf1, with 1,567,240 cells and
+328,173 registers. ``make gl-macros`` and the earlier runs passed on the
 netlist of ``make synth NUM_CORES=4`` of the release's RTL, with 1,536,305
 cells and 322,543 registers, which took 11 minutes of CPU time and 5.6 GB
 at its peak (``gl-reset`` 20 s and ``gl-smoke`` 26 s of wall time). The table below, with the runs of other tests by ``GL_TEST``, is from

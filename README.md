@@ -91,7 +91,7 @@ generator. Builds go to `build/` or to `BUILD=`.
 Each figure is printed by the target named, `make test` figures as `MEASURE` lines in the test
 summary. *Finback-SpTA test plan* lists every test, cover point, proof and planted fault. The
 `make test`, coverage, planted-fault, proof and CI figures are from the run of `.ci/run` on
-commit 7b253ed, which passed.
+commit 14f81e1, which passed.
 
 | figure | target | measured | where |
 |---|---|---|---|
@@ -112,6 +112,9 @@ commit 7b253ed, which passed.
 | W beats per cycle, four clusters writing back, B at 100 / 400 cycles | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
 | the same, urgent class alone / both classes, B at 400 cycles (the second ends on a tail of the test's streams, *Finback-SpTA test plan*) | 1 | 1.00 / 0.99 | `make test`, DMA unit test |
 | write bursts in flight at an error on the last of 64 bursts / on the first | at least 50 | 52 / 54 | `make test`, DMA unit test |
+| first write address of one class while the other class's 64 bursts wait for responses, normal / urgent, against the other class idle (cycles) | no later | 46 against 46 / 46 against 46 | `make test`, DMA unit test |
+| W beats per cycle of one class while the other class's response queue is full, normal / urgent | 1 | 1.00 / 1.00 | `make test`, DMA unit test |
+| write bursts in flight at an error while the other class's response queue is full, normal / urgent | at least 50 | 55 / 55 | `make test`, DMA unit test |
 | W beats per cycle, one stream alone | | 0.25 | `make test`, DMA unit test |
 | urgent write address after its array is final, alone / behind queued normal writes (cycles) | at most alone + 18 | 46 / 49 | `make test`, DMA unit test |
 | read bursts in flight, normal fills, urgent fills and ring entries | 64 | 64 | `make test`, top-level `reads_64` |
@@ -124,13 +127,14 @@ commit 7b253ed, which passed.
 | shadow load, 300 entries at 400 cycles of latency (writes per cycle) | 1 | 1.000 | `make test`, command processor unit test |
 | lines / branches of `rtl/` covered | at least 90% | 99.4% / 99.3% | `make coverage` |
 | cover points hit, of those not excluded | all | 412 of 412 | `make coverage` |
-| planted faults killed | all, at most two waived | 176 killed, 6 proved equivalent, 2 waived, of 184 | `make mutants` |
+| planted faults killed | all, at most two waived | 182 killed, 6 proved equivalent, 2 waived, of 190 | `make mutants` |
 | proofs passed | all | 27 of 27 tasks | `make formal` |
-| whole-block worst slack, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -99 ps (the command processor's cycle counter) / +4.9 ps | `make synth` |
-| registers / cells of the whole block | | 327,792 / 1,560,595 | `make synth` |
-| units laid out with every net routed, no DRC violation and no negative slack at either corner, and proved equal to their RTL | all | 13 of 13 units other than the DMA (the scanner and the writer on this tree's RTL, the rest on earlier RTL), the DMA's 9 units, its write engine whole and the DMA whole at one cluster (earlier RTL) | `make pnr`, `make equiv` |
-| synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`, netlist of commit 215ad2a) | `make gl-reset`, `make gl-smoke` |
-| `.ci/run` wall time on eight cores | about 30 minutes | 21 minutes | `.ci/run` |
+| whole-block worst slack of data paths, ASAP7 slow corner, 1876 ps, estimate of the layout / worst pair of registers between top-level units before repair | at least 0 | -320 ps (a merge-accumulator's spill request into a scanner's tag FIFO) / -113.0 ps (the DMA's descriptor slice into a command front end); at seed 1, -29 ps / -2.9 ps | `make synth`, `make synth SYN_SEED=1` |
+| synchronized reset at the reset pins of the 134 laid-out unit instances: latest arrival / worst recovery slack of the block | at most 750.4 ps (the units' reset budget) / at least 0 | 595.6 ps / 1153.5 ps | `make synth` |
+| registers / cells of the whole block | | 328,173 / 1,567,240 | `make synth` |
+| units laid out with every net routed, no DRC violation and no negative slack at either corner (outputs held to the inputs' 100 ps minimum delay, reset within its budget), and proved equal to their RTL | all | 23 of 24 routed clean (`fb_dma_rob`: 2 router DRC violations), 24 of 24 equal, worst hold slack +15 ps WC / +5 ps BC | `make pnr`, `make equiv` |
+| synthesized netlist from X: control outputs known after reset / one top-level test | pass | pass / pass (`smoke`, netlist of commit 766abf1) | `make gl-reset`, `make gl-smoke` |
+| `.ci/run` wall time on eight cores | about 30 minutes | 22 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -141,28 +145,34 @@ Not built yet:
 
 Open:
 
-- Whole-block synthesis misses 533 MHz by 99 ps by its estimate, on the command processor's
-  32-bit cycle counter (`u_cmd_proc/u_regs/cycles_q`, `make synth` on commit 215ad2a, whose RTL
-  is this tree's). The tree before the write pick was rebuilt missed by 402 ps on the read
-  requests' arbiter, the rebuilt pick by 159 ps on its address step, the pick with its counts in
-  chunks by 214 ps on the read requests' command address, and with the fill pick, the
-  complemented port registers and the writer's registered capacity check by 155 ps on the fill
-  pick's round robin. Release 1.0 missed by 84 ps.
-- No pair of registers between top-level units is negative in `make synth` (worst +4.9 ps), but
-  the estimate's paths from the ring's ready registers to the clusters' `depart_ready_i` reach
-  -3.0 ps, and most ports of a cluster still leave their registers through an inverter, the read
-  select of a ring FIFO or the merge of the two command fronts' configuration ports. Only the
-  DMA's fill, drain and gather-ready registers and the gather front end's request register hold
-  the complement of their port.
+- Whole-block synthesis misses 533 MHz by 320 ps by its estimate of data paths, on a path inside a
+  cluster from the merge-accumulator's spill request into a scanner's tag FIFO count (`make
+  synth` on commit 766abf1, whose RTL is this tree's). This tree changed no RTL on that path. The
+  same tree at synthesis seed 1 misses by 29 ps, on a scanner's tile request into the tile's
+  region state (`make synth SYN_SEED=1`). The tree before the command processor's and the write
+  engine's repairs missed by 99 ps on the command processor's cycle counter, the one before the
+  write pick was rebuilt by 402 ps, and release 1.0 by 84 ps.
+- The worst pair of registers between top-level units in `make synth` is -113.0 ps before repair
+  (-2.9 ps at seed 1), from the DMA's descriptor slice into a command front end's request
+  registers, and the estimate's crossing paths are at +7.0 ps and above (+3.7 ps at seed 1). Most ports of a cluster still leave their
+  registers through an inverter, the read select of a ring FIFO or the merge of the two command
+  fronts' configuration ports. Only the DMA's fill, drain and gather-ready registers and the
+  gather front end's request register hold the complement of their port.
+- The reorder buffer's layout (`make pnr UNIT=fb_dma_rob`) ends with 2 router DRC violations, one
+  end-of-line keep-out on M5 between two register-file pins, with setup and hold met. Runs with
+  router seed 1 and with 14% core utilization left 13 and 41.
+- The units' maximum delays are not paired as their minimum delays are (an output may arrive by
+  1460.8 ps, an input is assumed by 375.2 ps). Setup between units rests on `make synth`'s timing
+  of the whole block.
+- The reset check of `make synth` counts the reset net as buffered, and removal at the reset pins
+  of registers outside the laid-out units (the clusters' control, tables and gather front ends,
+  the ring and the top's own registers) is timed by no run.
 - The read engine's round robin moves its pointer at each pick, so a normal pick that an urgent
   request replaces loses its turn (review row CK3).
 - The write pick takes at most one burst a class every two cycles and a stream's next burst
   three or four cycles after its grant; the rates hold. Its counts in chunks were reviewed only
   after their RTL was written (rows CK1 to CK8), and the rule that the streams of one drain engine
   share a class is checked by assertions only.
-- The layouts and equivalence runs of the DMA's units, the DMA whole and the cluster's units
-  other than the scanner and the writer predate the rebuilt write pick, the read engine's fill
-  pick, the complemented port registers and the FIFO's registered ready, and were not repeated.
 - A bitvector fiber's words read ahead of its last set bit leave the word buffer one a cycle, and
   a reference repeated at W = 1 reads its word again. No rate target covers either case.
 - `bv_spmspm` runs B's inner level in BV_VALUE, because the mapping leaves no scanner for a value
@@ -186,6 +196,9 @@ Open:
 - `drain_tile` reaches the writer's stopping case in one of its 32 jobs only.
 - `write_train` reaches 14 write bursts in flight at the top level; errors with 50 or more in
   flight are tested in the DMA unit test only.
+- `write_queues` fills the urgent response queue at the top level with jobs that write about 0.05
+  beats a cycle, so it checks that normal addresses and W beats move while 64 urgent bursts wait,
+  not their rate, which the DMA unit test measures.
 - The simulator's runs of the directed top-level tests are outside CI (`make test-sim-top`).
 - Several tests (`abort_sweep`, `write_train`, `write_bw_400`, `closure_wdog_load`, some `cover_`
   and `bv_` tests) take longer than the 3 minutes aimed at.
