@@ -154,10 +154,11 @@ Open:
   write pick was rebuilt by 402 ps, and release 1.0 by 84 ps.
 - The worst pair of registers between top-level units in `make synth` is -113.0 ps before repair
   (-2.9 ps at seed 1), from the DMA's descriptor slice into a command front end's request
-  registers, and the estimate's crossing paths are at +7.0 ps and above (+3.7 ps at seed 1). Most ports of a cluster still leave their
-  registers through an inverter, the read select of a ring FIFO or the merge of the two command
-  fronts' configuration ports. Only the DMA's fill, drain and gather-ready registers and the
-  gather front end's request register hold the complement of their port.
+  registers, and the estimate's crossing paths are at +7.0 ps and above (+3.7 ps at seed 1).
+  Most ports of a cluster still leave their registers through an inverter, the read select of a
+  ring FIFO or the merge of the two command fronts' configuration ports. Only the DMA's fill,
+  drain and gather-ready registers and the gather front end's request register hold the
+  complement of their port.
 - The reorder buffer's layout (`make pnr UNIT=fb_dma_rob`) ends with 2 router DRC violations, one
   end-of-line keep-out on M5 between two register-file pins, with setup and hold met. Runs with
   router seed 1 and with 14% core utilization left 13 and 41.
